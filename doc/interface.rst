@@ -1,0 +1,1051 @@
+Ambert-QEC interface specification
+==================================
+
+Ambert-QEC decodes one rotated surface-code patch of odd distance 3 to 11.
+The readout controller sends one syndrome frame per round on an AXI4-Stream
+port. The instance checks each frame, turns it into detection events and edge
+weights for the X and Z decoding graphs, queues it, and decodes sliding
+windows of 2d rounds with a weighted union-find decoder per stabilizer type.
+The corrections of the first d rounds of every window are committed to a Pauli
+frame, which answers the sequencer's feed-forward requests. A backlog monitor
+paces T-injection grants and stalls the sequencer when the decoder falls
+behind. Software configures and observes the instance over APB4.
+
+This document gives everything that is seen at the ports and registers. A
+testbench written from it alone can check the instance bit for bit.
+
+Clocks and resets
+-----------------
+
+The instance has two clock domains. The core domain runs every unit on
+``i_clk`` (80 MHz) with ``i_rst_n``. The APB front end runs on ``i_pclk`` with
+``i_presetn``. The clocks are asynchronous to each other. Both resets are
+active low and synchronous to their own clock, and each must be held low for
+at least four cycles of the slower of the two clocks. The readout, sequencer,
+trace and feed-forward ports all belong to the core domain.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 6 66
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_clk``
+     - in
+     - 1
+     - Core clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Core reset, synchronous, active low
+   * - ``i_pclk``
+     - in
+     - 1
+     - APB clock
+   * - ``i_presetn``
+     - in
+     - 1
+     - APB reset, synchronous to ``i_pclk``, active low
+   * - ``i_psel``
+     - in
+     - 1
+     - APB select
+   * - ``i_penable``
+     - in
+     - 1
+     - APB enable
+   * - ``i_pwrite``
+     - in
+     - 1
+     - APB write
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB byte address, bits 1:0 ignored
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB write strobes
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB protection, ignored
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``o_pready``
+     - out
+     - 1
+     - APB ready
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB error
+   * - ``i_s_tvalid``
+     - in
+     - 1
+     - Syndrome stream valid
+   * - ``o_s_tready``
+     - out
+     - 1
+     - Syndrome stream ready
+   * - ``i_s_tdata``
+     - in
+     - 32
+     - Syndrome stream data
+   * - ``i_s_tlast``
+     - in
+     - 1
+     - Last word of a frame
+   * - ``i_tinj_req``
+     - in
+     - 1
+     - T-injection request, held until granted
+   * - ``o_tinj_grant``
+     - out
+     - 1
+     - T-injection grant, one-cycle pulse
+   * - ``o_throttle_level``
+     - out
+     - 3
+     - Throttle level 0 to 4
+   * - ``o_stall``
+     - out
+     - 1
+     - Sequencer stall
+   * - ``o_stall_reason``
+     - out
+     - 3
+     - Highest-priority stall cause (table `Stall`_)
+   * - ``o_patch_lost``
+     - out
+     - 1
+     - Patch lost, sticky
+   * - ``i_ff_req_valid``
+     - in
+     - 1
+     - Feed-forward request valid
+   * - ``o_ff_req_ready``
+     - out
+     - 1
+     - Feed-forward request ready
+   * - ``i_ff_req_round``
+     - in
+     - 32
+     - Round of the logical measurement
+   * - ``i_ff_req_basis``
+     - in
+     - 1
+     - Measured basis (0 Z, 1 X)
+   * - ``i_ff_req_raw``
+     - in
+     - 1
+     - Raw logical outcome
+   * - ``i_ff_req_tag``
+     - in
+     - 8
+     - Request tag, returned in the response
+   * - ``o_ff_rsp_valid``
+     - out
+     - 1
+     - Feed-forward response valid
+   * - ``i_ff_rsp_ready``
+     - in
+     - 1
+     - Feed-forward response ready
+   * - ``o_ff_rsp_tag``
+     - out
+     - 8
+     - Tag of the request answered
+   * - ``o_ff_rsp_outcome``
+     - out
+     - 1
+     - Corrected logical outcome
+   * - ``o_ff_rsp_status``
+     - out
+     - 2
+     - Response status (table `Feed-forward`_)
+   * - ``o_trace_x_valid``
+     - out
+     - 1
+     - X trace entry valid
+   * - ``o_trace_x_kind``
+     - out
+     - 2
+     - X trace entry kind
+   * - ``o_trace_x_round``
+     - out
+     - 32
+     - X trace entry round
+   * - ``o_trace_x_index``
+     - out
+     - 7
+     - X trace entry qubit, ancilla or count
+   * - ``o_trace_z_valid``
+     - out
+     - 1
+     - Z trace entry valid
+   * - ``o_trace_z_kind``
+     - out
+     - 2
+     - Z trace entry kind
+   * - ``o_trace_z_round``
+     - out
+     - 32
+     - Z trace entry round
+   * - ``o_trace_z_index``
+     - out
+     - 7
+     - Z trace entry qubit, ancilla or count
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, level, in the ``i_pclk`` domain
+
+Every output is driven from a register.
+
+Code geometry
+-------------
+
+Data qubits sit on a d x d grid. Qubit (r, c) with row r and column c, both
+0 to d-1, has data index q = r*d + c.
+
+Stabilizers sit on the corners of the grid. Plaquette (i, j), with i and j
+from 0 to d, touches the data qubits (i-1, j-1), (i-1, j), (i, j-1) and (i, j)
+that exist. The plaquettes that carry a stabilizer are:
+
+* bulk plaquettes (1 <= i, j <= d-1): X type when i + j is even, Z type when
+  it is odd;
+* top and bottom plaquettes (i = 0 or i = d, 1 <= j <= d-1) with i + j even:
+  X type, weight two;
+* left and right plaquettes (j = 0 or j = d, 1 <= i <= d-1) with i + j odd:
+  Z type, weight two.
+
+Each type has (d*d - 1)/2 stabilizers. The ancilla index a of a stabilizer
+counts the plaquettes of its type in raster order (i, then j, ascending) from
+0. Qubit index of an ancilla is d*d + a for X ancillas and
+d*d + (d*d - 1)/2 + a for Z ancillas, so the 2d*d - 1 qubits are numbered
+data first, then X ancillas, then Z ancillas.
+
+X stabilizers detect Z errors, and Z stabilizers detect X errors. The X
+decoding graph therefore produces Z corrections and the Z graph produces X
+corrections. The logical operators are:
+
+* Z_L: Z on row 0 (data qubits 0 to d-1);
+* X_L: X on column 0 (data qubits 0, d, 2d, ..., (d-1)*d).
+
+A Z-basis outcome is flipped by X errors on row 0, so it is corrected by the
+parity of X corrections (Z graph) on row 0. An X-basis outcome is corrected by
+the parity of Z corrections (X graph) on column 0.
+
+Frame format
+------------
+
+A frame is a sequence of 32-bit words on the syndrome stream. Every field
+starts on a word boundary and is packed least significant bit first: bit k of
+a field is bit k mod 32 of the field's word k/32. Unused bits of a field's
+last word must be zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Field
+     - Bits
+   * - 0
+     - Header
+     - 1
+   * - 1
+     - Round number
+     - 32
+   * - 2
+     - Syndrome (ROUND) or data measurement (FINAL)
+     - d*d - 1 or d*d, ceil(d*d/32) words
+   * - then
+     - Leakage flags of all qubits
+     - 2d*d - 1, ceil((2d*d-1)/32) words
+   * - then
+     - Erasure flags of all qubits
+     - 2d*d - 1, ceil((2d*d-1)/32) words
+   * - last
+     - CRC-32
+     - 32
+
+The header holds the frame type in bits 3:0 (1 ROUND, 2 FINAL), the distance
+in bits 11:8, the basis of a FINAL frame in bit 12 (0 Z, 1 X, zero in a ROUND
+frame) and the value 0xA5 in bits 31:24. Every other header bit is zero. The
+syndrome field holds the X ancillas' measurements at bits 0 to n-1 and the Z
+ancillas' at bits n to 2n-1, with n = (d*d-1)/2. The data measurement of a
+FINAL frame holds data qubit q at bit q. The flag fields follow the qubit
+numbering of `Code geometry`_. The CRC word is the CRC-32 that zlib's
+``crc32`` computes over every preceding word of the frame, each word taken as
+four bytes in little-endian order.
+
+.. list-table:: Frame length
+   :header-rows: 1
+
+   * - d
+     - 3
+     - 5
+     - 7
+     - 9
+     - 11
+   * - Syndrome words
+     - 1
+     - 1
+     - 2
+     - 3
+     - 4
+   * - Flag words, each field
+     - 1
+     - 2
+     - 4
+     - 6
+     - 8
+   * - Frame words
+     - 6
+     - 8
+     - 13
+     - 18
+     - 23
+
+``i_s_tlast`` must be high on the CRC word and low on every other word.
+
+The leakage and erasure flags of a FINAL frame are covered by the CRC but
+otherwise ignored.
+
+Ingest
+------
+
+Experiment
+~~~~~~~~~~
+
+An experiment starts when software sets CTRL.ENABLE after the initialization
+pass has ended (`Reset`_). Its rounds are numbered from 0. It ends when the
+window holding its FINAL record commits, or when the patch is lost, or when
+software clears CTRL.ENABLE.
+
+The ingest keeps an expected round E, which is 0 at enable. A frame is judged
+when its last word arrives. It is dropped when its CRC is wrong, its length
+is wrong (``i_s_tlast`` early, or missing on the CRC word, in which case every
+word up to and including the next ``i_s_tlast`` belongs to the bad frame), or
+its header is bad (wrong magic, unknown type, distance other than
+CONFIG.DISTANCE, a nonzero reserved bit). A dropped frame is counted, raises
+IRQ_STATUS.FRAME_ERROR and has no other effect. Its round becomes lost, and is
+filled later by the gap or timeout rules.
+
+A good frame with round n is handled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Action
+     - Counter
+   * - n = E
+     - accepted as a NORMAL or FINAL record, E = E + 1
+     - FRAMES_OK
+   * - E < n <= E + LINK_LIMIT
+     - rounds E to n-1 inserted as erased records, then n accepted
+     - GAP_ROUNDS (n - E), FRAMES_OK
+   * - n > E + LINK_LIMIT
+     - link lost, patch lost
+     - none
+   * - n < E, round n was filled as erased, FINAL frame
+     - taken as the FINAL record of round E
+     - LATE_FRAMES, FRAMES_OK
+   * - n < E, round n was filled as erased
+     - dropped
+     - LATE_FRAMES
+   * - n < E, otherwise
+     - dropped
+     - DUPLICATES
+
+A round counts as filled as erased when it is one of the last 256 rounds below
+E and was inserted as erased. A frame for an older round counts as late.
+After the FINAL record has been accepted, every further frame is dropped and
+counted in LATE_FRAMES.
+
+Round timer and link loss
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The round timer runs from the acceptance of round 0 until the FINAL record is
+accepted. It counts cycles since the last accepted or inserted record. When it
+reaches ROUND_TIMEOUT, one erased record is inserted for round E, E is
+incremented, TIMEOUT_ROUNDS is counted and the timer restarts. When a frame
+for round E completes in the same cycle, the timeout wins and the frame is
+late.
+
+More than LINK_LIMIT consecutive erased records (inserted by gaps or
+timeouts) is a link loss and raises patch lost (cause LINK). A NORMAL record
+resets the run.
+
+From enable until round 0 is in the queue, the stall reason is NO_LINK. When
+no record has been accepted or inserted START_TIMEOUT cycles after enable,
+patch lost is raised (cause START).
+
+Erased rounds
+~~~~~~~~~~~~~
+
+An erased record repeats the previous round's syndrome (zero before round 0),
+so its detection events are zero. Its flags are zero and every ancilla's
+time-up weight is 0 in both types.
+
+Flow control
+~~~~~~~~~~~~
+
+``o_s_tready`` is low in core reset, during the initialization pass, while
+erased records of a gap or timeout are being inserted, and while detection
+cannot take a record. While the instance is disabled, after the FINAL record,
+and while the patch is lost, ``o_s_tready`` is high and every frame is
+discarded. Frames discarded while disabled or lost are not counted.
+
+Detection
+---------
+
+Detection handles each record once for X and once for Z. For a type with
+ancilla syndrome s(r), the detection event of ancilla a in round r is
+e(r, a) = s(r, a) XOR s(r-1, a).
+
+First round
+  The type that the initial state fixes (CONFIG.INIT_BASIS: Z basis fixes
+  Z stabilizers, X basis fixes X stabilizers) compares round 0 with zero. The
+  other type has no detectors in round 0: its round-0 events are zero and its
+  round-0 syndrome is only the reference for round 1.
+
+Final round
+  In the FINAL record of round F with basis b, the type measured by b (Z
+  basis measures Z stabilizers) takes s(F, a) as the parity of the data bits
+  in stabilizer a's support, so its events compare the data measurement with
+  the last syndrome. The other type has no events in round F. Detection also
+  computes the raw logical parity: the XOR of the data bits on row 0 for Z
+  basis, on column 0 for X basis.
+
+Weights
+  Edge weights count half-edges. The space weight of data qubit q in round r
+  is 0 when its erasure flag is set, 1 when its leakage flag is set, and 2
+  otherwise. The time weight of ancilla a in round r, which is the weight of
+  the time-like edge between rounds r and r+1, is 0 when round r is erased,
+  when the ancilla's erasure flag is set, or when the ancilla is hot in round
+  r. Otherwise it is 1 when the ancilla's leakage flag is set, and 2.
+
+Hot stabilizers
+  Per type and ancilla, the hot detector keeps the number of detection
+  events in the last 256 rounds of the experiment, round r included. The
+  ancilla is hot in round r when that count exceeds HOT_THRESHOLD. Rounds
+  before round 0 of the current experiment count as zero, so a new
+  experiment starts with every count at zero. Erased records add zero. A
+  FINAL record is neither counted nor weighted. IRQ_STATUS.HOT is raised in a
+  round in which any ancilla becomes hot.
+
+Syndrome queue
+--------------
+
+The queue holds up to 256 rounds. Its depth, in rounds, counts records
+written and not yet released, and is read in QUEUE_DEPTH. A record that
+arrives while 256 are held is dropped and raises patch lost (cause
+OVERFLOW). A release in the same cycle as an arrival is applied first.
+
+Decoding graph
+--------------
+
+Nodes
+~~~~~
+
+A window has up to 2d layers. Layer l of window k holds round kd + l. Node
+(l, a) is ancilla a of one type in layer l, and has the 11-bit address
+{l[4:0], a[5:0]}. The virtual boundary node B has address 0x580 (layer 22,
+ancilla 0). Nodes of one type never connect to nodes of the other.
+
+Edges
+~~~~~
+
+Every node has seven edge slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Name
+     - Other end
+     - Correction
+   * - 0
+     - NW
+     - ancilla at plaquette (i-1, j-1), same layer
+     - data qubit (i-1, j-1)
+   * - 1
+     - NE
+     - ancilla at plaquette (i-1, j+1), same layer
+     - data qubit (i-1, j)
+   * - 2
+     - SW
+     - ancilla at plaquette (i+1, j-1), same layer
+     - data qubit (i, j-1)
+   * - 3
+     - SE
+     - ancilla at plaquette (i+1, j+1), same layer
+     - data qubit (i, j)
+   * - 4
+     - BOUND
+     - B
+     - the ancilla's canonical boundary qubit
+   * - 5
+     - DOWN
+     - same ancilla, layer l-1
+     - measurement of the ancilla in round l-1
+   * - 6
+     - UP
+     - same ancilla, layer l+1
+     - measurement of the ancilla in round l
+
+A space slot exists when the plaquette at its offset carries a stabilizer of
+the same type. The data qubit named for a slot is then in both stabilizers.
+A data qubit of a stabilizer that no other stabilizer of the same type
+contains is a boundary qubit of that ancilla. The BOUND slot exists when the
+ancilla has at least one boundary qubit, and its canonical boundary qubit is
+the one with the lowest data index. Two boundary qubits of one ancilla differ
+by a stabilizer of the other type, so either correction is equivalent.
+
+The weight of a space slot in layer l is the space weight of its data qubit in
+round kd + l. The weight of BOUND is the lowest space weight of the ancilla's
+boundary qubits. The weight of the time-like edge between layers l and l+1 is
+the ancilla's time weight in round kd + l.
+
+Window boundaries
+~~~~~~~~~~~~~~~~~
+
+Bottom
+  In window 0, the bottom layer of the type fixed by the initial state is
+  closed: layer 0 holds detectors and has no DOWN slot. For the other type,
+  layer 0 does not exist and the DOWN slot of layer 1 goes to B, with the
+  time weight of round 0. In every later window, layer 0 has no DOWN slot and
+  the carried defects of `Windows`_ are XORed into its events.
+
+Top
+  In a window that is not final, the UP slot of the top layer goes to B,
+  with the time weight of the top round. In the final window, the type
+  measured by the FINAL basis has the data-measurement layer as its top layer,
+  which has no UP slot. For the other type the final window ends one layer
+  earlier, and the UP slot of its top layer goes to B.
+
+Every node of a window layer exists for ancillas 0 to (d*d-1)/2 - 1. Slots
+that lead outside the layers of the window do not exist.
+
+Windows
+-------
+
+Window k commits rounds kd to kd+d-1 and buffers rounds kd+d to kd+2d-1. It
+launches when window k-1 has committed and the record of round kd+2d-1 is a
+NORMAL or erased record in the queue. It is the final window instead when the
+queue holds a FINAL record whose round F is at most kd+2d-1. The final window
+covers rounds kd to F and commits all of them. A FINAL record never stands in
+for round kd+2d-1, so a FINAL frame behind a backlog waits for the normal
+windows ahead of it.
+
+A window's decode is the weighted union-find of `Decode order`_ on each type,
+followed by peeling. It commits when both types have finished. Then:
+
+* every correction in layers 0 to d-1 of a normal window, and in every layer
+  of the final window, is committed; a time-like correction between layers l
+  and l+1 belongs to layer l;
+* a committed time-like correction of ancilla a between layers d-1 and d
+  toggles bit a of that type's carried-defect vector, which is XORed into the
+  events of layer 0 of the next window, and cleared at enable;
+* committed corrections go to the trace ports and the frame tracker;
+* the queue releases rounds kd to kd+d-1 (all rounds of the final window).
+
+A window whose decode runs past WINDOW_BUDGET cycles from launch to commit
+raises patch lost (cause BUDGET). A cluster that is capped and odd when growth
+ends raises patch lost (cause CAPPED). Neither window commits.
+
+Decode order
+------------
+
+The decode of one type is defined by one sequential order. Any implementation
+must produce the same corrections.
+
+Clusters are the sets of a union-find over the window's nodes and B. Every
+cluster has a root, a size (number of nodes), a parity (number of defects mod
+2), and a capped flag. The cluster containing B has root B. A cluster is
+active when its parity is odd, it does not contain B, and it is not capped.
+
+Each node keeps a growth count per slot. An edge with weight w whose two ends
+are nodes u and v is fused when the count of u's slot plus the count of v's
+slot is at least w. An edge to B is fused when the count of its node's slot is
+at least w.
+
+1. Load. Every node starts as its own cluster with its defect. Weight-0 edges
+   are fused in ascending (node address, slot) order, each applied as a union
+   (step 3).
+2. Growth round. Activity is taken for every cluster at the start of the
+   round. Every node of an active cluster adds 1 to the count of each of its
+   existing slots whose edge is not yet fused. The edges that become fused
+   in this round are then reported in ascending (reporting node, slot) order.
+   The reporting node of an edge is the endpoint that grew it, or the one with
+   the lower address if both did. An edge to B is reported by its node.
+3. Union. Each report is applied in order: the roots of both ends are found.
+   If they are equal, the report is dropped. Otherwise the edge is a tree edge
+   and the clusters merge: the cluster containing B keeps B as root;
+   otherwise the larger cluster's root becomes the root, and on equal sizes
+   the lower root address. Size and parity add, and the merged cluster is
+   capped when its size exceeds CLUSTER_CAP and it does not contain B. A
+   cluster that joins B's cluster loses its capped flag.
+4. Growth rounds repeat until no cluster is active.
+5. Peeling. The tree edges form a forest. A tree edge is a correction exactly
+   when removing it leaves a part, not containing B, that holds an odd number
+   of defects.
+
+Trace
+-----
+
+Each type has a trace port that carries every committed correction of that
+type and one marker per window. The port is valid-only. An entry is present
+in every cycle in which ``o_trace_*_valid`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Meaning
+     - Round
+     - Index
+   * - 0 SPACE
+     - space-like or boundary correction
+     - round of the layer
+     - data qubit
+   * - 1 TIME
+     - time-like correction between rounds r and r+1
+     - r
+     - ancilla
+   * - 2 MARKER
+     - end of a window's corrections
+     - first committed round
+     - number of committed rounds
+
+The corrections of one window come in any order, before that window's marker.
+A window's X and Z entries may interleave.
+
+Feed-forward
+------------
+
+The Pauli frame holds the committed corrections of the experiment. For round R
+and basis b, the observable O_b(R) is the parity of the committed corrections
+with round at most R on the support of b's logical operator (X corrections on
+row 0 for Z basis, Z corrections on column 0 for X basis).
+
+A request carries a round R, a basis, a raw outcome m and a tag. Requests
+are accepted whenever ``o_ff_req_ready`` is high, including while stall is
+high, into a FIFO of 16. Responses leave in request order with the request's
+tag.
+
+.. list-table:: Feed-forward
+   :header-rows: 1
+
+   * - Status
+     - Value
+     - When
+   * - OK
+     - 0
+     - R <= C < R + 256; outcome = m XOR O_b(R)
+   * - LOST
+     - 1
+     - the patch is lost, or the instance was disabled while the request was
+       pending, or the request arrived while disabled; outcome 0
+   * - EXPIRED
+     - 2
+     - round R has been committed but R + 256 <= C, where C is the last
+       committed round; outcome 0
+   * - INVALID
+     - 3
+     - the final window has committed and R is at or beyond the FINAL round;
+       outcome 0
+
+A request waits until its round has been committed or its status is decided
+otherwise. A core reset discards every pending request, and the sequencer
+must then drop its outstanding tags. The final outcome of an experiment is the
+raw parity of the FINAL data XOR O_b(F) for the FINAL basis b, which includes
+the corrections of the data-measurement layer, and is read
+in FINAL_OUTCOME.
+
+Backlog monitor
+---------------
+
+Throttle
+~~~~~~~~
+
+The throttle level is the highest level that any input asks for.
+
+* Depth: level i (1 to 4) is raised when the queue depth is at least
+  THROTTLE_i.RISE, and released when it is below THROTTLE_i.RELEASE.
+* Service rate: after each commit, the average decode time is updated as
+  avg = avg + (t - avg) >> AVG_SHIFT, where t is the cycles from launch to
+  commit. With window period P = d * ROUND_PERIOD, the rate input asks for
+  level 1 from avg >= P until avg < P - RATE_HYST.
+* Elapsed time: the window in progress asks for level 1 from elapsed >= P
+  until elapsed < P - RATE_HYST. Elapsed is zero when no window is running.
+
+Inputs are compared in one registered stage, so ``o_throttle_level`` changes
+within two cycles of the input that causes it.
+
+Grants
+~~~~~~
+
+``i_tinj_req`` is held high until granted. ``o_tinj_grant`` is a one-cycle
+pulse. A request seen in cycle t is granted in cycle t+1 when stall is low and
+at least GRANT_SPACING of the current level has passed since the previous
+grant (level 0 has no spacing). The cycle after a grant never grants, so a
+held request at level 0 is granted every second cycle. No grant is issued in a
+cycle where ``o_stall`` is high.
+
+Stall
+~~~~~
+
+``o_stall`` is high while any cause holds. ``o_stall_reason`` names the
+cause with the lowest code.
+
+.. list-table:: Stall
+   :header-rows: 1
+
+   * - Code
+     - Reason
+     - Rises
+     - Releases
+   * - 0
+     - NONE
+     - no cause holds
+     -
+   * - 1
+     - LOST
+     - patch lost
+     - disable or core reset
+   * - 2
+     - DISABLED
+     - CTRL.ENABLE low, or core reset
+     - enable
+   * - 3
+     - INIT
+     - initialization pass running
+     - pass ends
+   * - 4
+     - NO_LINK
+     - enable
+     - round 0 enters the queue
+   * - 5
+     - DEPTH
+     - depth >= STALL_DEPTH.RISE
+     - depth < STALL_DEPTH.RELEASE
+   * - 6
+     - TIME
+     - elapsed >= STALL_TIME
+     - the window commits
+
+Patch lost
+----------
+
+Patch lost is sticky. It raises IRQ_STATUS.LOST, stalls with reason LOST,
+stops decoding without commit, empties the queue, answers pending and new
+feed-forward requests with LOST, and discards frames. Clearing CTRL.ENABLE or
+a core reset clears it. LOST_CAUSE records every cause seen since enable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause bit
+     - Event
+   * - 0 OVERFLOW
+     - record arrives with 256 rounds held
+   * - 1 BUDGET
+     - window over WINDOW_BUDGET
+   * - 2 CAPPED
+     - capped cluster still odd when growth ends
+   * - 3 LINK
+     - more than LINK_LIMIT consecutive erased rounds, or a gap above it
+   * - 4 START
+     - no round within START_TIMEOUT of enable
+
+Disable
+-------
+
+Clearing CTRL.ENABLE ends the experiment at once. A window in progress is
+abandoned without commit, the queue is emptied, pending feed-forward requests
+are answered with LOST, the carried defects are cleared, and frames are
+discarded. Setting CTRL.ENABLE again starts a new experiment at round 0. The
+window tags and RAM contents need no second initialization pass.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Reads of reserved bits return
+zero. An access to an unmapped address, a write to a read-only register, a
+write of CONFIG while CTRL.ENABLE is set, and a write that sets CTRL.ENABLE
+during the initialization pass complete with PSLVERR and change nothing. A
+write updates only the bytes whose strobe is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x000
+     - ID
+     - RO
+     - 0x414D4251
+   * - 0x004
+     - CTRL
+     - RW
+     - [0] ENABLE (0), [1] CLEAR_COUNTERS (writes of 1 clear every counter,
+       reads 0)
+   * - 0x008
+     - CONFIG
+     - RW
+     - [3:0] DISTANCE (11), [4] INIT_BASIS (0 Z, 1 X). Writable only while
+       disabled. A distance other than 3, 5, 7, 9 or 11 completes with PSLVERR.
+   * - 0x00C
+     - STATUS
+     - RO
+     - [0] ENABLED, [1] INITIALIZING, [2] RUNNING, [3] DONE, [4] PATCH_LOST,
+       [5] STALL, [8:6] STALL_REASON, [11:9] THROTTLE_LEVEL
+   * - 0x010
+     - LOST_CAUSE
+     - RO
+     - [4:0] cause bits of `Patch lost`_
+   * - 0x014
+     - QUEUE_DEPTH
+     - RO
+     - [8:0] depth, [24:16] peak depth since enable
+   * - 0x018
+     - COMMIT_ROUND
+     - RO
+     - last committed round, 0xFFFFFFFF before the first commit
+   * - 0x01C
+     - FINAL_OUTCOME
+     - RO
+     - [0] VALID, [1] BASIS, [2] OUTCOME, [3] RAW
+   * - 0x020
+     - ROUND_PERIOD
+     - RW
+     - [15:0] cycles per round (80)
+   * - 0x024
+     - ROUND_TIMEOUT
+     - RW
+     - [15:0] cycles (240)
+   * - 0x028
+     - START_TIMEOUT
+     - RW
+     - [31:0] cycles (80000)
+   * - 0x02C
+     - LINK_LIMIT
+     - RW
+     - [7:0] consecutive erased rounds (8)
+   * - 0x030
+     - WINDOW_BUDGET
+     - RW
+     - [15:0] cycles (12000)
+   * - 0x034
+     - CLUSTER_CAP
+     - RW
+     - [10:0] nodes (1408)
+   * - 0x038
+     - HOT_THRESHOLD
+     - RW
+     - [8:0] events in 256 rounds (128)
+   * - 0x03C
+     - STALL_DEPTH
+     - RW
+     - [8:0] RISE (224), [24:16] RELEASE (160)
+   * - 0x040
+     - STALL_TIME
+     - RW
+     - [15:0] cycles of the window in progress (8000)
+   * - 0x044
+     - THROTTLE_1
+     - RW
+     - [8:0] RISE (64), [24:16] RELEASE (48)
+   * - 0x048
+     - THROTTLE_2
+     - RW
+     - [8:0] RISE (96), [24:16] RELEASE (80)
+   * - 0x04C
+     - THROTTLE_3
+     - RW
+     - [8:0] RISE (128), [24:16] RELEASE (112)
+   * - 0x050
+     - THROTTLE_4
+     - RW
+     - [8:0] RISE (160), [24:16] RELEASE (144)
+   * - 0x054
+     - GRANT_SPACING_1
+     - RW
+     - [15:0] cycles (80)
+   * - 0x058
+     - GRANT_SPACING_2
+     - RW
+     - [15:0] cycles (160)
+   * - 0x05C
+     - GRANT_SPACING_3
+     - RW
+     - [15:0] cycles (320)
+   * - 0x060
+     - GRANT_SPACING_4
+     - RW
+     - [15:0] cycles (640)
+   * - 0x064
+     - RATE
+     - RW
+     - [15:0] RATE_HYST (80), [18:16] AVG_SHIFT (3)
+   * - 0x068
+     - DECODE_TIME
+     - RO
+     - [15:0] average decode cycles, [31:16] maximum since enable
+   * - 0x080
+     - FRAMES_OK
+     - RO
+     - counter
+   * - 0x084
+     - CRC_ERRORS
+     - RO
+     - counter
+   * - 0x088
+     - LENGTH_ERRORS
+     - RO
+     - counter
+   * - 0x08C
+     - HEADER_ERRORS
+     - RO
+     - counter
+   * - 0x090
+     - DUPLICATES
+     - RO
+     - counter
+   * - 0x094
+     - LATE_FRAMES
+     - RO
+     - counter
+   * - 0x098
+     - GAP_ROUNDS
+     - RO
+     - counter
+   * - 0x09C
+     - TIMEOUT_ROUNDS
+     - RO
+     - counter
+   * - 0x0A0
+     - WINDOWS
+     - RO
+     - committed windows
+   * - 0x0A4
+     - GRANTS
+     - RO
+     - T-injection grants
+   * - 0x0A8
+     - STALL_CYCLES
+     - RO
+     - cycles with stall high while enabled
+   * - 0x0AC
+     - FF_REQUESTS
+     - RO
+     - feed-forward requests accepted
+   * - 0x0C0
+     - IRQ_STATUS
+     - W1C
+     - [0] LOST, [1] DONE, [2] STALL (stall rose while enabled), [3]
+       FRAME_ERROR, [4] THROTTLE (level rose from 0), [5] HOT
+   * - 0x0C4
+     - IRQ_ENABLE
+     - RW
+     - same bits (0)
+
+Counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by core reset
+and CTRL.CLEAR_COUNTERS. STATUS.RUNNING is high from enable until the final
+window commits or the patch is lost. STATUS.DONE is high from the final
+commit until disable. ``o_irq`` is high while any bit is set in both
+IRQ_STATUS and IRQ_ENABLE.
+
+Reset
+-----
+
+Core reset
+~~~~~~~~~~
+
+A core reset clears every core register. While ``i_rst_n`` is low and after
+it, ``o_s_tready``, ``o_tinj_grant``, ``o_ff_req_ready``, ``o_ff_rsp_valid``
+and the trace valids are low, ``o_stall`` is high with reason DISABLED, and
+``o_patch_lost`` is low. Pending feed-forward requests are discarded without
+response. After the reset the instance runs its initialization pass, which
+clears every tagged RAM and each hot history in about 260 cycles while
+STATUS.INITIALIZING is set. The instance cannot be enabled during the pass.
+
+APB accesses to core registers that start while the core is in reset, or
+that are in flight when the core reset starts, complete at once with
+PSLVERR and read data zero. After the core reset ends, the core's ready
+indication takes up to three ``i_pclk`` cycles and two ``i_clk`` cycles to
+reach the APB side. An access that starts before then, including one in the
+first ``i_pclk`` cycle after the reset ends, completes with PSLVERR. The core
+ignores a request that was in flight across its reset, so no access is ever
+carried out late.
+
+APB reset
+~~~~~~~~~
+
+An APB reset alone leaves decoding and every core register untouched.
+``o_pready`` is high and ``o_pslverr`` low while ``i_presetn`` is low. A
+core-side access in flight when the APB reset starts completes with the
+address and data it started with, and its result is discarded. An access that
+starts in the first ``i_pclk`` cycle after the APB reset ends waits with
+``o_pready`` low until the previous access has finished on the core side, then
+completes normally. ``o_irq`` is low while either domain is in reset.
+
+Meeting requests
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Queue arrival and release in one cycle
+     - release first, then the arrival is judged against 256
+   * - Frame completing in the cycle the round timer expires
+     - timeout first, the frame is late
+   * - T-injection request in a cycle where stall rises
+     - no grant
+   * - Feed-forward request for a round committed in the same cycle
+     - answered from the commit, status OK
+   * - Feed-forward request in the cycle patch lost is raised
+     - LOST
+   * - Two fused-edge reports that merge into one root in one cycle
+     - the result of applying them in report order
+   * - Counter increment and CLEAR_COUNTERS in one cycle
+     - clear wins
+   * - IRQ_STATUS event and W1C of the same bit in one cycle
+     - the event wins, the bit stays set
+   * - Register write and a unit reading that register in one cycle
+     - the unit sees the new value from the next cycle
+   * - CTRL.ENABLE cleared while a window decodes
+     - the window is abandoned, nothing of it is committed
+   * - Patch lost and window commit in one cycle
+     - patch lost wins, the window is not committed
+
+Latency and throughput
+----------------------
+
+At d = 11 with 1% of stabilizers flipping per round, the mean decode time per
+window per type is at most 600 cycles, and the 99th-percentile feed-forward
+latency, from the last frame of the window that commits the requested round
+to the response, is at most 800 cycles. After a 40-round burst at 10%
+density, the queue depth peaks below 192 rounds and returns below
+THROTTLE_1.RELEASE within 400 rounds, and level 1 rises within 8 cycles of
+the depth reaching THROTTLE_1.RISE.

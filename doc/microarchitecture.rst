@@ -1,0 +1,495 @@
+Ambert-QEC microarchitecture
+============================
+
+The instance is a chain of units in the core clock domain, with the APB front
+end alone on ``i_pclk``. Types, widths and record layouts are defined once in
+``amb_pkg``, and every unit uses them. This document gives the units, the
+signals between them and the rules each side relies on. What is seen at the
+instance's ports is in the Ambert-QEC interface specification.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Copies
+     - Job
+   * - amb_ingest
+     - 1
+     - AXI4-Stream slave, frame checks, CRC, round sequencing, erased fill,
+       round and start timers, error pulses
+   * - amb_detect
+     - X, Z
+     - detection events, first and final layers, raw logical parity, hot
+       history and counters, time weights
+   * - amb_synq
+     - 1
+     - 256-round queue, record assembly, exact depth, overflow, release
+   * - amb_window
+     - 1
+     - launch and final rules, layer loading, commit filter, carried defects,
+       trace, budget timer
+   * - amb_decoder
+     - X, Z
+     - groups amb_graph, amb_grow, amb_root and amb_peel
+   * - amb_frame
+     - 1
+     - Pauli frame, observables, history, feed-forward FIFO and responses,
+       final outcome
+   * - amb_monitor
+     - 1
+     - throttle, grant pacing, stall and reason, sticky patch lost
+   * - amb_regs
+     - 1
+     - register file, counters, interrupts, instance state (clk)
+   * - amb_apb_bridge
+     - 1
+     - APB4 slave and request/acknowledge crossing (pclk)
+   * - amb_qec
+     - 1
+     - top, wiring only
+
+Shared modules: amb_pkg, amb_geom, amb_crc32, amb_ram_1p, amb_ram_2p,
+amb_sync, amb_fifo.
+
+Instance state
+--------------
+
+amb_regs owns the instance state and drives it to every unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``run``
+     - CTRL.ENABLE set, initialization done, patch not lost. Units clear
+       their experiment state while it is low.
+   * - ``start``
+     - one-cycle pulse in the first cycle of ``run`` after enable. Units
+       reset their round counters, carried defects and hot counts.
+   * - ``initializing``
+     - clear pass running, the AND of every unit's ``o_init_done`` low
+   * - ``patch_lost``
+     - from amb_monitor, sticky
+
+A unit that sees ``run`` low abandons its work within one cycle and returns
+to idle, keeping no pending output.
+
+Shared modules
+--------------
+
+amb_geom
+~~~~~~~~
+
+Combinational tables indexed by the runtime distance and a stabilizer type,
+built from constant functions (no generated file). For ancilla a it gives the
+plaquette, the four data qubits (or none), the neighbour ancilla and data
+qubit of each space slot, whether the slot exists, the boundary qubit mask
+and the canonical boundary qubit, and the number of ancillas. For the logical
+operators it gives the row-0 and column-0 masks. The function
+``amb_geom`` and the reference model's geometry are independent
+implementations of the Code geometry section of the interface specification
+and are compared by a unit test at every distance.
+
+amb_crc32
+~~~~~~~~~
+
+One 32-bit word per cycle, reflected CRC-32 with polynomial 0xEDB88320,
+initial value 0xFFFFFFFF and final inversion, bytes taken least significant
+first, equal to zlib's ``crc32``.
+
+amb_ram_1p and amb_ram_2p
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Synchronous RAMs with one or two read/write ports, bit-mask writes, and read
+data one cycle after the address. Parameters WORDS and WIDTH. Arrays of more
+than 4,096 bits map to the kit's sg13g2_sram macros in synthesis (DLY tied
+to 1, BIST ports tied off inside the wrapper), smaller ones to flops. The
+simulation model returns X after a write and read of one address on the two
+ports of amb_ram_2p in the same cycle, and powers up with random contents.
+Callers register read data before any logic wider than a mux.
+
+amb_sync and amb_fifo
+~~~~~~~~~~~~~~~~~~~~~
+
+amb_sync is a two-flop synchronizer with a reset value parameter. amb_fifo is
+a synchronous valid/ready FIFO with parameters WIDTH and DEPTH, flop storage,
+and a count output.
+
+Ingest to detection
+-------------------
+
+amb_ingest presents one ``round_rec_t`` at a time with ``o_rec_valid``. It is
+taken when both detection units are ready in the same cycle (the top ANDs the
+two readies). Each detection unit is then busy for a fixed number of cycles
+and raises ``o_valid`` for one cycle with its ``detect_out_t``. Both units
+have the same latency, so their outputs are valid in the same cycle.
+
+.. list-table:: amb_ingest
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_s_tvalid``, ``o_s_tready``, ``i_s_tdata``, ``i_s_tlast``
+     - 
+     - 
+     - syndrome stream
+   * - ``i_run``, ``i_start``, ``i_enable``, ``i_patch_lost``
+     - in
+     - 1
+     - instance state; ``i_enable`` is CTRL.ENABLE
+   * - ``i_distance``
+     - in
+     - DIST_W
+     - CONFIG.DISTANCE
+   * - ``i_round_timeout``, ``i_start_timeout``, ``i_link_limit``
+     - in
+     - 16, 32, 8
+     - registers
+   * - ``o_rec_valid``, ``i_rec_ready``, ``o_rec``
+     - 
+     - round_rec_t
+     - record to detection
+   * - ``o_first_round``
+     - out
+     - 1
+     - pulse when round 0 is handed to detection
+   * - ``o_lost_link``, ``o_lost_start``
+     - out
+     - 1
+     - patch-lost event pulses
+   * - ``o_count_ok``, ``o_count_crc``, ``o_count_length``,
+       ``o_count_header``, ``o_count_duplicate``, ``o_count_late``,
+       ``o_count_timeout``
+     - out
+     - 1
+     - counter pulses
+   * - ``o_count_gap``
+     - out
+     - 1
+     - pulse per gap round inserted
+
+.. list-table:: amb_detect (parameter TYPE)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_run``, ``i_start``
+     - in
+     - 1
+     - instance state
+   * - ``i_distance``, ``i_init_basis``, ``i_hot_threshold``
+     - in
+     - 
+     - registers
+   * - ``i_valid``, ``o_ready``, ``i_rec``
+     - 
+     - round_rec_t
+     - record in
+   * - ``o_valid``, ``o_out``
+     - out
+     - detect_out_t
+     - result, one cycle, no backpressure
+   * - ``o_hot_rise``
+     - out
+     - 1
+     - pulse when an ancilla becomes hot
+   * - ``o_init_done``
+     - out
+     - 1
+     - hot history cleared after reset
+
+``detect_out_t`` carries the record's status, basis, the type's events,
+time weights and hot flags, the raw logical parity (nonzero only in the type
+that the FINAL basis measures) and the data qubits' leakage and erasure
+flags.
+
+Queue
+-----
+
+.. list-table:: amb_synq
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_run``
+     - in
+     - 1
+     - queue is emptied while low
+   * - ``i_wr_valid``, ``i_wr_x``, ``i_wr_z``
+     - in
+     - detect_out_t
+     - write of one round
+   * - ``i_rd_valid``, ``i_rd_offset``
+     - in
+     - 8
+     - read of the record at offset from the oldest held
+   * - ``o_rd_valid``, ``o_rd_rec``
+     - out
+     - queue_rec_t
+     - read data, two cycles after the request
+   * - ``i_release``, ``i_release_count``
+     - in
+     - LAYER_W
+     - release the oldest rounds
+   * - ``o_depth``
+     - out
+     - DEPTH_W
+     - rounds held
+   * - ``o_newest_final``
+     - out
+     - 1
+     - the newest record held is FINAL
+   * - ``o_overflow``
+     - out
+     - 1
+     - patch-lost event pulse
+
+Window manager and decoders
+---------------------------
+
+amb_window tracks the round at the head of the queue (the first round of the
+next window). It reads records in order, turns each into one
+``layer_load_t`` per type and hands them to both decoders as soon as the
+previous window has committed. When the launch or final rule holds and the
+window's layers are loaded, it pulses ``launch`` with each type's
+``window_shape_t``. The decoders run, stream every corrected tree edge as a
+``correction_t`` (kind SPACE or TIME and layer, order free), and pulse
+``done`` with a status. The window manager filters the commit region,
+updates the carried defects, drives the trace ports and the frame tracker,
+and releases the queue.
+
+``layer_load_t`` carries the layer number, the events after the carry XOR,
+every ancilla's time weight (the edge to the next layer) and every data
+qubit's space weight. ``window_shape_t`` gives the number of layers, whether
+layer 0 is absent with a DOWN edge of layer 1 to B (``bottom_open``), and
+whether the top layer's UP edge goes to B (``top_open``).
+
+.. list-table:: amb_decoder (parameters TYPE, LANES)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_distance``, ``i_cluster_cap``
+     - in
+     - 
+     - registers
+   * - ``i_run``
+     - in
+     - 1
+     - abandon the window while low
+   * - ``i_open``
+     - in
+     - 1
+     - pulse, new window: advances the window tag
+   * - ``i_load_valid``, ``o_load_ready``, ``i_load``
+     - 
+     - layer_load_t
+     - one layer per transfer
+   * - ``i_launch``, ``i_shape``
+     - in
+     - window_shape_t
+     - pulse, start decoding the loaded layers
+   * - ``o_corr_valid``, ``i_corr_ready``, ``o_corr``
+     - 
+     - correction_t
+     - corrections
+   * - ``o_done``, ``o_status``
+     - out
+     - decode_status_e
+     - pulse after the last correction
+   * - ``o_busy``
+     - out
+     - 1
+     - between launch and done
+   * - ``o_init_done``
+     - out
+     - 1
+     - tagged RAMs cleared after reset
+
+Inside the decoder, amb_grow reads and writes the node store of amb_graph,
+asks amb_root for the activity of each frontier node's cluster, and sends
+fused-edge reports to amb_root in canonical order, up to LANES a cycle.
+amb_root applies them in lane order, and sends each tree edge (node and slot)
+to amb_peel.
+
+.. list-table:: amb_window
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_run``, ``i_start``
+     - in
+     - 1
+     - instance state
+   * - ``i_distance``, ``i_init_basis``, ``i_window_budget``
+     - in
+     - 
+     - registers
+   * - queue read and release, ``i_depth``, ``i_newest_final``
+     - 
+     - 
+     - to amb_synq
+   * - ``o_open``, ``o_load_valid``, ``i_load_ready_x``,
+       ``i_load_ready_z``, ``o_load_x``, ``o_load_z``, ``o_launch``,
+       ``o_shape_x``, ``o_shape_z``
+     - out
+     - 
+     - to both decoders
+   * - ``i_corr_*_x``, ``i_corr_*_z``, ``i_done_x``, ``i_done_z``,
+       ``i_status_x``, ``i_status_z``
+     - in
+     - 
+     - from both decoders
+   * - ``o_trace_x_valid``, ``o_trace_x``, ``o_trace_z_valid``, ``o_trace_z``
+     - out
+     - trace_t
+     - committed corrections and markers, also to amb_frame
+   * - ``o_final_valid``, ``o_final_round``, ``o_final_basis``,
+       ``o_final_raw``
+     - out
+     - 
+     - pulse before the final window's markers
+   * - ``o_window_launch``, ``o_window_commit``
+     - out
+     - 1
+     - pulses to amb_monitor and the counters
+   * - ``o_commit_round``, ``o_commit_any``
+     - out
+     - 32, 1
+     - last committed round and whether any round is committed
+   * - ``o_done``
+     - out
+     - 1
+     - level, final window committed
+   * - ``o_lost_budget``, ``o_lost_capped``
+     - out
+     - 1
+     - patch-lost event pulses
+
+Frame tracker
+-------------
+
+amb_frame takes both trace streams every cycle. It toggles the frame bits of
+SPACE entries, accumulates each window's observable changes per round, and on
+the marker writes O_Z and O_X for each committed round into a 256-entry
+history. The feed-forward FIFO holds 16 requests, and the head is answered as
+soon as its status is decided.
+
+.. list-table:: amb_frame
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_run``, ``i_start``, ``i_enable``, ``i_patch_lost``
+     - in
+     - 1
+     - instance state
+   * - ``i_distance``
+     - in
+     - DIST_W
+     - register
+   * - ``i_trace_x_valid``, ``i_trace_x``, ``i_trace_z_valid``,
+       ``i_trace_z``
+     - in
+     - trace_t
+     - committed corrections and markers
+   * - ``i_final_valid``, ``i_final_round``, ``i_final_basis``,
+       ``i_final_raw``
+     - in
+     - 
+     - FINAL record of the final window
+   * - feed-forward request and response
+     - 
+     - 
+     - instance ports
+   * - ``o_final_valid``, ``o_final_basis``, ``o_final_outcome``,
+       ``o_final_raw``
+     - out
+     - 1
+     - FINAL_OUTCOME register, valid until ``i_start``
+   * - ``o_count_request``
+     - out
+     - 1
+     - counter pulse
+
+Backlog monitor
+---------------
+
+.. list-table:: amb_monitor
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_enable``, ``i_initializing``, ``i_start``
+     - in
+     - 1
+     - instance state
+   * - ``i_first_round``
+     - in
+     - 1
+     - round 0 entered the queue (releases NO_LINK)
+   * - ``i_depth``
+     - in
+     - DEPTH_W
+     - queue depth
+   * - ``i_window_launch``, ``i_window_commit``
+     - in
+     - 1
+     - window events
+   * - ``i_lost_event``
+     - in
+     - LOST_CAUSES
+     - patch-lost event pulses by cause
+   * - threshold and spacing registers, ``i_distance``, ``i_round_period``
+     - in
+     - 
+     - registers
+   * - ``i_tinj_req``, ``o_tinj_grant``
+     - 
+     - 1
+     - instance ports
+   * - ``o_throttle_level``, ``o_stall``, ``o_stall_reason``,
+       ``o_patch_lost``
+     - out
+     - 
+     - instance ports, registered
+   * - ``o_lost_cause``
+     - out
+     - LOST_CAUSES
+     - sticky causes
+   * - ``o_avg_decode``, ``o_max_decode``, ``o_peak_depth``
+     - out
+     - 
+     - status registers
+
+Registers and crossing
+----------------------
+
+amb_apb_bridge holds the address, direction, write data and strobes of an
+access in ``i_pclk`` registers without reset, loaded only when an access
+starts, which needs both the request and the synchronized acknowledge low
+and the core ready. It raises a level request. amb_regs synchronizes the
+request, performs the access once on its rising edge, and raises a level
+acknowledge with the read data and error, which it holds until the request
+falls. The core ready indication is a core register that is low in core reset
+and high one cycle after it, synchronized to ``i_pclk``. After a core reset,
+amb_regs ignores the request until it has seen it low. The bridge ends an
+access with PSLVERR at once while it sees the core not ready.

@@ -1,0 +1,203 @@
+// Ambert-QEC shared types
+
+package amb_pkg;
+
+  // Code size
+  localparam int unsigned MIN_DISTANCE = 3;
+  localparam int unsigned MAX_DISTANCE = 11;
+  localparam int unsigned DIST_W = 4;
+  localparam int unsigned MAX_DATA = MAX_DISTANCE * MAX_DISTANCE;
+  localparam int unsigned MAX_ANC = (MAX_DATA - 1) / 2;
+  localparam int unsigned MAX_QUBITS = 2 * MAX_DATA - 1;
+  localparam int unsigned DATA_W = 7;
+  localparam int unsigned ANC_W = 6;
+  localparam int unsigned QUBIT_W = 8;
+
+  // Stabilizer types
+  typedef enum logic {
+    TYPE_X = 1'b0,
+    TYPE_Z = 1'b1
+  } stab_type_e;
+
+  // Measurement and initialisation basis
+  typedef enum logic {
+    BASIS_Z = 1'b0,
+    BASIS_X = 1'b1
+  } basis_e;
+
+  // Rounds and queue
+  localparam int unsigned ROUND_W = 32;
+  localparam int unsigned QUEUE_ROUNDS = 256;
+  localparam int unsigned QUEUE_ADDR_W = 8;
+  localparam int unsigned DEPTH_W = 9;
+
+  // Frame format
+  localparam int unsigned WORD_W = 32;
+  localparam logic [7:0] FRAME_MAGIC = 8'hA5;
+  localparam int unsigned HDR_TYPE_LSB = 0;
+  localparam int unsigned HDR_TYPE_W = 4;
+  localparam int unsigned HDR_DIST_LSB = 8;
+  localparam int unsigned HDR_BASIS_BIT = 12;
+  localparam int unsigned HDR_MAGIC_LSB = 24;
+  localparam logic [HDR_TYPE_W-1:0] FRAME_ROUND = 4'h1;
+  localparam logic [HDR_TYPE_W-1:0] FRAME_FINAL = 4'h2;
+  localparam int unsigned SYND_WORDS_MAX = (MAX_DATA + WORD_W - 1) / WORD_W;
+  localparam int unsigned FLAG_WORDS_MAX = (MAX_QUBITS + WORD_W - 1) / WORD_W;
+  localparam int unsigned FRAME_WORDS_MAX = 3 + SYND_WORDS_MAX + 2 * FLAG_WORDS_MAX;
+
+  // Window and graph geometry
+  localparam int unsigned LAYER_W = 5;
+  localparam int unsigned MAX_LAYERS = 2 * MAX_DISTANCE;
+  localparam int unsigned ANC_SLOTS = 1 << ANC_W;
+  localparam int unsigned NODE_W = LAYER_W + ANC_W;
+  localparam int unsigned NODE_COUNT = MAX_LAYERS * ANC_SLOTS;
+  localparam logic [NODE_W-1:0] BOUNDARY_NODE = {LAYER_W'(MAX_LAYERS), ANC_W'(0)};
+  localparam int unsigned LANES = 4;
+  localparam int unsigned EPOCH_W = 3;
+
+  // Edge slots of a node
+  localparam int unsigned SLOT_COUNT = 7;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned SPACE_SLOTS = 4;
+  typedef enum logic [SLOT_W-1:0] {
+    SLOT_NW    = 3'd0,
+    SLOT_NE    = 3'd1,
+    SLOT_SW    = 3'd2,
+    SLOT_SE    = 3'd3,
+    SLOT_BOUND = 3'd4,
+    SLOT_DOWN  = 3'd5,
+    SLOT_UP    = 3'd6
+  } slot_e;
+
+  // Edge weights in half-edges
+  localparam int unsigned WEIGHT_W = 2;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_ERASED = 2'd0;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_LEAKED = 2'd1;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_NORMAL = 2'd2;
+
+  // Round status
+  typedef enum logic [1:0] {
+    ROUND_NORMAL = 2'd0,
+    ROUND_ERASED = 2'd1,
+    ROUND_FINAL  = 2'd2
+  } round_status_e;
+
+  // Ingest to detection
+  typedef struct packed {
+    logic [ROUND_W-1:0]    round;
+    round_status_e         status;
+    basis_e                basis;
+    logic [MAX_ANC-1:0]    synd_x;
+    logic [MAX_ANC-1:0]    synd_z;
+    logic [MAX_DATA-1:0]   data_bits;
+    logic [MAX_QUBITS-1:0] leak;
+    logic [MAX_QUBITS-1:0] erase;
+  } round_rec_t;
+
+  // Detection of one type
+  typedef struct packed {
+    round_status_e                    status;
+    basis_e                           basis;
+    logic                             raw_parity;
+    logic [MAX_ANC-1:0]               events;
+    logic [MAX_ANC-1:0][WEIGHT_W-1:0] time_weight;
+    logic [MAX_ANC-1:0]               hot;
+    logic [MAX_DATA-1:0]              data_leak;
+    logic [MAX_DATA-1:0]              data_erase;
+  } detect_out_t;
+
+  // Syndrome queue record
+  typedef struct packed {
+    round_status_e                    status;
+    basis_e                           basis;
+    logic                             raw_parity;
+    logic [MAX_ANC-1:0]               events_x;
+    logic [MAX_ANC-1:0]               events_z;
+    logic [MAX_ANC-1:0][WEIGHT_W-1:0] time_weight_x;
+    logic [MAX_ANC-1:0][WEIGHT_W-1:0] time_weight_z;
+    logic [MAX_DATA-1:0]              data_leak;
+    logic [MAX_DATA-1:0]              data_erase;
+  } queue_rec_t;
+  localparam int unsigned QUEUE_REC_W = $bits(queue_rec_t);
+
+  // Window to decoder, one layer
+  typedef struct packed {
+    logic [LAYER_W-1:0]                layer;
+    logic [MAX_ANC-1:0]                events;
+    logic [MAX_ANC-1:0][WEIGHT_W-1:0]  time_weight;
+    logic [MAX_DATA-1:0][WEIGHT_W-1:0] space_weight;
+  } layer_load_t;
+
+  // Window shape for a decoder
+  typedef struct packed {
+    logic [LAYER_W-1:0] layers;
+    logic               bottom_open;
+    logic               top_open;
+  } window_shape_t;
+
+  // Decoder corrections
+  typedef enum logic [1:0] {
+    CORR_SPACE  = 2'd0,
+    CORR_TIME   = 2'd1,
+    CORR_MARKER = 2'd2
+  } corr_kind_e;
+
+  typedef struct packed {
+    corr_kind_e         kind;
+    logic [LAYER_W-1:0] layer;
+    logic [DATA_W-1:0]  index;
+  } correction_t;
+
+  typedef enum logic [1:0] {
+    DECODE_OK     = 2'd0,
+    DECODE_CAPPED = 2'd1
+  } decode_status_e;
+
+  // Trace port
+  typedef struct packed {
+    corr_kind_e         kind;
+    logic [ROUND_W-1:0] round;
+    logic [DATA_W-1:0]  index;
+  } trace_t;
+
+  // Feed-forward
+  localparam int unsigned FF_TAG_W = 8;
+  localparam int unsigned FF_FIFO_DEPTH = 16;
+  localparam int unsigned OBS_HISTORY = 256;
+  typedef enum logic [1:0] {
+    FF_OK      = 2'd0,
+    FF_LOST    = 2'd1,
+    FF_EXPIRED = 2'd2,
+    FF_INVALID = 2'd3
+  } ff_status_e;
+
+  // Backlog monitor
+  localparam int unsigned THROTTLE_LEVELS = 4;
+  localparam int unsigned THROTTLE_W = 3;
+  localparam int unsigned CYCLE_W = 16;
+  localparam int unsigned AVG_SHIFT_W = 3;
+
+  typedef enum logic [2:0] {
+    STALL_NONE     = 3'd0,
+    STALL_LOST     = 3'd1,
+    STALL_DISABLED = 3'd2,
+    STALL_INIT     = 3'd3,
+    STALL_NO_LINK  = 3'd4,
+    STALL_DEPTH    = 3'd5,
+    STALL_TIME     = 3'd6
+  } stall_reason_e;
+
+  // Patch-lost causes
+  localparam int unsigned LOST_CAUSES = 5;
+  localparam int unsigned LOST_OVERFLOW = 0;
+  localparam int unsigned LOST_BUDGET = 1;
+  localparam int unsigned LOST_CAPPED = 2;
+  localparam int unsigned LOST_LINK = 3;
+  localparam int unsigned LOST_START = 4;
+
+  // Register file
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+
+endpackage
