@@ -1,0 +1,82 @@
+# Synthesis of the full design
+
+set top      $::env(SYNTH_TOP)
+set out_dir  $::env(SYNTH_DIR)
+set threads  $::env(SYNTH_THREADS)
+
+# Expand a file list, paths relative to the list under -F
+proc read_filelist {path files_var includes_var} {
+  upvar $files_var files
+  upvar $includes_var includes
+  set dir [file dirname $path]
+  set handle [open $path]
+  set text [read $handle]
+  close $handle
+  regsub -all -line {(//|#).*$} $text {} text
+  set words [regexp -all -inline {\S+} $text]
+  for {set i 0} {$i < [llength $words]} {incr i} {
+    set word [lindex $words $i]
+    switch -glob -- $word {
+      -F {
+        incr i
+        read_filelist [file join $dir [lindex $words $i]] files includes
+      }
+      -f {
+        incr i
+        read_filelist [lindex $words $i] files includes
+      }
+      +incdir+* {
+        foreach include [lrange [split $word +] 2 end] {
+          if {$include ne ""} {
+            lappend includes [file join $dir $include]
+          }
+        }
+      }
+      -* {
+        error "unsupported option $word in $path"
+      }
+      default {
+        lappend files [file join $dir $word]
+      }
+    }
+  }
+}
+
+set files {}
+set includes {}
+read_filelist $::env(SYNTH_FILELIST) files includes
+puts "synth: $top from [llength $files] files"
+
+# Read libraries, slow corner, macros last
+set_thread_count $threads
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+read_lef -tech $::env(SYNTH_LEF)
+foreach lef $::env(SYNTH_CELL_LEFS) {
+  read_lef -library $lef
+}
+
+# Read the design
+set options {}
+foreach include $includes {
+  lappend options -include $include
+}
+read_rtl -top $top -ignore_assertions {*}$options $files
+
+# Keep register polarity so that the equivalence check can pair registers
+set_design_rules -same_polarity -no_loops
+
+link_design $top
+read_sdc $::env(SYNTH_SDC)
+
+# Build
+synthesize -stages $out_dir/stages
+report_results
+report_results > $out_dir/results.txt
+report_cell_usage > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
+report_checks -path_count 20 > $out_dir/timing.txt
+report_worst_slack -max > $out_dir/worst_slack.txt
+write_netlist $out_dir/$top.v
+puts "synth: netlist $out_dir/$top.v"

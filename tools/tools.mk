@@ -1,0 +1,58 @@
+# Tool command lines
+
+# Simulator, with {fields} that the test runner fills in
+SIM              := poppy sim
+SIM_FLAGS        := --timescale 1ns/1ps --threads 1
+SIM_FILELIST     := -F {file}
+SIM_DEFINE       := -D {define}
+SIM_TOP          := --top {top}
+SIM_SEED         := --seed {seed}
+SIM_RANDOM_STATE := --two-state=random:{seed} --two-state-module {module}
+SIM_FAIL_REGEX   := ^(ERROR|FATAL|%Error|%Fatal)
+SIM_VERSION      := poppy --version
+
+# Elaboration check
+ELAB             := gatesyn lint
+ELAB_FLAGS       := --rules chip --no-latches
+ELAB_MACRO_FLAGS  = $(addprefix --ours ,$(SRAM_MODELS)) $(addprefix --blackbox ,$(SRAM_MACROS))
+ELAB_CMD          = $(ELAB) $(ELAB_FLAGS) $(ELAB_MACRO_FLAGS) --top $(1) -F $(2)
+
+# Synthesis
+SYNTH            := gatesyn
+SYNTH_SCRIPT     := tools/synth.tcl
+SYNTH_THREADS    ?= $(JOBS)
+SYNTH_CMD         = $(SYNTH) --run-record $(SYNTH_DIR)/run.json $(SYNTH_SCRIPT)
+SYNTH_VERSION    := gatesyn --version
+
+# Router
+PNR_EXE           = $(shell command -v laypnr)
+PNR_FLOW          = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE)
+PNR_VERSION      := laypnr --version
+
+# Equivalence check
+EQUIV_HOOK       := tools/equiv.sh
+EQUIV_VERSION    := eqcheck --version
+
+# Verilator lint and coverage
+VERILATOR        ?= verilator
+VERILATOR_COV    ?= verilator_coverage
+VLT_LINT_FLAGS   := --lint-only -Wall --quiet-stats --timescale 1ns/1ps
+VLT_BUILD        := $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user \
+                    --x-assign unique --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint \
+                    -Wno-style -j {jobs} --top-module {top} -Mdir {dir}
+VLT_FILELIST     := -F {file}
+VLT_DEFINE       := -D{define}
+VLT_BINARY       := {dir}/V{top}
+VLT_RUN_FLAGS    := +verilator+seed+{seed} +verilator+coverage+file+{coverage}
+VLT_RANDOM_STATE := +verilator+rand+reset+2
+
+# slang
+SLANG            ?= slang
+SLANG_FLAGS      := -Wextra -Werror --quiet
+
+# Verible
+VERIBLE_FORMAT   ?= verible-verilog-format
+VERIBLE_FLAGS    := --flagfile=.verible-format --failsafe_success=false
+
+# Formal
+SBY              ?= sby
