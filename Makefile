@@ -1,0 +1,215 @@
+# Ambert-QEC build and test
+
+SHELL       := bash
+.SHELLFLAGS := -o pipefail -c
+
+ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD  ?= build
+JOBS   ?= $(shell nproc 2>/dev/null || echo 2)
+PYTHON ?= python3
+
+include $(ROOT)/tools/tools.mk
+
+# Design
+TOP             ?= amb_qec
+TOP_FILELIST    ?= rtl/$(TOP).f
+COMMON_FILELIST := rtl/amb_common.f
+LINT_WAIVERS    := rtl/lint_waivers.vlt
+
+# Check the whole design once it has a top, else each shared module alone
+ifneq ($(wildcard $(TOP_FILELIST)),)
+DESIGN_BUILDS ?= $(TOP):$(TOP_FILELIST)
+else ifneq ($(wildcard $(COMMON_FILELIST)),)
+COMMON_SOURCES := $(filter %.sv,$(shell sed -e 's://.*::' -e 's:#.*::' $(COMMON_FILELIST)))
+DESIGN_BUILDS  ?= $(foreach module,$(filter-out %_pkg,$(basename $(notdir $(COMMON_SOURCES)))),$(module):$(COMMON_FILELIST))
+endif
+
+# Process kit
+SG13G2         = $(PDK_ROOT)/ihp-sg13g2/libs.ref
+STDCELL_DIR    = $(SG13G2)/sg13g2_stdcell
+SRAM_DIR       = $(SG13G2)/sg13g2_sram
+SLOW_CORNER   := slow_1p08V_125C
+SRAM_MODELS    = $(if $(PDK_ROOT),$(wildcard $(SRAM_DIR)/verilog/*.v))
+SRAM_MACROS    = $(basename $(notdir $(filter $(SRAM_DIR)/verilog/RM_IHPSG13_%,$(filter-out %behavioral%,$(SRAM_MODELS)))))
+SRAM_USED      = $(sort $(shell grep -ohE 'RM_IHPSG13_[0-9A-Za-z_]+' rtl/*.sv 2>/dev/null))
+TECH_LEF       = $(STDCELL_DIR)/lef/sg13g2_tech.lef
+CELL_LEFS      = $(STDCELL_DIR)/lef/sg13g2_stdcell.lef $(foreach macro,$(SRAM_USED),$(SRAM_DIR)/lef/$(macro).lef)
+SYNTH_LIBS     = $(STDCELL_DIR)/lib/sg13g2_stdcell_$(SLOW_CORNER).lib \
+                 $(foreach macro,$(SRAM_USED),$(SRAM_DIR)/lib/$(macro)_$(SLOW_CORNER).lib)
+
+# Tests
+TEST_ROOTS     ?= dv
+KNOWN_FAILURES ?= dv/known_failures.txt
+MODEL_TESTS    ?= dv/model/tests
+TESTS          ?=
+RANDOM_STATE   ?=
+COV_MIN        ?= 90
+RUNNER          = $(PYTHON) dv/run_tests.py --build $(BUILD) -j $(JOBS) \
+                  --known-failures $(KNOWN_FAILURES) --model-tests $(MODEL_TESTS) \
+                  $(if $(TESTS),--filter '$(TESTS)') $(if $(RANDOM_STATE),--random-state $(RANDOM_STATE))
+VLT_COVERAGE_WAIVERS := $(ROOT)/dv/coverage_waivers.vlt
+
+export SIM SIM_FLAGS SIM_FILELIST SIM_DEFINE SIM_TOP SIM_SEED SIM_RANDOM_STATE SIM_FAIL_REGEX
+export VLT_BUILD VLT_FILELIST VLT_DEFINE VLT_BINARY VLT_RUN_FLAGS VLT_RANDOM_STATE VLT_COVERAGE_WAIVERS
+
+# Implementation
+SYNTH_DIR       = $(BUILD)/synth
+SYNTH_SDC      ?= syn/$(TOP).sdc
+PNR_CONFIG     ?= syn/config.mk
+PNR_DIR         = $(BUILD)/pnr
+EQUIV_CLOCKS   ?= i_clk i_pclk
+MUTANTS_SCRIPT ?= mutants/run_mutants.py
+FORMAL_DIR     ?= formal
+
+SV_FILES = $(shell find rtl dv \( -name '*.sv' -o -name '*.svh' \) -not -path 'dv/tests/fixtures/*' 2>/dev/null | sort)
+
+.PHONY: help lint test list-tests elab coverage formal mutants check-kit synth equiv pnr format format-fix versions clean
+
+help:
+	@echo "make lint        Verilator and slang lint of each design build"
+	@echo "make test        every registered test (TESTS=glob, RANDOM_STATE=seed, TEST_ROOTS=dirs)"
+	@echo "make elab        synthesis read of the design: no latch, loop, undriven or multiply driven net"
+	@echo "make coverage    Verilator line and branch coverage of the Verilator-capable tests"
+	@echo "make formal      every formal/*.sby job"
+	@echo "make mutants     mutation run"
+	@echo "make synth       synthesis of the full design at the slow corner"
+	@echo "make equiv       equivalence of the synthesized netlist against the RTL"
+	@echo "make pnr         synthesis, place and route, and equivalence of the routed netlist"
+	@echo "make format      Verible format check (format-fix rewrites the files)"
+	@echo "make versions    versions of the tools"
+	@echo "make clean       remove $(BUILD)/"
+
+# Lint
+
+lint:
+	@test -n "$(DESIGN_BUILDS)" || { echo "lint: no design file list ($(TOP_FILELIST) or $(COMMON_FILELIST))"; exit 1; }
+	@status=0; \
+	for build in $(DESIGN_BUILDS); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  echo "lint: verilator $$top"; \
+	  $(VERILATOR) $(VLT_LINT_FLAGS) --top-module $$top $(LINT_WAIVERS) -F $$list || status=1; \
+	  echo "lint: slang $$top"; \
+	  $(SLANG) $(SLANG_FLAGS) --top $$top -F $$list || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "lint: FAIL"; exit 1; fi; \
+	echo "lint: PASS on $(words $(DESIGN_BUILDS)) design builds"
+
+# Tests
+
+test:
+	$(RUNNER) --summary $(BUILD)/tests/summary.txt $(TEST_ROOTS)
+
+list-tests:
+	@$(RUNNER) --list $(TEST_ROOTS)
+
+# Elaboration
+
+elab:
+	@test -n "$(DESIGN_BUILDS)" || { echo "elab: no design file list ($(TOP_FILELIST) or $(COMMON_FILELIST))"; exit 1; }
+	@status=0; \
+	for build in $(DESIGN_BUILDS); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  echo "elab: $$top"; \
+	  $(call ELAB_CMD,$$top,$$list) || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "elab: FAIL"; exit 1; fi; \
+	echo "elab: PASS on $(words $(DESIGN_BUILDS)) design builds"
+
+# Coverage
+
+coverage:
+	rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated
+	$(RUNNER) --coverage $(TEST_ROOTS)
+	$(VERILATOR_COV) --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/dat/*.dat
+	$(VERILATOR_COV) --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/merged.dat
+	$(VERILATOR_COV) --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
+	  $(BUILD)/coverage/merged.dat | tee $(BUILD)/coverage/summary.txt
+	@awk -v min=$(COV_MIN) '/^ *(line|branch) *:/ { sub("%", "", $$3); seen++; \
+	    printf "coverage: %s %.1f%% (minimum %d%%)\n", $$1, $$3, min; if ($$3 + 0 < min) low++ } \
+	  END { if (seen != 2) { print "coverage: no line and branch figures"; exit 1 } \
+	    if (low) { print "coverage: FAIL"; exit 1 } print "coverage: PASS" }' $(BUILD)/coverage/summary.txt
+
+# Formal
+
+formal:
+	@jobs="$(wildcard $(FORMAL_DIR)/*.sby)"; \
+	test -n "$$jobs" || { echo "formal: no job in $(FORMAL_DIR)/"; exit 1; }; \
+	mkdir -p $(BUILD)/formal; status=0; \
+	for job in $$jobs; do \
+	  name=$$(basename $$job .sby); \
+	  echo "formal: $$name"; \
+	  if (cd $$(dirname $$job) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby) \
+	    > $(BUILD)/formal/$$name.log 2>&1; then \
+	    grep -h "DONE (" $(BUILD)/formal/$$name.log | sed 's/^SBY [0-9:]* /formal:   /'; \
+	    echo "formal: $$name PASS"; \
+	  else \
+	    echo "formal: $$name FAIL, see $(BUILD)/formal/$$name.log"; tail -n 20 $(BUILD)/formal/$$name.log; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+# Mutation
+
+mutants:
+	@test -f $(MUTANTS_SCRIPT) || { echo "mutants: $(MUTANTS_SCRIPT) is missing"; exit 1; }
+	MUTANTS_BUILD=$(BUILD)/mutants JOBS=$(JOBS) $(PYTHON) $(MUTANTS_SCRIPT)
+
+# Implementation
+
+check-kit:
+	@test -n "$(PDK_ROOT)" -a -d "$(SG13G2)" || { echo "PDK_ROOT must name the folder that holds ihp-sg13g2"; exit 1; }
+
+synth: check-kit
+	@test -f $(TOP_FILELIST) || { echo "synth: $(TOP_FILELIST) is missing"; exit 1; }
+	@test -f $(SYNTH_SDC) || { echo "synth: $(SYNTH_SDC) is missing"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)
+	SYNTH_TOP=$(TOP) SYNTH_FILELIST=$(TOP_FILELIST) SYNTH_DIR=$(SYNTH_DIR) SYNTH_THREADS=$(SYNTH_THREADS) \
+	SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEF=$(TECH_LEF) SYNTH_CELL_LEFS='$(CELL_LEFS)' SYNTH_SDC=$(SYNTH_SDC) \
+	  $(SYNTH_CMD) 2>&1 | tee $(SYNTH_DIR)/synth.log
+
+equiv: synth
+	$(EQUIV_HOOK) $(TOP) $(TOP_FILELIST) $(SYNTH_DIR)/$(TOP).v $(SYNTH_DIR)/stages $(BUILD)/equiv/synth \
+	  $(EQUIV_CLOCKS) -- $(SYNTH_LIBS)
+
+pnr: synth
+	@test -f $(PNR_CONFIG) || { echo "pnr: $(PNR_CONFIG) is missing"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	cd $(PNR_DIR) && $(PNR_FLOW) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(TOP).v) 2>&1 | tee $(abspath $(PNR_DIR))/pnr.log
+	@routed=$$(find $(PNR_DIR)/results -name 6_final.v | head -n 1); \
+	test -n "$$routed" || { echo "pnr: no routed netlist"; exit 1; }; \
+	$(EQUIV_HOOK) $(TOP) $(TOP_FILELIST) $$routed $(SYNTH_DIR)/stages $(BUILD)/equiv/routed \
+	  $(EQUIV_CLOCKS) -- $(SYNTH_LIBS)
+
+# Format
+
+format:
+	@test -n "$(SV_FILES)" || { echo "format: no SystemVerilog file in rtl/ or dv/"; exit 1; }
+	@mkdir -p $(BUILD); status=0; \
+	for file in $(SV_FILES); do \
+	  if ! $(VERIBLE_FORMAT) $(VERIBLE_FLAGS) $$file > $(BUILD)/format.sv; then \
+	    echo "$$file: cannot be formatted"; status=1; \
+	  elif ! cmp -s $(BUILD)/format.sv $$file; then \
+	    echo "$$file: needs formatting"; status=1; \
+	  fi; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "format: FAIL, run make format-fix"; exit 1; fi; \
+	echo "format: PASS on $(words $(SV_FILES)) files"
+
+format-fix:
+	$(VERIBLE_FORMAT) $(VERIBLE_FLAGS) --inplace $(SV_FILES)
+
+versions:
+	@$(SIM_VERSION)
+	@$(SYNTH_VERSION)
+	@$(PNR_VERSION)
+	@$(EQUIV_VERSION)
+	@$(VERILATOR) --version
+	@$(SLANG) --version
+	@$(VERIBLE_FORMAT) --version | head -n 1
+	@$(SBY) --version
+	@$(PYTHON) --version
+
+clean:
+	rm -rf $(BUILD)

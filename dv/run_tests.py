@@ -1,0 +1,706 @@
+#!/usr/bin/env python3
+# Regression runner
+
+import argparse
+import concurrent.futures
+import dataclasses
+import fnmatch
+import hashlib
+import importlib.util
+import inspect
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+import tomllib
+import traceback
+
+MANIFEST_NAME = "tests.toml"
+MODEL_TEST_GLOB = "test_*.py"
+NAME_PATTERN = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
+VERDICT_PATTERN = re.compile(r"^\s*(PASS|FAIL)\b", re.MULTILINE)
+PYTEST_PASSED = re.compile(r"\b(\d+) passed\b")
+LOG_TAIL_LINES = 20
+DEFAULT_TIMEOUT = 600
+BUILD_TIMEOUT = 1800
+KILL_GRACE = 5
+HEARTBEAT = 60
+
+STRING_KEYS = {"top", "generator", "checker", "random_state_module", "description"}
+LIST_KEYS = {
+    "filelists",
+    "sources",
+    "defines",
+    "plusargs",
+    "generator_args",
+    "checker_args",
+}
+INT_KEYS = {"seed", "timeout", "random_state"}
+BOOL_KEYS = {"verilator"}
+TEST_KEYS = STRING_KEYS | LIST_KEYS | INT_KEYS | BOOL_KEYS | {"name"}
+APPENDED_KEYS = {"defines", "plusargs"}
+PATH_KEYS = {"filelists", "sources"}
+
+
+class SetupError(Exception):
+    pass
+
+
+@dataclasses.dataclass
+class Test:
+    name: str
+    kind: str
+    folder: str
+    origin: str
+    top: str = ""
+    filelists: list = dataclasses.field(default_factory=list)
+    sources: list = dataclasses.field(default_factory=list)
+    defines: list = dataclasses.field(default_factory=list)
+    plusargs: list = dataclasses.field(default_factory=list)
+    seed: int = 1
+    timeout: int = DEFAULT_TIMEOUT
+    generator: str = ""
+    generator_args: list = dataclasses.field(default_factory=list)
+    checker: str = ""
+    checker_args: list = dataclasses.field(default_factory=list)
+    random_state: int | None = None
+    random_state_module: str = ""
+    verilator: bool = False
+    description: str = ""
+    error: str = ""
+
+
+@dataclasses.dataclass
+class Result:
+    test: Test
+    passed: bool
+    reason: str
+    elapsed: float
+    log: str
+
+
+# Tool command templates
+
+
+def template(name):
+    value = os.environ.get(name)
+    if value is None or not value.strip():
+        raise SetupError(f"{name} is not set (run the tests through make)")
+    return value
+
+
+def expand(name, **fields):
+    return [word.format(**fields) for word in shlex.split(template(name))]
+
+
+# Manifests
+
+
+def check_value(key, value, where):
+    if key in STRING_KEYS and not isinstance(value, str):
+        raise SetupError(f"{where}: {key} must be a string")
+    if key in LIST_KEYS and not (
+        isinstance(value, list) and all(isinstance(item, str) for item in value)
+    ):
+        raise SetupError(f"{where}: {key} must be a list of strings")
+    if key in INT_KEYS and (not isinstance(value, int) or isinstance(value, bool)):
+        raise SetupError(f"{where}: {key} must be an integer")
+    if key in BOOL_KEYS and not isinstance(value, bool):
+        raise SetupError(f"{where}: {key} must be true or false")
+
+
+def load_manifest(path, root):
+    folder = os.path.dirname(path)
+    where = os.path.relpath(path, root)
+    try:
+        with open(path, "rb") as handle:
+            data = tomllib.load(handle)
+    except (OSError, tomllib.TOMLDecodeError) as error:
+        raise SetupError(f"{where}: {error}") from error
+
+    defaults = {key: value for key, value in data.items() if key != "test"}
+    for key, value in defaults.items():
+        if key not in TEST_KEYS - {"name"}:
+            raise SetupError(f"{where}: unknown key {key}")
+        check_value(key, value, where)
+
+    entries = data.get("test", [])
+    if not isinstance(entries, list) or not entries:
+        raise SetupError(f"{where}: no [[test]] entry")
+
+    tests = []
+    for entry in entries:
+        for key, value in entry.items():
+            if key not in TEST_KEYS:
+                raise SetupError(f"{where}: unknown key {key}")
+            check_value(key, value, where)
+        name = entry.get("name", "")
+        if not isinstance(name, str) or not NAME_PATTERN.match(name):
+            raise SetupError(f"{where}: test name {name!r} is missing or malformed")
+
+        # Merge folder defaults, appending defines and plusargs
+        merged = dict(defaults)
+        for key, value in entry.items():
+            if key in APPENDED_KEYS:
+                merged[key] = list(defaults.get(key, [])) + value
+            else:
+                merged[key] = value
+        for key in PATH_KEYS:
+            merged[key] = [os.path.normpath(os.path.join(folder, item)) for item in merged.get(key, [])]
+        for key in ("generator", "checker"):
+            if merged.get(key):
+                merged[key] = os.path.normpath(os.path.join(folder, merged[key]))
+        if not merged.get("top"):
+            raise SetupError(f"{where}: test {name} has no top")
+        if "random_state" in merged and not merged.get("random_state_module"):
+            raise SetupError(f"{where}: test {name} sets random_state without random_state_module")
+        tests.append(Test(kind="sim", folder=folder, origin=where, **merged))
+    return tests
+
+
+def find_manifests(roots, build):
+    found = []
+    for root in roots:
+        if not os.path.isdir(root):
+            raise SetupError(f"test root {root} does not exist")
+        for folder, subfolders, files in os.walk(root):
+            subfolders[:] = sorted(
+                entry
+                for entry in subfolders
+                if not entry.startswith(".")
+                and entry != "__pycache__"
+                and os.path.abspath(os.path.join(folder, entry)) != build
+            )
+            if MANIFEST_NAME in files:
+                found.append(os.path.join(folder, MANIFEST_NAME))
+    return found
+
+
+def find_model_tests(folder, root):
+    if not folder or not os.path.isdir(folder):
+        return []
+    tests = []
+    for entry in sorted(os.listdir(folder)):
+        if fnmatch.fnmatch(entry, MODEL_TEST_GLOB):
+            stem = entry[:-3]
+            tests.append(
+                Test(
+                    name=f"model.{stem}",
+                    kind="model",
+                    folder=folder,
+                    origin=os.path.relpath(os.path.join(folder, entry), root),
+                    top=os.path.join(folder, entry),
+                )
+            )
+    return tests
+
+
+def load_known_failures(path):
+    known = {}
+    if not path or not os.path.exists(path):
+        return known
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.split("#", 1)[0].strip()
+            if not text:
+                continue
+            parts = text.split(None, 1)
+            if len(parts) < 2:
+                raise SetupError(f"{path}:{number}: {parts[0]} has no reason")
+            known[parts[0]] = parts[1].strip()
+    return known
+
+
+# Process control
+
+
+def run_step(command, cwd, log, timeout, env, title):
+    log.write(f"== {title}\n$ {shlex.join(command)}\n")
+    log.flush()
+    start = time.monotonic()
+    try:
+        process = subprocess.Popen(
+            command,
+            cwd=cwd,
+            env=env,
+            stdin=subprocess.DEVNULL,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            start_new_session=True,
+        )
+    except OSError as error:
+        log.write(f"cannot start: {error}\n")
+        return None, f"{title} could not start ({error.strerror})"
+    try:
+        code = process.wait(timeout=max(timeout, 1))
+    except subprocess.TimeoutExpired:
+        stop_group(process)
+        log.write(f"\n== {title} killed after {timeout:.0f} s\n")
+        return None, f"{title} timed out after {time.monotonic() - start:.0f} s"
+    log.write(f"== {title} exit {code}\n")
+    log.flush()
+    return code, ""
+
+
+def stop_group(process):
+    for sig in (signal.SIGTERM, signal.SIGKILL):
+        try:
+            os.killpg(process.pid, sig)
+        except ProcessLookupError:
+            return
+        try:
+            process.wait(timeout=KILL_GRACE)
+            return
+        except subprocess.TimeoutExpired:
+            continue
+
+
+def tail(path, count=LOG_TAIL_LINES):
+    try:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            return handle.read().splitlines()[-count:]
+    except OSError:
+        return []
+
+
+# Test steps
+
+
+class Runner:
+    def __init__(self, options):
+        self.options = options
+        self.root = options.root
+        self.build = options.build
+        self.lock = threading.Lock()
+        self.done = 0
+        self.total = 0
+        self.running = {}
+        self.fail_regex = re.compile(template("SIM_FAIL_REGEX"), re.MULTILINE)
+        self.pytest = importlib.util.find_spec("pytest") is not None
+
+    def environment(self, test, test_dir):
+        env = dict(os.environ)
+        model = os.path.join(self.root, "dv", "model")
+        env["PYTHONPATH"] = os.pathsep.join(
+            item for item in (model, env.get("PYTHONPATH", "")) if item
+        )
+        env["PYTHONDONTWRITEBYTECODE"] = "1"
+        env["REPO_ROOT"] = self.root
+        env["TEST_NAME"] = test.name
+        env["TEST_SEED"] = str(test.seed)
+        env["TEST_DIR"] = test_dir
+        return env
+
+    def fields(self, test, test_dir):
+        return {"seed": test.seed, "dir": test_dir, "name": test.name, "root": self.root}
+
+    def random_seed(self, test):
+        if test.random_state is not None:
+            return test.random_state
+        if self.options.random_state is not None and test.random_state_module:
+            return self.options.random_state
+        return None
+
+    def simulator_command(self, test):
+        command = expand("SIM") + expand("SIM_FLAGS")
+        for filelist in test.filelists:
+            command += expand("SIM_FILELIST", file=filelist)
+        for define in test.defines:
+            command += expand("SIM_DEFINE", define=define)
+        command += test.sources
+        command += expand("SIM_TOP", top=test.top)
+        command += expand("SIM_SEED", seed=test.seed)
+        seed = self.random_seed(test)
+        if seed is not None:
+            command += expand("SIM_RANDOM_STATE", seed=seed, module=test.random_state_module)
+        return command
+
+    def verilator_command(self, test, binary, coverage):
+        command = [binary] + expand("VLT_RUN_FLAGS", seed=test.seed, coverage=coverage)
+        if self.random_seed(test) is not None:
+            command += expand("VLT_RANDOM_STATE")
+        return command
+
+    def missing_inputs(self, test):
+        paths = test.filelists + test.sources
+        paths += [path for path in (test.generator, test.checker) if path]
+        return [os.path.relpath(path, self.root) for path in paths if not os.path.exists(path)]
+
+    def run_test(self, test, binary=None):
+        start = time.monotonic()
+        with self.lock:
+            self.running[test.name] = start
+        area = os.path.join("coverage", "tests") if binary else "tests"
+        test_dir = os.path.join(self.build, area, test.name)
+        shutil.rmtree(test_dir, ignore_errors=True)
+        os.makedirs(test_dir)
+        log_path = os.path.join(test_dir, "run.log")
+        with open(log_path, "w", encoding="utf-8") as log:
+            try:
+                passed, reason = self.run_steps(test, test_dir, log, start, binary)
+            except SetupError as error:
+                passed, reason = False, str(error)
+            except Exception:
+                log.write(traceback.format_exc())
+                passed, reason = False, "runner error, see log"
+        with self.lock:
+            del self.running[test.name]
+        return Result(test, passed, reason, time.monotonic() - start, log_path)
+
+    def heartbeat(self, mode, stop):
+        while not stop.wait(HEARTBEAT):
+            with self.lock:
+                now = time.monotonic()
+                running = sorted(self.running.items(), key=lambda item: item[1])
+                names = ", ".join(f"{name} {now - begin:.0f} s" for name, begin in running[:6])
+                more = f" and {len(running) - 6} more" if len(running) > 6 else ""
+                print(f"{mode}: {self.done}/{self.total} done, running {names}{more}", flush=True)
+
+    def run_steps(self, test, test_dir, log, start, binary):
+        if test.error:
+            return False, test.error
+        if test.kind == "model":
+            return self.run_model_test(test, test_dir, log)
+
+        missing = self.missing_inputs(test)
+        if missing:
+            return False, "missing " + ", ".join(missing)
+        env = self.environment(test, test_dir)
+        fields = self.fields(test, test_dir)
+        deadline = start + test.timeout
+
+        # Generate vectors
+        if test.generator:
+            arguments = [item.format(**fields) for item in test.generator_args]
+            code, problem = run_step(
+                [sys.executable, test.generator] + arguments,
+                test_dir,
+                log,
+                deadline - time.monotonic(),
+                env,
+                "generator",
+            )
+            if problem:
+                return False, problem
+            if code != 0:
+                return False, f"generator exit {code}"
+
+        # Simulate
+        plusargs = [item.format(**fields) for item in test.plusargs]
+        if binary:
+            coverage = os.path.join(self.build, "coverage", "dat", f"{test.name}.dat")
+            command = self.verilator_command(test, binary, coverage) + plusargs
+        else:
+            command = self.simulator_command(test) + plusargs
+        sim_log = os.path.join(test_dir, "sim.log")
+        with open(sim_log, "w", encoding="utf-8") as handle:
+            code, problem = run_step(
+                command, test_dir, handle, deadline - time.monotonic(), env, "simulation"
+            )
+        with open(sim_log, encoding="utf-8", errors="replace") as handle:
+            text = handle.read()
+        log.write(text)
+        log.flush()
+        if problem:
+            return False, problem
+        if code != 0:
+            return False, f"simulation exit {code}"
+        if self.fail_regex.search(text):
+            return False, "error message in simulation log"
+        verdicts = VERDICT_PATTERN.findall(text)
+        if "FAIL" in verdicts:
+            return False, "testbench printed FAIL"
+        if not verdicts:
+            return False, "no PASS line"
+
+        # Check results
+        if test.checker:
+            arguments = [item.format(**fields) for item in test.checker_args]
+            code, problem = run_step(
+                [sys.executable, test.checker] + arguments,
+                test_dir,
+                log,
+                deadline - time.monotonic(),
+                env,
+                "checker",
+            )
+            if problem:
+                return False, problem
+            if code != 0:
+                return False, f"checker exit {code}"
+        return True, ""
+
+    def run_model_test(self, test, test_dir, log):
+        env = self.environment(test, test_dir)
+        if self.pytest:
+            command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", test.top]
+        else:
+            command = [sys.executable, os.path.abspath(__file__), "--plain-test", test.top]
+        code, problem = run_step(command, test_dir, log, test.timeout, env, "model test")
+        if problem:
+            return False, problem
+        log.flush()
+        if code != 0:
+            return False, f"exit {code}"
+        closing = "\n".join(tail(log.name, 4))
+        if not any(int(count) for count in PYTEST_PASSED.findall(closing)):
+            return False, "no test passed"
+        return True, ""
+
+    # Coverage builds
+
+    def build_key(self, test):
+        text = "\n".join([test.top] + test.filelists + test.sources + test.defines)
+        return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:8]}"
+
+    def build_verilator(self, test, key, jobs):
+        start = time.monotonic()
+        build_dir = os.path.join(self.build, "coverage", "obj", key)
+        os.makedirs(build_dir, exist_ok=True)
+        command = expand("VLT_BUILD", top=test.top, dir=build_dir, jobs=jobs)
+        for filelist in test.filelists:
+            command += expand("VLT_FILELIST", file=filelist)
+        for define in test.defines:
+            command += expand("VLT_DEFINE", define=define)
+        waivers = os.environ.get("VLT_COVERAGE_WAIVERS", "")
+        command += shlex.split(waivers) + test.sources
+        log_path = os.path.join(build_dir, "build.log")
+        with open(log_path, "w", encoding="utf-8") as log:
+            code, problem = run_step(
+                command, self.root, log, BUILD_TIMEOUT, dict(os.environ), "verilator build"
+            )
+        binary = expand("VLT_BINARY", dir=build_dir, top=test.top)[0]
+        elapsed = time.monotonic() - start
+        with self.lock:
+            if problem or code != 0 or not os.path.exists(binary):
+                print(f"coverage: build of {key} FAILED ({elapsed:.0f} s)")
+                for line in tail(log_path):
+                    print(f"    | {line}")
+                sys.stdout.flush()
+                return None, problem or f"build failed, see {os.path.relpath(log_path, self.root)}"
+            print(f"coverage: built {key} ({elapsed:.0f} s)", flush=True)
+        return binary, ""
+
+    # Reporting
+
+    def report(self, result, known):
+        with self.lock:
+            self.done += 1
+            name = result.test.name
+            if result.passed and name in known:
+                label = "FIXED"
+            elif result.passed:
+                label = "PASS"
+            elif name in known:
+                label = "KNOWN FAILURE"
+            else:
+                label = "FAIL"
+            detail = f": {result.reason}" if result.reason else ""
+            width = len(str(self.total))
+            print(
+                f"[{self.done:>{width}}/{self.total}] {label:<13} {name} "
+                f"({result.elapsed:.1f} s){detail}",
+                flush=True,
+            )
+            if label == "FAIL":
+                print(f"    log: {os.path.relpath(result.log, self.root)}")
+                for line in tail(result.log):
+                    print(f"    | {line}")
+                sys.stdout.flush()
+
+
+# Plain model tests when pytest is missing
+
+
+def plain_test(path):
+    spec = importlib.util.spec_from_file_location(os.path.basename(path)[:-3], path)
+    module = importlib.util.module_from_spec(spec)
+    sys.path.insert(0, os.path.dirname(path))
+    spec.loader.exec_module(module)
+    passed = failed = 0
+    for name, function in sorted(vars(module).items()):
+        if not name.startswith("test_") or not callable(function):
+            continue
+        if inspect.signature(function).parameters:
+            print(f"FAILED {name}: needs pytest fixtures")
+            failed += 1
+            continue
+        try:
+            function()
+        except Exception:
+            traceback.print_exc()
+            print(f"FAILED {name}")
+            failed += 1
+        else:
+            print(f"ok {name}")
+            passed += 1
+    print(f"{passed} passed" + (f", {failed} failed" if failed else ""))
+    return 1 if failed or not passed else 0
+
+
+# Main
+
+
+def parse_arguments():
+    parser = argparse.ArgumentParser(description="Run the registered tests.")
+    parser.add_argument("roots", nargs="*", default=["dv"])
+    parser.add_argument("--root", default=os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", "-j", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--filter", action="append", default=[])
+    parser.add_argument("--known-failures", default="dv/known_failures.txt")
+    parser.add_argument("--model-tests", default="dv/model/tests")
+    parser.add_argument("--random-state", type=int)
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--list", action="store_true")
+    parser.add_argument("--summary")
+    parser.add_argument("--plain-test", help=argparse.SUPPRESS)
+    options = parser.parse_args()
+    options.root = os.path.abspath(options.root)
+    options.build = os.path.abspath(os.path.join(options.root, options.build))
+    return options
+
+
+def collect(options):
+    tests = []
+    errors = []
+    roots = [os.path.abspath(os.path.join(options.root, root)) for root in options.roots]
+    for path in find_manifests(roots, options.build):
+        try:
+            tests += load_manifest(path, options.root)
+        except SetupError as error:
+            errors.append(str(error))
+    if not options.coverage:
+        model = os.path.join(options.root, options.model_tests)
+        tests += find_model_tests(model, options.root)
+
+    # Reject duplicate names
+    seen = {}
+    for test in tests:
+        if test.name in seen:
+            errors.append(f"{test.origin}: test {test.name} is also defined in {seen[test.name]}")
+        seen.setdefault(test.name, test.origin)
+
+    patterns = [pattern for item in options.filter for pattern in item.split(",") if pattern]
+    if patterns:
+        tests = [test for test in tests if any(fnmatch.fnmatch(test.name, p) for p in patterns)]
+    if options.coverage:
+        tests = [test for test in tests if test.verilator]
+    return tests, errors
+
+
+def main():
+    options = parse_arguments()
+    if options.plain_test:
+        return plain_test(options.plain_test)
+
+    try:
+        tests, errors = collect(options)
+        known = load_known_failures(os.path.join(options.root, options.known_failures))
+    except SetupError as error:
+        print(f"test: {error}")
+        print("0 passed, 1 failed")
+        return 1
+
+    if options.list:
+        for test in tests:
+            print(f"{test.name:<40} {test.origin}")
+        return 0
+
+    for error in errors:
+        print(f"test: manifest error: {error}")
+    mode = "coverage" if options.coverage else "test"
+    if not tests and not errors:
+        print(f"{mode}: no test registered" + (" for Verilator" if options.coverage else ""))
+        print("0 passed, 1 failed")
+        return 1
+
+    try:
+        runner = Runner(options)
+    except SetupError as error:
+        print(f"{mode}: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    runner.total = len(tests)
+    jobs = max(1, options.jobs)
+    print(f"{mode}: {len(tests)} tests on {jobs} workers, logs in "
+          f"{os.path.relpath(options.build, options.root)}/", flush=True)
+
+    results = []
+    binaries = {}
+    if options.coverage:
+        builds = {}
+        for test in tests:
+            builds.setdefault(runner.build_key(test), test)
+        workers = min(jobs, len(builds))
+        print(f"coverage: {len(builds)} Verilator builds, {workers} at a time", flush=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+            futures = {
+                key: pool.submit(runner.build_verilator, test, key, max(1, jobs // workers))
+                for key, test in builds.items()
+            }
+        binaries = {key: future.result() for key, future in futures.items()}
+        os.makedirs(os.path.join(options.build, "coverage", "dat"), exist_ok=True)
+
+    stop = threading.Event()
+    threading.Thread(target=runner.heartbeat, args=(mode, stop), daemon=True).start()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = []
+        for test in tests:
+            binary = None
+            if options.coverage:
+                binary, problem = binaries[runner.build_key(test)]
+                if binary is None:
+                    test.error = problem
+                    binary = "none"
+            futures.append(pool.submit(runner.run_test, test, binary))
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            runner.report(result, known)
+            results.append(result)
+    stop.set()
+
+    # Summary
+    results.sort(key=lambda result: result.test.name)
+    failures = [r for r in results if not r.passed and r.test.name not in known]
+    known_failures = [r for r in results if not r.passed and r.test.name in known]
+    fixed = [r for r in results if r.passed and r.test.name in known]
+    passed = [r for r in results if r.passed]
+    if failures:
+        print(f"\n{mode}: failures")
+        for result in failures:
+            print(f"  {result.test.name}: {result.reason} "
+                  f"({os.path.relpath(result.log, options.root)})")
+    if known_failures:
+        print(f"\n{mode}: known failures, listed in {options.known_failures}")
+        for result in known_failures:
+            print(f"  {result.test.name}: {result.reason} (known: {known[result.test.name]})")
+    if fixed:
+        print("\n" + "!" * 72)
+        print(f"{mode}: these known failures now PASS; remove them from {options.known_failures}")
+        for result in fixed:
+            print(f"  {result.test.name}")
+        print("!" * 72)
+    stale = sorted(set(known) - {test.name for test in tests})
+    if stale and not options.filter and not options.coverage:
+        print(f"\n{mode}: {options.known_failures} names tests that do not exist: {', '.join(stale)}")
+
+    failed = len(failures) + len(errors)
+    print(f"\n{mode}: {len(known_failures)} known failures, {len(fixed)} fixed, "
+          f"{failed} unexpected failures")
+    summary = f"{len(passed)} passed, {failed} failed"
+    print(summary, flush=True)
+    if options.summary:
+        os.makedirs(os.path.dirname(os.path.abspath(options.summary)), exist_ok=True)
+        with open(options.summary, "w", encoding="utf-8") as handle:
+            handle.write(summary + "\n")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,8 @@
+// Lint waivers
+//
+// Every waiver names one rule on one file and gives its reason on the line above.
+
+`verilator_config
+
+// The package holds constants for every unit, and a build of one module reads only a few
+lint_off -rule UNUSEDPARAM -file "*rtl/amb_pkg.sv"
