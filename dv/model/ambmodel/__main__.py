@@ -1,0 +1,162 @@
+"""Command-line entry point of the reference model."""
+
+import argparse
+import sys
+
+import numpy as np
+
+from . import TYPE_X, TYPE_Z
+from .decoder import decode_window
+from .generator import generate
+from .geometry import geometry
+from .instance import InstanceModel
+from .windows import WEIGHTS_CLEAN, WEIGHTS_MIXED, random_window
+
+STAT_KEYS = ("defects", "load_fusions", "growth_rounds", "node_grows", "slot_grows",
+             "reports", "unions", "dropped", "corrections", "max_cluster")
+
+
+def progress(text):
+    print(text, file=sys.stderr, flush=True)
+
+
+def hex_bits(bits):
+    value = 0
+    for k, bit in enumerate(bits):
+        value |= (int(bit) & 1) << k
+    return f"{value:x}"
+
+
+def hex_weights(weights):
+    value = 0
+    for k, weight in enumerate(weights):
+        value |= (int(weight) & 3) << (2 * k)
+    return f"{value:x}"
+
+
+def summarize(samples, keys, out):
+    out.write(f"{'item':<14}{'mean':>10}{'p50':>8}{'p99':>8}{'max':>8}\n")
+    for key in keys:
+        values = np.array([s[key] for s in samples], dtype=float)
+        out.write(f"{key:<14}{values.mean():>10.1f}{np.percentile(values, 50):>8.0f}"
+                  f"{np.percentile(values, 99):>8.0f}{values.max():>8.0f}\n")
+
+
+def command_stats(args):
+    """Decode statistics per window and type from simulated experiments."""
+    samples = []
+    seed = args.seed
+    while len(samples) < args.windows:
+        exp = generate(args.d, args.rounds, seed, density=args.density,
+                       leak_rate=args.leak, erase_rate=args.erase)
+        model = InstanceModel(args.d, 0)
+        model.feed_frames(exp.frames())
+        for stats in model.results().window_stats:
+            samples.extend(stats.values())
+        progress(f"seed {seed}: {len(samples)} window decodes")
+        seed += 1
+    samples = samples[:args.windows]
+    print(f"d={args.d} density={args.density} leak={args.leak} erase={args.erase} "
+          f"decodes={len(samples)}")
+    summarize(samples, STAT_KEYS, sys.stdout)
+
+
+def command_windows(args):
+    """Random decoder windows with their loads and expected results."""
+    geom = geometry(args.d)
+    rng = np.random.default_rng(args.seed)
+    mix = WEIGHTS_MIXED if args.mixed else WEIGHTS_CLEAN
+    with open(args.out, "w") as out:
+        for k in range(args.count):
+            t = k % 2
+            count = int(rng.integers(2, 2 * args.d + 1)) if args.random_layers else 2 * args.d
+            layers, shape = random_window(geom, rng, args.density, layers=count, mix=mix)
+            result = decode_window(geom, t, layers, shape, args.cap)
+            out.write(f"window {t} {shape.layers} {int(shape.bottom_open)} {int(shape.top_open)}\n")
+            for index, layer in enumerate(layers):
+                out.write(f"layer {index} {hex_bits(layer.events)} {hex_weights(layer.time_weight)} "
+                          f"{hex_weights(layer.space_weight)}\n")
+            for address, slot in result.tree_edges:
+                out.write(f"tree {address:x} {slot}\n")
+            for kind, layer, index in result.corrections:
+                out.write(f"corr {kind} {layer} {index}\n")
+            out.write(f"status {result.status}\nend\n")
+            if (k + 1) % 50 == 0:
+                progress(f"{k + 1} of {args.count} windows")
+    progress(f"wrote {args.count} windows to {args.out}")
+
+
+def command_experiment(args):
+    """Frames of one experiment and the instance's expected results."""
+    exp = generate(args.d, args.rounds, args.seed, init_basis=args.init_basis,
+                   final_basis=args.final_basis, density=args.density,
+                   leak_rate=args.leak, erase_rate=args.erase)
+    frames = exp.frames(jitter=args.jitter)
+    model = InstanceModel(args.d, args.init_basis)
+    model.feed_frames(frames)
+    results = model.results()
+    with open(args.frames, "w") as out:
+        for frame in frames:
+            flags = frame.tlast()
+            for word, last in zip(frame.words, flags):
+                out.write(f"{frame.send_cycle} {last} {word:08x}\n")
+    with open(args.expected, "w") as out:
+        for k, (first, count, _) in enumerate(results.windows[TYPE_X]):
+            out.write(f"window {first} {count}\n")
+            for t in (TYPE_X, TYPE_Z):
+                for kind, rnd, index in sorted(results.windows[t][k][2]):
+                    out.write(f"corr {t} {kind} {rnd} {index}\n")
+                out.write(f"carry {t} {hex_bits(results.carried[t][k])}\n")
+        if results.final is not None:
+            out.write("final {} {} {}\n".format(*results.final))
+        for name, value in results.counters.items():
+            out.write(f"counter {name} {value}\n")
+    progress(f"{len(frames)} frames, {len(results.windows[TYPE_X])} windows, "
+             f"final {results.final}, logical {exp.logical}")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m ambmodel")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    stats = commands.add_parser("stats", help="decode statistics for budget sizing")
+    stats.add_argument("--d", type=int, default=11)
+    stats.add_argument("--density", type=float, default=0.01)
+    stats.add_argument("--windows", type=int, default=200)
+    stats.add_argument("--rounds", type=int, default=200)
+    stats.add_argument("--leak", type=float, default=0.0)
+    stats.add_argument("--erase", type=float, default=0.0)
+    stats.add_argument("--seed", type=int, default=1)
+    stats.set_defaults(run=command_stats)
+
+    windows = commands.add_parser("windows", help="decoder test vectors")
+    windows.add_argument("--d", type=int, default=11)
+    windows.add_argument("--density", type=float, default=0.01)
+    windows.add_argument("--count", type=int, default=100)
+    windows.add_argument("--mixed", action="store_true", help="weights 0 and 1 as well as 2")
+    windows.add_argument("--random-layers", action="store_true")
+    windows.add_argument("--cap", type=int, default=1408)
+    windows.add_argument("--seed", type=int, default=1)
+    windows.add_argument("--out", required=True)
+    windows.set_defaults(run=command_windows)
+
+    experiment = commands.add_parser("experiment", help="frames and expected results")
+    experiment.add_argument("--d", type=int, default=11)
+    experiment.add_argument("--rounds", type=int, default=100)
+    experiment.add_argument("--density", type=float, default=0.01)
+    experiment.add_argument("--leak", type=float, default=0.0)
+    experiment.add_argument("--erase", type=float, default=0.0)
+    experiment.add_argument("--init-basis", type=int, default=0)
+    experiment.add_argument("--final-basis", type=int, default=0)
+    experiment.add_argument("--jitter", type=int, default=0)
+    experiment.add_argument("--seed", type=int, default=1)
+    experiment.add_argument("--frames", required=True)
+    experiment.add_argument("--expected", required=True)
+    experiment.set_defaults(run=command_experiment)
+
+    args = parser.parse_args(argv)
+    args.run(args)
+
+
+if __name__ == "__main__":
+    main()

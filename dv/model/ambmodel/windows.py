@@ -1,0 +1,61 @@
+"""Random decoding windows."""
+
+import numpy as np
+
+from .decoder import Layer, Shape
+
+# Weight mixes: probabilities of weights 0, 1, 2
+WEIGHTS_CLEAN = (0.0, 0.0, 1.0)
+WEIGHTS_MIXED = (0.03, 0.03, 0.94)
+
+
+def random_weights(rng, size, mix):
+    return rng.choice(3, size=size, p=mix).astype(np.uint8)
+
+
+def random_window(geom, rng, density, layers=None, mix=WEIGHTS_CLEAN, shape=None):
+    """Window of independent random events at the given density."""
+    if shape is None:
+        count = layers or 2 * geom.d
+        shape = Shape(count, bool(rng.integers(2)), bool(rng.integers(2)))
+    window = []
+    for layer in range(shape.layers):
+        events = (rng.random(geom.n_anc) < density).astype(np.uint8)
+        if layer == 0 and shape.bottom_open:
+            events[:] = 0
+        window.append(Layer(events, random_weights(rng, geom.n_anc, mix),
+                            random_weights(rng, geom.n_data, mix)))
+    return window, shape
+
+
+def fault_window(geom, t, shape, faults, mix=WEIGHTS_CLEAN, rng=None):
+    """Window whose events come from explicit faults.
+
+    A fault is ('data', layer, qubit), an error on the qubit just before the
+    layer's measurement, or ('meas', layer, ancilla), a wrong measurement in
+    that layer. Returns the layers and the data-error vector summed over
+    layers.
+    """
+    events = np.zeros((shape.layers, geom.n_anc), dtype=np.uint8)
+    data = np.zeros(geom.n_data, dtype=np.uint8)
+    for kind, layer, index in faults:
+        if kind == "data":
+            for a in geom.stabilizers_of[t][index]:
+                events[layer, a] ^= 1
+            data[index] ^= 1
+        else:
+            events[layer, index] ^= 1
+            if layer + 1 < shape.layers:
+                events[layer + 1, index] ^= 1
+    if shape.bottom_open:
+        events[0, :] = 0
+    window = []
+    for layer in range(shape.layers):
+        if rng is None:
+            time_weight = np.full(geom.n_anc, 2, dtype=np.uint8)
+            space_weight = np.full(geom.n_data, 2, dtype=np.uint8)
+        else:
+            time_weight = random_weights(rng, geom.n_anc, mix)
+            space_weight = random_weights(rng, geom.n_data, mix)
+        window.append(Layer(events[layer], time_weight, space_weight))
+    return window, data
