@@ -340,7 +340,10 @@ when its last word arrives. It is dropped when its CRC is wrong, its length
 is wrong (``i_s_tlast`` early, or missing on the CRC word, in which case every
 word up to and including the next ``i_s_tlast`` belongs to the bad frame), or
 its header is bad (wrong magic, unknown type, distance other than
-CONFIG.DISTANCE, a nonzero reserved bit). A dropped frame is counted, raises
+CONFIG.DISTANCE, a nonzero reserved bit, bit 12 set in a ROUND frame). A
+frame that fails several checks is counted once, as a length error before a
+CRC error before a header error. Nonzero unused bits in a field's last word
+are ignored. A dropped frame is counted, raises
 IRQ_STATUS.FRAME_ERROR and has no other effect. Its round becomes lost, and is
 filled later by the gap or timeout rules.
 
@@ -374,13 +377,14 @@ A good frame with round n is handled as follows.
 A round counts as filled as erased when it is one of the last 256 rounds below
 E and was inserted as erased. A frame for an older round counts as late.
 After the FINAL record has been accepted, every further frame is dropped and
-counted in LATE_FRAMES.
+counted in LATE_FRAMES, whether or not it passes its checks.
 
 Round timer and link loss
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The round timer runs from the acceptance of round 0 until the FINAL record is
-accepted. It counts cycles since the last accepted or inserted record. When it
+accepted. It counts cycles since the last accepted or inserted record, and a
+gap fill restarts it at the frame that caused the fill. When it
 reaches ROUND_TIMEOUT, one erased record is inserted for round E, E is
 incremented, TIMEOUT_ROUNDS is counted and the timer restarts. When a frame
 for round E completes in the same cycle, the timeout wins and the frame is
@@ -427,21 +431,23 @@ Final round
   In the FINAL record of round F with basis b, the type measured by b (Z
   basis measures Z stabilizers) takes s(F, a) as the parity of the data bits
   in stabilizer a's support, so its events compare the data measurement with
-  the last syndrome. The other type has no events in round F. Detection also
+  the last syndrome. The other type has no events in round F. A FINAL frame
+  at round 0 follows the first-round rule. Detection also
   computes the raw logical parity: the XOR of the data bits on row 0 for Z
   basis, on column 0 for X basis.
 
 Weights
   Edge weights count half-edges. The space weight of data qubit q in round r
-  is 0 when its erasure flag is set, 1 when its leakage flag is set, and 2
-  otherwise. The time weight of ancilla a in round r, which is the weight of
+  is 0 when its erasure flag is set (also when both flags are set), 1 when
+  only its leakage flag is set, and 2 otherwise. The time weight of ancilla a in round r, which is the weight of
   the time-like edge between rounds r and r+1, is 0 when round r is erased,
   when the ancilla's erasure flag is set, or when the ancilla is hot in round
   r. Otherwise it is 1 when the ancilla's leakage flag is set, and 2.
 
 Hot stabilizers
   Per type and ancilla, the hot detector keeps the number of detection
-  events in the last 256 rounds of the experiment, round r included. The
+  events (before the carried defects are applied) in the last 256 rounds of
+  the experiment, round r included. The
   ancilla is hot in round r when that count exceeds HOT_THRESHOLD. Rounds
   before round 0 of the current experiment count as zero, so a new
   experiment starts with every count at zero. Erased records add zero. A
@@ -558,9 +564,10 @@ followed by peeling. It commits when both types have finished. Then:
 * every correction in layers 0 to d-1 of a normal window, and in every layer
   of the final window, is committed; a time-like correction between layers l
   and l+1 belongs to layer l;
-* a committed time-like correction of ancilla a between layers d-1 and d
-  toggles bit a of that type's carried-defect vector, which is XORed into the
-  events of layer 0 of the next window, and cleared at enable;
+* the carried-defect vector of a type has bit a set when the window
+  commits a time-like correction of ancilla a between layers d-1 and d. It
+  is XORed into the events of layer 0 of the next window only, and it is
+  rebuilt at every commit and cleared at enable;
 * committed corrections go to the trace ports and the frame tracker;
 * the queue releases rounds kd to kd+d-1 (all rounds of the final window).
 
@@ -670,8 +677,9 @@ tag.
      - the final window has committed and R is at or beyond the FINAL round;
        outcome 0
 
-A request waits until its round has been committed or its status is decided
-otherwise. A core reset discards every pending request, and the sequencer
+INVALID is checked before OK, so a request for the FINAL round itself is
+INVALID. A request waits until its round has been committed or its status is
+decided otherwise. A core reset discards every pending request, and the sequencer
 must then drop its outstanding tags. The final outcome of an experiment is the
 raw parity of the FINAL data XOR O_b(F) for the FINAL basis b, which includes
 the corrections of the data-measurement layer, and is read

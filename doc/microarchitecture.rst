@@ -343,8 +343,9 @@ to amb_peel.
      - 
      - 
      - to amb_synq
-   * - ``o_open``, ``o_load_valid``, ``i_load_ready_x``,
-       ``i_load_ready_z``, ``o_load_x``, ``o_load_z``, ``o_launch``,
+   * - ``o_open``, ``o_load_valid_x``, ``o_load_valid_z``,
+       ``i_load_ready_x``, ``i_load_ready_z``, ``o_load_x``, ``o_load_z``,
+       ``o_launch``,
        ``o_shape_x``, ``o_shape_z``
      - out
      - 
