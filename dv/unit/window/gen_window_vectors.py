@@ -1,0 +1,317 @@
+#!/usr/bin/env python3
+"""Window manager vectors: queue records, expected layer loads, decoder answers and trace."""
+
+import argparse
+import random
+
+import numpy as np
+
+from ambmodel import BASIS_X, BASIS_Z, TYPE_X, TYPE_Z
+from ambmodel.decoder import DECODE_OK, DECODE_CAPPED, SPACE, TIME, Layer, Shape, decode_window
+from ambmodel.geometry import Geometry
+
+# Widths of the queue record and layer load fields
+MAX_ANC = 60
+MAX_DATA = 121
+MARKER = 2
+
+# Record status
+NORMAL = 0
+ERASED = 1
+FINAL = 2
+
+# How an experiment ends
+END_FINAL = 0
+END_BUDGET = 1
+END_CAPPED = 2
+END_ABANDON = 3
+END_RESET = 4
+END_CUT = 5
+
+DEFAULT_BUDGET = 12000
+
+
+def measured_type(basis):
+    return TYPE_Z if basis == BASIS_Z else TYPE_X
+
+
+def fixed_type(init_basis):
+    return TYPE_Z if init_basis == BASIS_Z else TYPE_X
+
+
+def pack(values, bits):
+    word = 0
+    for k, value in enumerate(values):
+        word |= int(value) << (bits * k)
+    return word
+
+
+class Record:
+    def __init__(self, status, basis, raw, events, time_weight, leak, erase):
+        self.status = status
+        self.basis = basis
+        self.raw = raw
+        self.events = events
+        self.time_weight = time_weight
+        self.leak = leak
+        self.erase = erase
+
+
+def make_records(geom, rng, final_round, final_basis, density, flag_density, erase_rate):
+    """Rounds 0 to final_round - 1 and the FINAL record, as detection would queue them."""
+    n_anc, n_data = geom.n_anc, geom.n_data
+    records = []
+    for rnd in range(final_round + 1):
+        events = [np.zeros(MAX_ANC, dtype=np.uint8) for _ in range(2)]
+        weights = [np.full(MAX_ANC, 2, dtype=np.uint8) for _ in range(2)]
+        leak = np.zeros(MAX_DATA, dtype=np.uint8)
+        erase = np.zeros(MAX_DATA, dtype=np.uint8)
+        if rnd == final_round:
+            t = measured_type(final_basis)
+            events[t][:n_anc] = rng.random(n_anc) < density
+            for other in range(2):
+                weights[other][:n_anc] = rng.integers(0, 3, n_anc)
+            records.append(Record(FINAL, final_basis, int(rng.integers(2)), events, weights, leak, erase))
+            continue
+        if rng.random() < erase_rate:
+            for t in range(2):
+                weights[t][:] = 0
+            records.append(Record(ERASED, 0, 0, events, weights, leak, erase))
+            continue
+        for t in range(2):
+            events[t][:n_anc] = rng.random(n_anc) < density
+            odd = rng.random(n_anc) < flag_density
+            weights[t][:n_anc] = np.where(odd, rng.integers(0, 2, n_anc), 2)
+        leak[:n_data] = rng.random(n_data) < flag_density
+        erase[:n_data] = rng.random(n_data) < flag_density / 2
+        records.append(Record(NORMAL, 0, 0, events, weights, leak, erase))
+    return records
+
+
+def layer_load(record, t, layer, carry, blank):
+    """One type's layer as the window manager must hand it to the decoder."""
+    events = record.events[t].copy()
+    if layer == 0:
+        events ^= carry
+    time_weight = record.time_weight[t].copy()
+    space_weight = np.where(record.erase == 1, 0, np.where(record.leak == 1, 1, 2)).astype(np.uint8)
+    if record.status == FINAL:
+        time_weight[:] = 2
+        space_weight[:] = 2
+    if blank:
+        events[:] = 0
+        space_weight[:] = 2
+    return events, time_weight, space_weight
+
+
+class Window:
+    pass
+
+
+def plan_experiment(geom, rng, records, init_basis, end, end_window, delays):
+    """Windows of one experiment, from the launch and final rules, with the decoder's answers."""
+    d = geom.d
+    final_round = len(records) - 1
+    carry = [np.zeros(MAX_ANC, dtype=np.uint8) for _ in range(2)]
+    head = 0
+    windows = []
+    while True:
+        index = len(windows)
+        w = Window()
+        w.first = head
+        w.final = final_round <= head + 2 * d - 1
+        w.final_round = final_round if w.final else 0
+        w.final_basis = records[final_round].basis if w.final else 0
+        w.final_raw = records[final_round].raw if w.final else 0
+        loaded = final_round - head + 1 if w.final else 2 * d
+        w.commit = loaded if w.final else d
+        w.shapes = []
+        w.loads = [[], []]
+        w.corrections = [[], []]
+        w.trace = [[], []]
+        w.status = [DECODE_OK, DECODE_OK]
+        w.delay = [delays(), delays()]
+        toggles = [np.zeros(MAX_ANC, dtype=np.uint8) for _ in range(2)]
+
+        for t in (TYPE_X, TYPE_Z):
+            bottom_open = index == 0 and t != fixed_type(init_basis)
+            if w.final and t == measured_type(w.final_basis):
+                shape = Shape(loaded, bottom_open, False)
+            elif w.final:
+                shape = Shape(loaded - 1, bottom_open, True)
+            else:
+                shape = Shape(loaded, bottom_open, True)
+            w.shapes.append(shape)
+
+            model_layers = []
+            for layer in range(loaded):
+                record = records[head + layer]
+                blank = (layer == 0 and bottom_open) or (
+                    record.status == FINAL and t != measured_type(record.basis))
+                events, time_weight, space_weight = layer_load(record, t, layer, carry[t], blank)
+                w.loads[t].append((layer, events, time_weight, space_weight))
+                model_layers.append(Layer(events[:geom.n_anc], time_weight[:geom.n_anc],
+                                          space_weight[:geom.n_data]))
+
+            result = decode_window(geom, t, model_layers, shape)
+            assert result.status == DECODE_OK
+            corrections = list(result.corrections)
+            rng.shuffle(corrections)
+            w.corrections[t] = corrections
+            for kind, layer, qubit in corrections:
+                if w.final or layer < d:
+                    w.trace[t].append((kind, head + layer, qubit))
+                if not w.final and kind == TIME and layer == d - 1:
+                    toggles[t][qubit] ^= 1
+            w.trace[t].sort()
+
+        # A cut run ends while the window after end_window decodes
+        last = end_window + 1 if end == END_CUT else end_window
+        w.outcome = END_FINAL
+        if index == last and end != END_FINAL:
+            w.outcome = end
+            w.delay = [10 * w.delay[0] + 1000, 10 * w.delay[1] + 1000]
+        windows.append(w)
+        if w.final or (index == last and end != END_FINAL):
+            break
+        carry = toggles
+        head += d
+    return windows
+
+
+class Experiment:
+    def __init__(self, d, init_basis, final_round, final_basis, seed, end=END_FINAL, end_window=0,
+                 budget=DEFAULT_BUDGET, pace=(40, 90), density=0.08, flag_density=0.03,
+                 erase_rate=0.05, delay=(5, 120), abandon_after=60):
+        if end == END_CUT:
+            assert end_window + 1 < (final_round - 2 * d + 1) // d, "cut windows must not be final"
+        rng = np.random.default_rng(seed)
+        self.geom = Geometry(d)
+        self.d = d
+        self.init_basis = init_basis
+        self.budget = budget
+        self.end = end
+        self.end_window = end_window
+        self.abandon_after = abandon_after
+        self.records = make_records(self.geom, rng, final_round, final_basis, density, flag_density,
+                                    erase_rate)
+        arrival = 0
+        self.arrival = []
+        for _ in self.records:
+            self.arrival.append(arrival)
+            arrival += int(rng.integers(pace[0], pace[1] + 1))
+        delays = lambda: int(rng.integers(delay[0], delay[1] + 1))
+        self.windows = plan_experiment(self.geom, rng, self.records, init_basis, end, end_window,
+                                       delays)
+
+
+def write_experiment(handle, exp):
+    handle.write(f"experiment {exp.d} {exp.init_basis} {exp.budget} {exp.end} {exp.end_window} "
+                 f"{exp.abandon_after}\n")
+    handle.write(f"records {len(exp.records)}\n")
+    for record, arrival in zip(exp.records, exp.arrival):
+        handle.write(
+            f"r {record.status} {record.basis} {record.raw} {arrival} "
+            f"{pack(record.events[TYPE_X], 1):x} {pack(record.events[TYPE_Z], 1):x} "
+            f"{pack(record.time_weight[TYPE_X], 2):x} {pack(record.time_weight[TYPE_Z], 2):x} "
+            f"{pack(record.leak, 1):x} {pack(record.erase, 1):x}\n")
+    handle.write(f"windows {len(exp.windows)}\n")
+    for w in exp.windows:
+        handle.write(f"w {w.first} {int(w.final)} {w.final_round} {w.final_basis} {w.final_raw} "
+                     f"{w.commit} {w.outcome}\n")
+        for t in (TYPE_X, TYPE_Z):
+            shape = w.shapes[t]
+            handle.write(f"t {shape.layers} {int(shape.bottom_open)} {int(shape.top_open)} "
+                         f"{w.delay[t]} {w.status[t]} {len(w.loads[t])} {len(w.corrections[t])} "
+                         f"{len(w.trace[t])}\n")
+            for layer, events, time_weight, space_weight in w.loads[t]:
+                handle.write(f"l {layer} {pack(events, 1):x} {pack(time_weight, 2):x} "
+                             f"{pack(space_weight, 2):x}\n")
+            for kind, layer, index in w.corrections[t]:
+                handle.write(f"c {kind} {layer} {index}\n")
+            for kind, rnd, index in w.trace[t]:
+                handle.write(f"e {kind} {rnd} {index}\n")
+
+
+def scenario(name, seed):
+    rng = random.Random(seed)
+    base = seed * 1000
+    exps = []
+    if name == "final_edge":
+        # FINAL at kd+2d-1 makes window k final with 2d layers
+        exps.append(Experiment(3, BASIS_Z, 2 * 3 + 2 * 3 - 1, BASIS_Z, base + 1))
+        exps.append(Experiment(5, BASIS_X, 1 * 5 + 2 * 5 - 1, BASIS_X, base + 2))
+        exps.append(Experiment(3, BASIS_Z, 3 * 3 + 2 * 3 - 1, BASIS_X, base + 3))
+    elif name == "final_past_edge":
+        # FINAL at kd+2d needs one more normal window first
+        exps.append(Experiment(3, BASIS_Z, 2 * 3 + 2 * 3, BASIS_Z, base + 1))
+        exps.append(Experiment(5, BASIS_X, 1 * 5 + 2 * 5, BASIS_Z, base + 2))
+        exps.append(Experiment(7, BASIS_Z, 2 * 7, BASIS_X, base + 3))
+    elif name == "backlog":
+        # Every record is queued before the first window launches
+        exps.append(Experiment(3, BASIS_Z, 31, BASIS_Z, base + 1, pace=(0, 0)))
+        exps.append(Experiment(5, BASIS_X, 43, BASIS_Z, base + 2, pace=(0, 0)))
+        exps.append(Experiment(3, BASIS_X, 20, BASIS_X, base + 3, pace=(0, 1)))
+    elif name == "random":
+        for k in range(6):
+            d = rng.choice((3, 5, 7, 9, 11))
+            final_round = rng.randint(2 * d, 6 * d)
+            exps.append(Experiment(d, rng.randint(0, 1), final_round, rng.randint(0, 1),
+                                   base + 10 + k, pace=(rng.choice((0, 20, 60)), 90),
+                                   density=rng.choice((0.01, 0.03, 0.08)),
+                                   delay=(0, rng.choice((10, 80, 300)))))
+    elif name == "budget":
+        # Over budget in window 2, then commit at exactly the budget and one cycle past it
+        exps.append(Experiment(3, BASIS_Z, 20, BASIS_Z, base + 1, end=END_BUDGET, end_window=2,
+                               budget=400, delay=(5, 60)))
+        exps[-1].windows[2].delay = [2000, 30]
+        exps.append(Experiment(3, BASIS_X, 11, BASIS_Z, base + 2, budget=300, density=0.0,
+                               flag_density=0.0, erase_rate=0.0))
+        exps[-1].windows[0].delay = [298, 298]
+        exps.append(Experiment(3, BASIS_X, 11, BASIS_Z, base + 3, end=END_BUDGET, end_window=0,
+                               budget=300, density=0.0, flag_density=0.0, erase_rate=0.0))
+        exps[-1].windows[0].delay = [299, 10]
+        exps.append(Experiment(5, BASIS_Z, 17, BASIS_X, base + 4))
+    elif name == "capped":
+        exps.append(Experiment(5, BASIS_Z, 30, BASIS_Z, base + 1, end=END_CAPPED, end_window=1,
+                               delay=(150, 200)))
+        exps[-1].windows[1].status = [DECODE_OK, DECODE_CAPPED]
+        exps.append(Experiment(3, BASIS_X, 14, BASIS_X, base + 2))
+    elif name == "abandon":
+        exps.append(Experiment(3, BASIS_Z, 25, BASIS_Z, base + 1, end=END_ABANDON, end_window=2,
+                               delay=(200, 300), abandon_after=100))
+        exps.append(Experiment(5, BASIS_X, 30, BASIS_Z, base + 2, end=END_RESET, end_window=1,
+                               delay=(200, 300), abandon_after=150))
+        exps.append(Experiment(3, BASIS_Z, 13, BASIS_X, base + 3, pace=(0, 0)))
+        exps.append(Experiment(3, BASIS_X, 16, BASIS_Z, base + 4, end=END_ABANDON, end_window=0,
+                               delay=(300, 300), abandon_after=3))
+        exps.append(Experiment(5, BASIS_Z, 12, BASIS_Z, base + 5))
+        # Run ends while a committed window's corrections are still being sent
+        exps.append(Experiment(7, BASIS_X, 40, BASIS_X, base + 6, end=END_CUT, end_window=1,
+                               density=0.2, abandon_after=4))
+        exps.append(Experiment(3, BASIS_X, 9, BASIS_X, base + 7))
+    else:
+        raise SystemExit(f"unknown scenario {name}")
+    return exps
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--scenario", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", default="window_vectors.txt")
+    args = parser.parse_args()
+
+    exps = scenario(args.scenario, args.seed)
+    with open(args.out, "w", encoding="ascii") as handle:
+        handle.write(f"experiments {len(exps)}\n")
+        for exp in exps:
+            write_experiment(handle, exp)
+    windows = sum(len(exp.windows) for exp in exps)
+    corrections = sum(len(c) for exp in exps for w in exp.windows for c in w.corrections)
+    print(f"window vectors: scenario {args.scenario}, {len(exps)} experiments, {windows} windows, "
+          f"{corrections} corrections, written to {args.out}")
+
+
+if __name__ == "__main__":
+    main()

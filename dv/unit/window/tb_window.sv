@@ -1,0 +1,824 @@
+// Window manager unit testbench
+
+module tb_window;
+  import amb_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned READ_LATENCY = 2;
+  localparam int unsigned RESET_CYCLES = 4;
+  localparam int unsigned SETTLE_CYCLES = 40;
+  localparam int unsigned TYPES = 2;
+  localparam int unsigned VALUE_W = 256;
+  localparam int unsigned LANES = 4;
+
+  localparam int END_FINAL = 0;
+  localparam int END_BUDGET = 1;
+  localparam int END_CAPPED = 2;
+  localparam int END_ABANDON = 3;
+  localparam int END_RESET = 4;
+  localparam int END_CUT = 5;
+
+  // Vectors of one window
+  class window_vec;
+    int first;
+    bit final_flag;
+    int final_round;
+    int final_basis;
+    int final_raw;
+    int commit;
+    int outcome;
+    window_shape_t shape[TYPES];
+    int delay[TYPES];
+    decode_status_e status[TYPES];
+    layer_load_t loads_x[$];
+    layer_load_t loads_z[$];
+    correction_t corrections_x[$];
+    correction_t corrections_z[$];
+    trace_t trace_x[$];
+    trace_t trace_z[$];
+  endclass
+
+  // Vectors of one experiment
+  class experiment_vec;
+    int distance;
+    int init_basis;
+    int budget;
+    int end_kind;
+    int end_window;
+    int abandon_after;
+    queue_rec_t records[$];
+    int arrival[$];
+    window_vec windows[$];
+  endclass
+
+  logic                              clk = 1'b0;
+  logic                              rst_n = 1'b0;
+  logic                              run = 1'b0;
+  logic                              start = 1'b0;
+  logic           [      DIST_W-1:0] distance = DIST_W'(3);
+  basis_e                            init_basis = BASIS_Z;
+  logic           [     CYCLE_W-1:0] budget = '0;
+
+  logic                              rd_valid;
+  logic           [QUEUE_ADDR_W-1:0] rd_offset;
+  logic                              rd_return_valid = 1'b0;
+  queue_rec_t                        rd_return;
+  logic                              release_pulse;
+  logic           [     LAYER_W-1:0] release_count;
+  logic           [     DEPTH_W-1:0] depth = '0;
+  logic                              newest_final = 1'b0;
+  logic                              open_pulse;
+  logic           [       TYPES-1:0] load_valid;
+  logic           [       TYPES-1:0] load_ready;
+  layer_load_t                       load                   [TYPES];
+  logic                              launch;
+  window_shape_t                     shape                  [TYPES];
+  logic           [       TYPES-1:0] corr_valid;
+  logic           [       TYPES-1:0] corr_ready;
+  correction_t                       corr                   [TYPES];
+  logic           [       TYPES-1:0] done;
+  decode_status_e                    status                 [TYPES];
+  logic           [       TYPES-1:0] trace_valid;
+  trace_t                            trace                  [TYPES];
+  logic                              final_valid;
+  logic           [     ROUND_W-1:0] final_round;
+  basis_e                            final_basis;
+  logic                              final_raw;
+  logic                              window_launch;
+  logic                              window_commit;
+  logic           [     ROUND_W-1:0] commit_round;
+  logic                              commit_any;
+  logic                              window_done;
+  logic                              lost_budget;
+  logic                              lost_capped;
+
+  experiment_vec                     experiments            [    $];
+  experiment_vec                     exp;
+  int                                errors = 0;
+  int                                checks = 0;
+  int                                cycles = 0;
+  int                                exp_cycle = 0;
+  int                                run_low_cycles = 0;
+
+  // Progress of the current experiment, cleared by the start pulse
+  int                                launches = 0;
+  int                                launch_cycle = 0;
+  int                                commit_cycle = 0;
+  int                                commits = 0;
+  int                                releases = 0;
+  int                                markers                [TYPES];
+  int                                finals = 0;
+  bit                                final_seen = 1'b0;
+  bit                                lost_seen = 1'b0;
+  int                                loaded_layers = 0;
+  int                                total_corrections = 0;
+  int                                total_windows = 0;
+  int                                trace_entries = 0;
+
+  initial begin
+    for (int t = 0; t < TYPES; t++) begin
+      markers[t] = 0;
+    end
+  end
+
+  amb_window u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_run          (run),
+      .i_start        (start),
+      .i_distance     (distance),
+      .i_init_basis   (init_basis),
+      .i_window_budget(budget),
+      .o_rd_valid     (rd_valid),
+      .o_rd_offset    (rd_offset),
+      .i_rd_valid     (rd_return_valid),
+      .i_rd_rec       (rd_return),
+      .o_release      (release_pulse),
+      .o_release_count(release_count),
+      .i_depth        (depth),
+      .i_newest_final (newest_final),
+      .o_open         (open_pulse),
+      .o_load_valid_x (load_valid[TYPE_X]),
+      .o_load_valid_z (load_valid[TYPE_Z]),
+      .i_load_ready_x (load_ready[TYPE_X]),
+      .i_load_ready_z (load_ready[TYPE_Z]),
+      .o_load_x       (load[TYPE_X]),
+      .o_load_z       (load[TYPE_Z]),
+      .o_launch       (launch),
+      .o_shape_x      (shape[TYPE_X]),
+      .o_shape_z      (shape[TYPE_Z]),
+      .i_corr_valid_x (corr_valid[TYPE_X]),
+      .o_corr_ready_x (corr_ready[TYPE_X]),
+      .i_corr_x       (corr[TYPE_X]),
+      .i_corr_valid_z (corr_valid[TYPE_Z]),
+      .o_corr_ready_z (corr_ready[TYPE_Z]),
+      .i_corr_z       (corr[TYPE_Z]),
+      .i_done_x       (done[TYPE_X]),
+      .i_done_z       (done[TYPE_Z]),
+      .i_status_x     (status[TYPE_X]),
+      .i_status_z     (status[TYPE_Z]),
+      .o_trace_x_valid(trace_valid[TYPE_X]),
+      .o_trace_x      (trace[TYPE_X]),
+      .o_trace_z_valid(trace_valid[TYPE_Z]),
+      .o_trace_z      (trace[TYPE_Z]),
+      .o_final_valid  (final_valid),
+      .o_final_round  (final_round),
+      .o_final_basis  (final_basis),
+      .o_final_raw    (final_raw),
+      .o_window_launch(window_launch),
+      .o_window_commit(window_commit),
+      .o_commit_round (commit_round),
+      .o_commit_any   (commit_any),
+      .o_done         (window_done),
+      .o_lost_budget  (lost_budget),
+      .o_lost_capped  (lost_capped)
+  );
+
+  always #5 clk = ~clk;
+
+  // Stop a hung run
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $display("FAIL: watchdog after %0d cycles", cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  function automatic void expect_equal(string what, longint seen, longint expected);
+    checks++;
+    if (seen != expected) begin
+      fail($sformatf("%s: %0d, expected %0d", what, seen, expected));
+    end
+  endfunction
+
+  function automatic window_vec current_window(int index);
+    if (index >= exp.windows.size()) begin
+      fail($sformatf("window %0d beyond the %0d expected", index, exp.windows.size()));
+      return null;
+    end
+    return exp.windows[index];
+  endfunction
+
+  // Read the vector file
+  task automatic read_vectors(string path);
+    int                  handle;
+    int                  count;
+    int                  records;
+    int                  windows;
+    int                  value;
+    int                  layers;
+    int                  corrections;
+    int                  entries;
+    int                  arrival;
+    string               keyword;
+    logic  [VALUE_W-1:0] field       [6];
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      $display("FAIL: cannot open %s", path);
+      $fatal(1, "no vectors");
+    end
+    void'($fscanf(handle, "%s %d", keyword, count));
+    for (int e = 0; e < count; e++) begin
+      experiment_vec x;
+      x = new();
+      void'($fscanf(
+          handle,
+          "%s %d %d %d %d %d %d",
+          keyword,
+          x.distance,
+          x.init_basis,
+          x.budget,
+          x.end_kind,
+          x.end_window,
+          x.abandon_after
+      ));
+      void'($fscanf(handle, "%s %d", keyword, records));
+      for (int r = 0; r < records; r++) begin
+        queue_rec_t record;
+        int         rec_status;
+        int         rec_basis;
+        int         rec_raw;
+        void'($fscanf(
+            handle,
+            "%s %d %d %d %d %h %h %h %h %h %h",
+            keyword,
+            rec_status,
+            rec_basis,
+            rec_raw,
+            arrival,
+            field[0],
+            field[1],
+            field[2],
+            field[3],
+            field[4],
+            field[5]
+        ));
+        record.status        = round_status_e'(rec_status);
+        record.basis         = basis_e'(rec_basis);
+        record.raw_parity    = rec_raw[0];
+        record.events_x      = field[0][MAX_ANC-1:0];
+        record.events_z      = field[1][MAX_ANC-1:0];
+        record.time_weight_x = field[2][MAX_ANC*WEIGHT_W-1:0];
+        record.time_weight_z = field[3][MAX_ANC*WEIGHT_W-1:0];
+        record.data_leak     = field[4][MAX_DATA-1:0];
+        record.data_erase    = field[5][MAX_DATA-1:0];
+        x.records.push_back(record);
+        x.arrival.push_back(arrival);
+      end
+      void'($fscanf(handle, "%s %d", keyword, windows));
+      for (int k = 0; k < windows; k++) begin
+        window_vec w;
+        w = new();
+        void'($fscanf(
+            handle,
+            "%s %d %d %d %d %d %d %d",
+            keyword,
+            w.first,
+            value,
+            w.final_round,
+            w.final_basis,
+            w.final_raw,
+            w.commit,
+            w.outcome
+        ));
+        w.final_flag = value[0];
+        for (int t = 0; t < TYPES; t++) begin
+          int shape_layers;
+          int bottom;
+          int top;
+          int shape_status;
+          void'($fscanf(
+              handle,
+              "%s %d %d %d %d %d %d %d %d",
+              keyword,
+              shape_layers,
+              bottom,
+              top,
+              w.delay[t],
+              shape_status,
+              layers,
+              corrections,
+              entries
+          ));
+          w.shape[t].layers      = LAYER_W'(shape_layers);
+          w.shape[t].bottom_open = bottom[0];
+          w.shape[t].top_open    = top[0];
+          w.status[t]            = decode_status_e'(shape_status);
+          for (int l = 0; l < layers; l++) begin
+            layer_load_t layer;
+            void'($fscanf(handle, "%s %d %h %h %h", keyword, value, field[0], field[1], field[2]));
+            layer.layer        = LAYER_W'(value);
+            layer.events       = field[0][MAX_ANC-1:0];
+            layer.time_weight  = field[1][MAX_ANC*WEIGHT_W-1:0];
+            layer.space_weight = field[2][MAX_DATA*WEIGHT_W-1:0];
+            if (t == TYPE_X) w.loads_x.push_back(layer);
+            else w.loads_z.push_back(layer);
+          end
+          for (int c = 0; c < corrections; c++) begin
+            correction_t item;
+            int          kind;
+            int          layer;
+            int          index;
+            void'($fscanf(handle, "%s %d %d %d", keyword, kind, layer, index));
+            item.kind  = corr_kind_e'(kind);
+            item.layer = LAYER_W'(layer);
+            item.index = DATA_W'(index);
+            if (t == TYPE_X) w.corrections_x.push_back(item);
+            else w.corrections_z.push_back(item);
+          end
+          for (int n = 0; n < entries; n++) begin
+            trace_t          item;
+            int              kind;
+            longint unsigned round;
+            int              index;
+            void'($fscanf(handle, "%s %d %d %d", keyword, kind, round, index));
+            item.kind  = corr_kind_e'(kind);
+            item.round = ROUND_W'(round);
+            item.index = DATA_W'(index);
+            if (t == TYPE_X) w.trace_x.push_back(item);
+            else w.trace_z.push_back(item);
+          end
+        end
+        x.windows.push_back(w);
+      end
+      experiments.push_back(x);
+    end
+    $fclose(handle);
+  endtask
+
+  // Syndrome queue: arrivals, 2-cycle reads by offset, releases
+  queue_rec_t held                    [$];
+  int         next_record = 0;
+  logic       read_stage_valid = 1'b0;
+  queue_rec_t read_stage;
+
+  always @(posedge clk) begin
+    if (start) begin
+      releases = 0;
+    end
+    if (!rst_n || !run) begin
+      held.delete();
+      next_record = 0;
+      read_stage_valid <= 1'b0;
+      rd_return_valid  <= 1'b0;
+      depth            <= '0;
+      newest_final     <= 1'b0;
+    end else begin
+      if (release_pulse) begin
+        window_vec w;
+        w = current_window(releases);
+        if (w != null) begin
+          expect_equal($sformatf("release count of window %0d", releases), release_count, w.commit);
+        end
+        if (release_count > held.size()) begin
+          fail($sformatf("release of %0d rounds with %0d held", release_count, held.size()));
+        end
+        repeat (release_count) void'(held.pop_front());
+        releases++;
+      end
+
+      read_stage_valid <= rd_valid;
+      rd_return_valid  <= read_stage_valid;
+      rd_return        <= read_stage;
+      if (rd_valid) begin
+        if (rd_offset >= held.size()) begin
+          fail($sformatf("read of offset %0d with %0d held", rd_offset, held.size()));
+          read_stage <= 'x;
+        end else begin
+          read_stage <= held[rd_offset];
+        end
+      end
+
+      if (next_record < exp.records.size() && exp_cycle >= exp.arrival[next_record]) begin
+        held.push_back(exp.records[next_record]);
+        next_record++;
+      end
+      depth        <= DEPTH_W'(held.size());
+      newest_final <= (held.size() != 0) && (held[$].status == ROUND_FINAL);
+    end
+  end
+
+`ifdef REAL_DECODERS
+  // Both decoders of the design in place of the stand-ins
+  logic [TYPES-1:0] unused_busy;
+  logic [TYPES-1:0] init_done;
+
+  amb_decoder #(
+      .TYPE (TYPE_X),
+      .LANES(LANES)
+  ) u_decoder_x (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_distance   (distance),
+      .i_cluster_cap(NODE_W'(NODE_COUNT)),
+      .i_run        (run),
+      .i_open       (open_pulse),
+      .i_load_valid (load_valid[TYPE_X]),
+      .o_load_ready (load_ready[TYPE_X]),
+      .i_load       (load[TYPE_X]),
+      .i_launch     (launch),
+      .i_shape      (shape[TYPE_X]),
+      .o_corr_valid (corr_valid[TYPE_X]),
+      .i_corr_ready (corr_ready[TYPE_X]),
+      .o_corr       (corr[TYPE_X]),
+      .o_done       (done[TYPE_X]),
+      .o_status     (status[TYPE_X]),
+      .o_busy       (unused_busy[TYPE_X]),
+      .o_init_done  (init_done[TYPE_X])
+  );
+
+  amb_decoder #(
+      .TYPE (TYPE_Z),
+      .LANES(LANES)
+  ) u_decoder_z (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_distance   (distance),
+      .i_cluster_cap(NODE_W'(NODE_COUNT)),
+      .i_run        (run),
+      .i_open       (open_pulse),
+      .i_load_valid (load_valid[TYPE_Z]),
+      .o_load_ready (load_ready[TYPE_Z]),
+      .i_load       (load[TYPE_Z]),
+      .i_launch     (launch),
+      .i_shape      (shape[TYPE_Z]),
+      .o_corr_valid (corr_valid[TYPE_Z]),
+      .i_corr_ready (corr_ready[TYPE_Z]),
+      .o_corr       (corr[TYPE_Z]),
+      .o_done       (done[TYPE_Z]),
+      .o_status     (status[TYPE_Z]),
+      .o_busy       (unused_busy[TYPE_Z]),
+      .o_init_done  (init_done[TYPE_Z])
+  );
+
+  task automatic wait_decoders();
+    while (init_done != '1) @(posedge clk);
+  endtask
+`else
+  // Decoder stand-ins: check each loaded layer and the shape, then answer with the model's corrections
+  for (genvar t = 0; t < TYPES; t++) begin : g_decoder
+    typedef enum int {
+      DEC_IDLE,
+      DEC_RUN
+    } decoder_state_e;
+
+    decoder_state_e state = DEC_IDLE;
+    bit             opened = 1'b0;
+    int             loaded = 0;
+    int             window = 0;
+    int             elapsed = 0;
+    int             sent = 0;
+    window_vec      w;
+
+    always @(posedge clk) begin
+      if (!rst_n || !run || start) begin
+        state  = DEC_IDLE;
+        opened = 1'b0;
+        loaded = 0;
+        window = 0;
+        corr[t]       <= '0;
+        status[t]     <= DECODE_OK;
+        corr_valid[t] <= 1'b0;
+        done[t]       <= 1'b0;
+        load_ready[t] <= 1'b0;
+      end else begin
+        done[t]       <= 1'b0;
+        load_ready[t] <= ($urandom_range(3) != 0);
+
+        if (open_pulse) begin
+          if (state != DEC_IDLE) fail($sformatf("type %0d: open while decoding", t));
+          opened = 1'b1;
+          loaded = 0;
+        end
+
+        if (load_valid[t] && load_ready[t]) begin
+          layer_load_t expected;
+          w = current_window(window);
+          checks++;
+          if (!opened) fail($sformatf("type %0d: layer loaded before open", t));
+          if (w != null) begin
+            if (loaded >= ((t == TYPE_X) ? w.loads_x.size() : w.loads_z.size())) begin
+              fail($sformatf(
+                   "type %0d window %0d: layer %0d beyond the expected loads", t, window, loaded));
+            end else begin
+              expected = (t == TYPE_X) ? w.loads_x[loaded] : w.loads_z[loaded];
+              if (load[t] !== expected) begin
+                fail($sformatf("type %0d window %0d layer %0d load differs", t, window, loaded));
+                if (load[t].events !== expected.events)
+                  $display("  events %h, expected %h", load[t].events, expected.events);
+                if (load[t].time_weight !== expected.time_weight)
+                  $display(
+                      "  time weights %h, expected %h", load[t].time_weight, expected.time_weight
+                  );
+                if (load[t].space_weight !== expected.space_weight)
+                  $display(
+                      "  space weights %h, expected %h", load[t].space_weight, expected.space_weight
+                  );
+                if (load[t].layer !== expected.layer)
+                  $display("  layer %0d, expected %0d", load[t].layer, expected.layer);
+              end
+            end
+          end
+          loaded++;
+          if (t == TYPE_X) loaded_layers++;
+        end
+
+        if (launch) begin
+          w = current_window(window);
+          if (w != null) begin
+            expect_equal($sformatf("type %0d window %0d layers loaded", t, window), loaded,
+                         (t == TYPE_X) ? w.loads_x.size() : w.loads_z.size());
+            checks++;
+            if (shape[t] !== w.shape[t]) begin
+              fail($sformatf(
+                   "type %0d window %0d shape %0d/%0d/%0d, expected %0d/%0d/%0d",
+                   t,
+                   window,
+                   shape[t].layers,
+                   shape[t].bottom_open,
+                   shape[t].top_open,
+                   w.shape[t].layers,
+                   w.shape[t].bottom_open,
+                   w.shape[t].top_open
+                   ));
+            end
+          end
+          if (state != DEC_IDLE) fail($sformatf("type %0d: launch while decoding", t));
+          state   = DEC_RUN;
+          opened  = 1'b0;
+          elapsed = 0;
+          sent    = 0;
+        end else if (state == DEC_RUN && w != null) begin
+          int count;
+          count = (t == TYPE_X) ? w.corrections_x.size() : w.corrections_z.size();
+          elapsed++;
+          if (corr_valid[t] && corr_ready[t]) begin
+            sent++;
+            corr_valid[t] <= 1'b0;
+          end
+          if (!(corr_valid[t] && !corr_ready[t])) begin
+            if (sent < count && $urandom_range(3) != 0) begin
+              corr_valid[t] <= 1'b1;
+              corr[t]       <= (t == TYPE_X) ? w.corrections_x[sent] : w.corrections_z[sent];
+            end else begin
+              corr_valid[t] <= 1'b0;
+            end
+          end
+          if (sent == count && elapsed >= w.delay[t] - 1) begin
+            done[t]   <= 1'b1;
+            status[t] <= w.status[t];
+            state = DEC_IDLE;
+            window++;
+            if (t == TYPE_X) total_corrections += count;
+          end
+        end
+      end
+    end
+  end
+
+
+  task automatic wait_decoders();
+  endtask
+`endif
+
+  // Window events, budget and FINAL record
+  always @(posedge clk) begin
+    if (!rst_n || !run || start) begin
+      launches   = 0;
+      commits    = 0;
+      finals     = 0;
+      final_seen = 1'b0;
+      lost_seen  = 1'b0;
+      exp_cycle  = 0;
+    end else begin
+      exp_cycle++;
+      if (window_launch) begin
+        launches++;
+        launch_cycle = exp_cycle;
+      end
+      if (window_commit) begin
+        window_vec w;
+        w = current_window(commits);
+        if (w != null) begin
+          expect_equal($sformatf("outcome of committed window %0d", commits), w.outcome, END_FINAL);
+          expect_equal($sformatf("commit round of window %0d", commits), commit_round,
+                       w.first + w.commit - 1);
+        end
+        checks++;
+        if (!commit_any) fail("commit without the any-commit flag");
+        if (exp_cycle - launch_cycle > exp.budget) begin
+          fail($sformatf(
+               "window %0d committed after %0d cycles, budget %0d",
+               commits,
+               exp_cycle - launch_cycle,
+               exp.budget
+               ));
+        end
+        commits++;
+        commit_cycle = exp_cycle;
+        total_windows++;
+      end
+      if (lost_budget || lost_capped) begin
+        window_vec w;
+        w = current_window(launches - 1);
+        checks++;
+        if (w != null) begin
+          expect_equal("outcome of the lost window", w.outcome,
+                       lost_budget ? END_BUDGET : END_CAPPED);
+        end
+        if (lost_budget && exp_cycle - launch_cycle <= exp.budget) begin
+          fail($sformatf(
+               "budget lost after %0d cycles, budget %0d", exp_cycle - launch_cycle, exp.budget));
+        end
+        if (lost_seen) fail("second patch-lost event");
+        lost_seen = 1'b1;
+      end
+      if (final_valid) begin
+        window_vec w;
+        w = current_window(markers[TYPE_X]);
+        finals++;
+        if (w != null) begin
+          expect_equal("FINAL record in a final window", w.final_flag, 1);
+          expect_equal("final round", final_round, w.final_round);
+          expect_equal("final basis", final_basis, w.final_basis);
+          expect_equal("final raw parity", final_raw, w.final_raw);
+        end
+        final_seen = 1'b1;
+      end
+    end
+  end
+
+  // Trace of each type: a window's corrections in any order, then its marker
+  for (genvar t = 0; t < TYPES; t++) begin : g_trace
+    trace_t collected[$];
+
+    always @(posedge clk) begin
+      if (!rst_n || !run || start) begin
+        collected.delete();
+        markers[t] = 0;
+      end else if (trace_valid[t]) begin
+        if (markers[t] >= commits) begin
+          fail($sformatf("type %0d trace entry before its window committed", t));
+        end
+        if (trace[t].kind == CORR_MARKER) begin
+          window_vec w;
+          trace_t    expected[$];
+          w = current_window(markers[t]);
+          if (w != null) begin
+            expected = (t == TYPE_X) ? w.trace_x : w.trace_z;
+            collected.sort();
+            expect_equal($sformatf("type %0d window %0d trace entries", t, markers[t]),
+                         collected.size(), expected.size());
+            for (int n = 0; n < collected.size() && n < expected.size(); n++) begin
+              checks++;
+              if (collected[n] !== expected[n]) begin
+                fail($sformatf(
+                     "type %0d window %0d entry %0d: %0d/%0d/%0d, expected %0d/%0d/%0d",
+                     t,
+                     markers[t],
+                     n,
+                     collected[n].kind,
+                     collected[n].round,
+                     collected[n].index,
+                     expected[n].kind,
+                     expected[n].round,
+                     expected[n].index
+                     ));
+              end
+            end
+            expect_equal($sformatf("type %0d marker round", t), trace[t].round, w.first);
+            expect_equal($sformatf("type %0d marker count", t), trace[t].index, w.commit);
+            if (w.final_flag) begin
+              expect_equal($sformatf("type %0d FINAL record ahead of the marker", t), final_seen,
+                           1);
+            end
+          end
+          collected.delete();
+          markers[t]++;
+        end else begin
+          collected.push_back(trace[t]);
+          trace_entries++;
+        end
+      end
+    end
+  end
+
+  // Nothing leaves the unit while the run is low
+  always @(posedge clk) begin
+    if (!run) begin
+      run_low_cycles++;
+    end else begin
+      run_low_cycles = 0;
+    end
+    if (rst_n && run_low_cycles > 1) begin
+      checks++;
+      if (trace_valid != '0 || final_valid || launch || open_pulse || rd_valid || load_valid != '0
+          || release_pulse || window_commit) begin
+        fail("output active while the run is low");
+      end
+    end
+  end
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Run one experiment from its start pulse to its end
+  task automatic run_experiment(int index, bit after_reset);
+    int expected_windows;
+    exp = experiments[index];
+    $display("window: experiment %0d, d=%0d, init basis %0d, %0d rounds, %0d windows, end %0d",
+             index, exp.distance, exp.init_basis, exp.records.size(), exp.windows.size(),
+             exp.end_kind);
+    distance   <= DIST_W'(exp.distance);
+    init_basis <= basis_e'(exp.init_basis);
+    budget     <= CYCLE_W'(exp.budget);
+    if (!after_reset) begin
+      wait_cycles(3);
+    end
+    run   <= 1'b1;
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+
+    expected_windows = (exp.end_kind == END_FINAL) ? exp.windows.size() : exp.end_window;
+    case (exp.end_kind)
+      END_CUT: begin
+        while (!(commits > exp.end_window && exp_cycle - commit_cycle >= exp.abandon_after)) begin
+          @(posedge clk);
+        end
+        expect_equal("trace still running when the run ends", markers[TYPE_X], exp.end_window);
+      end
+      END_FINAL: begin
+        while (!(window_done && markers[TYPE_X] == expected_windows
+                 && markers[TYPE_Z] == expected_windows)) begin
+          @(posedge clk);
+        end
+        wait_cycles(SETTLE_CYCLES);
+        expect_equal("queue depth after the final window", depth, 0);
+        expect_equal("FINAL records sent", finals, 1);
+      end
+      END_BUDGET, END_CAPPED: begin
+        while (!lost_seen) @(posedge clk);
+        wait_cycles(SETTLE_CYCLES);
+      end
+      default: begin
+        while (!(launches > exp.end_window && markers[TYPE_X] == exp.end_window
+                 && markers[TYPE_Z] == exp.end_window
+                 && exp_cycle - launch_cycle >= exp.abandon_after)) begin
+          @(posedge clk);
+        end
+      end
+    endcase
+
+    expect_equal("windows committed", commits,
+                 expected_windows + ((exp.end_kind == END_CUT) ? 1 : 0));
+    expect_equal("X markers", markers[TYPE_X], expected_windows);
+    expect_equal("Z markers", markers[TYPE_Z], expected_windows);
+    if (exp.end_kind == END_RESET) begin
+      rst_n <= 1'b0;
+      run   <= 1'b0;
+      wait_cycles(RESET_CYCLES);
+      rst_n <= 1'b1;
+    end else begin
+      run <= 1'b0;
+      wait_cycles(SETTLE_CYCLES);
+    end
+  endtask
+
+  initial begin
+    string vectors;
+    if (!$value$plusargs("vectors=%s", vectors)) begin
+      vectors = "window_vectors.txt";
+    end
+    read_vectors(vectors);
+    $display("window: %0d experiments from %s", experiments.size(), vectors);
+
+    exp = experiments[0];
+    wait_cycles(RESET_CYCLES + 1);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+    wait_decoders();
+
+    for (int e = 0; e < experiments.size(); e++) begin
+      run_experiment(e, e > 0 && experiments[e-1].end_kind == END_RESET);
+    end
+
+    $display(
+        "window: %0d windows committed, %0d trace entries, %0d layers loaded, %0d corrections answered by the stand-ins, %0d checks",
+        total_windows, trace_entries, loaded_layers, total_corrections, checks);
+    if (errors == 0) begin
+      $display("PASS: window manager, %0d experiments", experiments.size());
+    end else begin
+      $display("FAIL: window manager, %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,548 @@
+// Window manager
+
+module amb_window
+  import amb_pkg::*;
+(
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_run,
+    input  logic                              i_start,
+    input  logic           [      DIST_W-1:0] i_distance,
+    input  basis_e                            i_init_basis,
+    input  logic           [     CYCLE_W-1:0] i_window_budget,
+    output logic                              o_rd_valid,
+    output logic           [QUEUE_ADDR_W-1:0] o_rd_offset,
+    input  logic                              i_rd_valid,
+    input  queue_rec_t                        i_rd_rec,
+    output logic                              o_release,
+    output logic           [     LAYER_W-1:0] o_release_count,
+    input  logic           [     DEPTH_W-1:0] i_depth,
+    input  logic                              i_newest_final,
+    output logic                              o_open,
+    output logic                              o_load_valid_x,
+    output logic                              o_load_valid_z,
+    input  logic                              i_load_ready_x,
+    input  logic                              i_load_ready_z,
+    output layer_load_t                       o_load_x,
+    output layer_load_t                       o_load_z,
+    output logic                              o_launch,
+    output window_shape_t                     o_shape_x,
+    output window_shape_t                     o_shape_z,
+    input  logic                              i_corr_valid_x,
+    output logic                              o_corr_ready_x,
+    input  correction_t                       i_corr_x,
+    input  logic                              i_corr_valid_z,
+    output logic                              o_corr_ready_z,
+    input  correction_t                       i_corr_z,
+    input  logic                              i_done_x,
+    input  logic                              i_done_z,
+    input  decode_status_e                    i_status_x,
+    input  decode_status_e                    i_status_z,
+    output logic                              o_trace_x_valid,
+    output trace_t                            o_trace_x,
+    output logic                              o_trace_z_valid,
+    output trace_t                            o_trace_z,
+    output logic                              o_final_valid,
+    output logic           [     ROUND_W-1:0] o_final_round,
+    output basis_e                            o_final_basis,
+    output logic                              o_final_raw,
+    output logic                              o_window_launch,
+    output logic                              o_window_commit,
+    output logic           [     ROUND_W-1:0] o_commit_round,
+    output logic                              o_commit_any,
+    output logic                              o_done,
+    output logic                              o_lost_budget,
+    output logic                              o_lost_capped
+);
+
+  typedef enum logic [2:0] {
+    WIN_IDLE,
+    WIN_OPEN,
+    WIN_LOAD,
+    WIN_DECODE,
+    WIN_DONE
+  } window_state_e;
+
+  typedef enum logic [1:0] {
+    SEND_IDLE,
+    SEND_STREAM,
+    SEND_MARK
+  } send_state_e;
+
+  localparam int unsigned ELAPSED_W = CYCLE_W + 1;
+
+  window_state_e                 state_r;
+  window_state_e                 state_nxt;
+  send_state_e                   send_r;
+  send_state_e                   send_nxt;
+
+  logic                          clear;
+  logic          [  LAYER_W-1:0] commit_layers;
+  logic          [  LAYER_W-1:0] window_layers;
+
+  logic          [  ROUND_W-1:0] head_round_r;
+  logic          [  ROUND_W-1:0] head_round_nxt;
+  logic                          first_window_r;
+  logic                          first_window_nxt;
+  logic          [  MAX_ANC-1:0] carry_x_r;
+  logic          [  MAX_ANC-1:0] carry_x_nxt;
+  logic          [  MAX_ANC-1:0] carry_z_r;
+  logic          [  MAX_ANC-1:0] carry_z_nxt;
+
+  logic                          loaded;
+  logic                          final_window;
+  logic          [  LAYER_W-1:0] final_layer;
+  basis_e                        final_basis;
+  logic                          final_raw;
+  logic          [  MAX_ANC-1:0] toggles_x;
+  logic          [  MAX_ANC-1:0] toggles_z;
+
+  logic                          launch_r;
+  logic                          launch_nxt;
+  window_shape_t                 shape_x_r;
+  window_shape_t                 shape_x_nxt;
+  window_shape_t                 shape_z_r;
+  window_shape_t                 shape_z_nxt;
+  logic          [ELAPSED_W-1:0] elapsed_r;
+  logic          [ELAPSED_W-1:0] elapsed_nxt;
+  logic                          over_budget;
+  logic                          done_x_r;
+  logic                          done_x_nxt;
+  logic                          done_z_r;
+  logic                          done_z_nxt;
+  logic                          capped_r;
+  logic                          capped_nxt;
+  logic                          budget_lost_r;
+  logic                          budget_lost_nxt;
+  logic                          lost_budget_r;
+  logic                          lost_budget_nxt;
+  logic                          lost_capped_r;
+  logic                          lost_capped_nxt;
+  logic                          commit;
+  logic          [  LAYER_W-1:0] commit_count;
+
+  logic                          release_r;
+  logic                          release_nxt;
+  logic          [  LAYER_W-1:0] release_count_r;
+  logic          [  LAYER_W-1:0] release_count_nxt;
+  logic                          window_commit_r;
+  logic                          window_commit_nxt;
+  logic          [  ROUND_W-1:0] commit_round_r;
+  logic          [  ROUND_W-1:0] commit_round_nxt;
+  logic                          commit_any_r;
+  logic                          commit_any_nxt;
+
+  logic          [  ROUND_W-1:0] send_first_r;
+  logic          [  ROUND_W-1:0] send_first_nxt;
+  logic          [  LAYER_W-1:0] send_count_r;
+  logic          [  LAYER_W-1:0] send_count_nxt;
+  logic                          send_final_r;
+  logic                          send_final_nxt;
+  logic          [  ROUND_W-1:0] final_round_r;
+  logic          [  ROUND_W-1:0] final_round_nxt;
+  basis_e                        final_basis_r;
+  basis_e                        final_basis_nxt;
+  logic                          final_raw_r;
+  logic                          final_raw_nxt;
+  logic                          final_valid_r;
+  logic                          final_valid_nxt;
+  logic                          marker;
+  logic                          idle_x;
+  logic                          idle_z;
+
+  assign clear         = !i_run || i_start;
+  assign commit_layers = LAYER_W'(i_distance);
+  assign window_layers = {i_distance, 1'b0};
+
+  // Layers from the queue
+  amb_window_load u_load (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (clear || state_r == WIN_OPEN),
+      .i_enable      (state_r == WIN_LOAD),
+      .i_distance    (i_distance),
+      .i_init_basis  (i_init_basis),
+      .i_first_window(first_window_r),
+      .i_carry_x     (carry_x_r),
+      .i_carry_z     (carry_z_r),
+      .i_depth       (i_depth),
+      .o_rd_valid    (o_rd_valid),
+      .o_rd_offset   (o_rd_offset),
+      .i_rd_valid    (i_rd_valid),
+      .i_rd_rec      (i_rd_rec),
+      .o_load_valid_x(o_load_valid_x),
+      .o_load_valid_z(o_load_valid_z),
+      .i_load_ready_x(i_load_ready_x),
+      .i_load_ready_z(i_load_ready_z),
+      .o_load_x      (o_load_x),
+      .o_load_z      (o_load_z),
+      .o_complete    (loaded),
+      .o_final       (final_window),
+      .o_final_layer (final_layer),
+      .o_final_basis (final_basis),
+      .o_final_raw   (final_raw)
+  );
+
+  // Corrections of each type
+  amb_window_ring u_ring_x (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (clear),
+      .i_distance    (i_distance),
+      .i_launch      (launch_r),
+      .i_final_window(final_window),
+      .i_collect     (state_r == WIN_DECODE && !done_x_r),
+      .i_corr_valid  (i_corr_valid_x),
+      .o_corr_ready  (o_corr_ready_x),
+      .i_corr        (i_corr_x),
+      .o_carry       (toggles_x),
+      .i_commit      (commit),
+      .i_first_round (send_first_r),
+      .i_marker      (marker),
+      .i_marker_count(send_count_r),
+      .o_idle        (idle_x),
+      .o_trace_valid (o_trace_x_valid),
+      .o_trace       (o_trace_x)
+  );
+
+  amb_window_ring u_ring_z (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (clear),
+      .i_distance    (i_distance),
+      .i_launch      (launch_r),
+      .i_final_window(final_window),
+      .i_collect     (state_r == WIN_DECODE && !done_z_r),
+      .i_corr_valid  (i_corr_valid_z),
+      .o_corr_ready  (o_corr_ready_z),
+      .i_corr        (i_corr_z),
+      .o_carry       (toggles_z),
+      .i_commit      (commit),
+      .i_first_round (send_first_r),
+      .i_marker      (marker),
+      .i_marker_count(send_count_r),
+      .o_idle        (idle_z),
+      .o_trace_valid (o_trace_z_valid),
+      .o_trace       (o_trace_z)
+  );
+
+  // Commit once both types are done, within budget and after the previous window's trace.
+  // Elapsed starts at 1 with the launch pulse, so it equals the launch-to-commit time of a
+  // commit decided in this cycle.
+  assign over_budget = (elapsed_r > ELAPSED_W'(i_window_budget));
+  assign commit = (state_r == WIN_DECODE) && done_x_r && done_z_r && !capped_r && !over_budget
+      && (send_r == SEND_IDLE) && !clear;
+  assign commit_count = final_window ? final_layer + 1'b1 : commit_layers;
+
+  // Shape of each type's window
+  function automatic window_shape_t shape_of(
+      stab_type_e stab_type, logic first_window, basis_e init, logic final_flag,
+      logic [LAYER_W-1:0] top_layer, basis_e measured, logic [LAYER_W-1:0] full_layers);
+    window_shape_t shape;
+    logic          fixed_type;
+    logic          measured_type;
+    fixed_type        = (stab_type == TYPE_Z) == (init == BASIS_Z);
+    measured_type     = (stab_type == TYPE_Z) == (measured == BASIS_Z);
+    shape.bottom_open = first_window && !fixed_type;
+    shape.top_open    = 1'b1;
+    shape.layers      = full_layers;
+    if (final_flag) begin
+      shape.layers   = measured_type ? top_layer + 1'b1 : top_layer;
+      shape.top_open = !measured_type;
+    end
+    return shape;
+  endfunction
+
+  // Window sequence
+  always_comb begin
+    state_nxt         = state_r;
+    head_round_nxt    = head_round_r;
+    first_window_nxt  = first_window_r;
+    carry_x_nxt       = carry_x_r;
+    carry_z_nxt       = carry_z_r;
+    launch_nxt        = 1'b0;
+    shape_x_nxt       = shape_x_r;
+    shape_z_nxt       = shape_z_r;
+    elapsed_nxt       = elapsed_r;
+    done_x_nxt        = done_x_r;
+    done_z_nxt        = done_z_r;
+    capped_nxt        = capped_r;
+    budget_lost_nxt   = budget_lost_r;
+    lost_budget_nxt   = 1'b0;
+    lost_capped_nxt   = 1'b0;
+    release_nxt       = 1'b0;
+    release_count_nxt = release_count_r;
+    window_commit_nxt = 1'b0;
+    commit_round_nxt  = commit_round_r;
+    commit_any_nxt    = commit_any_r;
+
+    case (state_r)
+      WIN_OPEN: begin
+        state_nxt = WIN_LOAD;
+      end
+      WIN_LOAD: begin
+        if (loaded) begin
+          state_nxt = WIN_DECODE;
+          launch_nxt = 1'b1;
+          shape_x_nxt = shape_of(
+            TYPE_X,
+            first_window_r,
+            i_init_basis,
+            final_window,
+            final_layer,
+            final_basis,
+            window_layers
+          );
+          shape_z_nxt = shape_of(
+            TYPE_Z,
+            first_window_r,
+            i_init_basis,
+            final_window,
+            final_layer,
+            final_basis,
+            window_layers
+          );
+          elapsed_nxt = ELAPSED_W'(1);
+          done_x_nxt = 1'b0;
+          done_z_nxt = 1'b0;
+          capped_nxt = 1'b0;
+          budget_lost_nxt = 1'b0;
+        end
+      end
+      WIN_DECODE: begin
+        if (elapsed_r != '1) begin
+          elapsed_nxt = elapsed_r + 1'b1;
+        end
+        if (i_done_x) begin
+          done_x_nxt = 1'b1;
+        end
+        if (i_done_z) begin
+          done_z_nxt = 1'b1;
+        end
+        if ((i_done_x && i_status_x == DECODE_CAPPED) || (i_done_z && i_status_z == DECODE_CAPPED))
+        begin
+          capped_nxt      = 1'b1;
+          lost_capped_nxt = !capped_r;
+        end
+        if (over_budget && !budget_lost_r) begin
+          budget_lost_nxt = 1'b1;
+          lost_budget_nxt = 1'b1;
+        end
+
+        if (commit) begin
+          release_nxt       = 1'b1;
+          release_count_nxt = commit_count;
+          window_commit_nxt = 1'b1;
+          commit_round_nxt  = head_round_r + ROUND_W'(commit_count) - 1'b1;
+          commit_any_nxt    = 1'b1;
+          head_round_nxt    = head_round_r + ROUND_W'(commit_layers);
+          first_window_nxt  = 1'b0;
+          carry_x_nxt       = toggles_x;
+          carry_z_nxt       = toggles_z;
+          state_nxt         = final_window ? WIN_DONE : WIN_OPEN;
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    // Start an experiment, or drop everything when the run ends
+    if (i_start) begin
+      state_nxt        = WIN_OPEN;
+      head_round_nxt   = '0;
+      first_window_nxt = 1'b1;
+      carry_x_nxt      = '0;
+      carry_z_nxt      = '0;
+      commit_any_nxt   = 1'b0;
+      commit_round_nxt = '0;
+    end
+    if (!i_run) begin
+      state_nxt         = WIN_IDLE;
+      launch_nxt        = 1'b0;
+      lost_budget_nxt   = 1'b0;
+      lost_capped_nxt   = 1'b0;
+      release_nxt       = 1'b0;
+      window_commit_nxt = 1'b0;
+      carry_x_nxt       = '0;
+      carry_z_nxt       = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r         <= WIN_IDLE;
+      head_round_r    <= '0;
+      first_window_r  <= 1'b1;
+      carry_x_r       <= '0;
+      carry_z_r       <= '0;
+      launch_r        <= 1'b0;
+      shape_x_r       <= '0;
+      shape_z_r       <= '0;
+      elapsed_r       <= '0;
+      done_x_r        <= 1'b0;
+      done_z_r        <= 1'b0;
+      capped_r        <= 1'b0;
+      budget_lost_r   <= 1'b0;
+      lost_budget_r   <= 1'b0;
+      lost_capped_r   <= 1'b0;
+      release_r       <= 1'b0;
+      release_count_r <= '0;
+      window_commit_r <= 1'b0;
+      commit_round_r  <= '0;
+      commit_any_r    <= 1'b0;
+    end else begin
+      state_r         <= state_nxt;
+      head_round_r    <= head_round_nxt;
+      first_window_r  <= first_window_nxt;
+      carry_x_r       <= carry_x_nxt;
+      carry_z_r       <= carry_z_nxt;
+      launch_r        <= launch_nxt;
+      shape_x_r       <= shape_x_nxt;
+      shape_z_r       <= shape_z_nxt;
+      elapsed_r       <= elapsed_nxt;
+      done_x_r        <= done_x_nxt;
+      done_z_r        <= done_z_nxt;
+      capped_r        <= capped_nxt;
+      budget_lost_r   <= budget_lost_nxt;
+      lost_budget_r   <= lost_budget_nxt;
+      lost_capped_r   <= lost_capped_nxt;
+      release_r       <= release_nxt;
+      release_count_r <= release_count_nxt;
+      window_commit_r <= window_commit_nxt;
+      commit_round_r  <= commit_round_nxt;
+      commit_any_r    <= commit_any_nxt;
+    end
+  end
+
+  // Send each committed window: corrections, then the FINAL record, then both markers
+  always_comb begin
+    send_nxt        = send_r;
+    send_first_nxt  = send_first_r;
+    send_count_nxt  = send_count_r;
+    send_final_nxt  = send_final_r;
+    final_round_nxt = final_round_r;
+    final_basis_nxt = final_basis_r;
+    final_raw_nxt   = final_raw_r;
+    final_valid_nxt = 1'b0;
+    marker          = 1'b0;
+
+    case (send_r)
+      SEND_IDLE: begin
+        if (commit) begin
+          send_nxt        = SEND_STREAM;
+          send_first_nxt  = head_round_r;
+          send_count_nxt  = commit_count;
+          send_final_nxt  = final_window;
+          final_round_nxt = head_round_r + ROUND_W'(final_layer);
+          final_basis_nxt = final_basis;
+          final_raw_nxt   = final_raw;
+        end
+      end
+      SEND_STREAM: begin
+        if (idle_x && idle_z) begin
+          send_nxt        = SEND_MARK;
+          final_valid_nxt = send_final_r;
+        end
+      end
+      SEND_MARK: begin
+        marker   = 1'b1;
+        send_nxt = SEND_IDLE;
+      end
+      default: begin
+        send_nxt = SEND_IDLE;
+      end
+    endcase
+
+    if (clear) begin
+      send_nxt        = SEND_IDLE;
+      final_valid_nxt = 1'b0;
+      marker          = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_r        <= SEND_IDLE;
+      send_first_r  <= '0;
+      send_count_r  <= '0;
+      send_final_r  <= 1'b0;
+      final_round_r <= '0;
+      final_basis_r <= BASIS_Z;
+      final_raw_r   <= 1'b0;
+      final_valid_r <= 1'b0;
+    end else begin
+      send_r        <= send_nxt;
+      send_first_r  <= send_first_nxt;
+      send_count_r  <= send_count_nxt;
+      send_final_r  <= send_final_nxt;
+      final_round_r <= final_round_nxt;
+      final_basis_r <= final_basis_nxt;
+      final_raw_r   <= final_raw_nxt;
+      final_valid_r <= final_valid_nxt;
+    end
+  end
+
+  // Outputs
+  assign o_open          = (state_r == WIN_OPEN);
+  assign o_launch        = launch_r;
+  assign o_shape_x       = shape_x_r;
+  assign o_shape_z       = shape_z_r;
+  assign o_release       = release_r;
+  assign o_release_count = release_count_r;
+  assign o_window_launch = launch_r;
+  assign o_window_commit = window_commit_r;
+  assign o_commit_round  = commit_round_r;
+  assign o_commit_any    = commit_any_r;
+  assign o_done          = (state_r == WIN_DONE);
+  assign o_lost_budget   = lost_budget_r;
+  assign o_lost_capped   = lost_capped_r;
+  assign o_final_valid   = final_valid_r;
+  assign o_final_round   = final_round_r;
+  assign o_final_basis   = final_basis_r;
+  assign o_final_raw     = final_raw_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_state_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({state_r, send_r}))
+  else $error("window state unknown");
+
+  a_done_after_launch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_done_x || i_done_z) |-> state_r == WIN_DECODE)
+  else $error("decoder done outside a window's decode");
+
+  a_done_once_x :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_x |-> !done_x_r)
+  else $error("X decoder done twice in one window");
+
+  a_done_once_z :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_z |-> !done_z_r)
+  else $error("Z decoder done twice in one window");
+
+  a_commit_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    window_commit_r |-> !lost_budget_r && !lost_capped_r)
+  else $error("window committed together with a patch-lost event");
+
+  a_final_window_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    final_window |-> final_layer < window_layers)
+  else $error("final window deeper than 2d layers");
+
+  a_final_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == WIN_LOAD && loaded && final_window |-> i_newest_final)
+  else $error("final window launched without a FINAL record at the queue's end");
+
+  a_final_before_markers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) marker && send_final_r |-> final_valid_r)
+  else $error("final record not sent ahead of the markers");
+
+  a_release_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    release_r |-> DEPTH_W'(release_count_r) <= i_depth)
+  else $error("release of %0d rounds with %0d held", release_count_r, i_depth);
+`endif
+
+endmodule
