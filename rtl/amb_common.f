@@ -1,0 +1,7 @@
+amb_pkg.sv
+amb_geom.sv
+amb_crc32.sv
+amb_ram_1p.sv
+amb_ram_2p.sv
+amb_sync.sv
+amb_fifo.sv
