@@ -1,0 +1,539 @@
+// Decoder unit testbench
+
+`ifndef DEC_TYPE
+`define DEC_TYPE 0
+`endif
+`ifndef DEC_LANES
+`define DEC_LANES 4
+`endif
+
+module tb_decoder;
+  import amb_pkg::*;
+
+  localparam int unsigned CAP_W = NODE_W;
+  localparam int unsigned CORR_W = $bits(correction_t);
+  localparam int unsigned INIT_CYCLES_MAX = 20_000;
+  localparam int unsigned WINDOW_CYCLES_MAX = 200_000;
+  localparam int unsigned ABANDON_CYCLES_MAX = 400;
+  localparam int unsigned RESET_CYCLES = 4;
+
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b0;
+  logic           [DIST_W-1:0] distance;
+  logic           [ CAP_W-1:0] cluster_cap;
+  logic                        run;
+  logic                        open;
+  logic                        load_valid;
+  logic                        load_ready;
+  layer_load_t                 load;
+  logic                        launch;
+  window_shape_t               shape;
+  logic                        corr_valid;
+  logic                        corr_ready;
+  correction_t                 corr;
+  logic                        done;
+  decode_status_e              status;
+  logic                        busy;
+  logic                        init_done;
+
+  amb_decoder #(
+      .TYPE (stab_type_e'(`DEC_TYPE)),
+      .LANES(`DEC_LANES)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_distance   (distance),
+      .i_cluster_cap(cluster_cap),
+      .i_run        (run),
+      .i_open       (open),
+      .i_load_valid (load_valid),
+      .o_load_ready (load_ready),
+      .i_load       (load),
+      .i_launch     (launch),
+      .i_shape      (shape),
+      .o_corr_valid (corr_valid),
+      .i_corr_ready (corr_ready),
+      .o_corr       (corr),
+      .o_done       (done),
+      .o_status     (status),
+      .o_busy       (busy),
+      .o_init_done  (init_done)
+  );
+
+  always #5 clk = ~clk;
+
+  // Run settings
+  int                          ready_percent;
+  int                          abandon_every;
+  int                          reset_every;
+  int                          mean_budget;
+  int                          max_budget;
+  string                       vectors;
+  string                       cycles_file;
+
+  // Scoreboard state
+  int                          errors = 0;
+  int                          cycle = 0;
+  int                          window_cycles = 0;
+  bit                          decoding = 1'b0;
+  bit                          quiet = 1'b0;
+  int                          launch_cycle;
+  int                          first_corr_cycle;
+  int                          done_cycle;
+  logic           [CORR_W-1:0] seen              [$];
+  bit                          done_seen;
+  decode_status_e              done_status;
+
+  // Timing by window kind
+  int                          kind_windows      [string];
+  longint                      kind_decode_sum   [string];
+  int                          kind_decode_max   [string];
+  longint                      kind_load_sum     [string];
+  longint                      kind_first_sum    [string];
+  int                          kind_decode_all   [string] [$];
+
+  // Count cycles on the falling edge, so that every process reads one value at the rising edge
+  always @(negedge clk) begin
+    cycle++;
+    window_cycles++;
+  end
+
+  // Stop a hung window
+  always @(posedge clk) begin
+    if (window_cycles > WINDOW_CYCLES_MAX) begin
+      $display("FAIL: watchdog, %0d cycles in one window", window_cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Drive correction backpressure
+  always @(posedge clk) begin
+    corr_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // Collect corrections and the done pulse
+  always @(posedge clk) begin
+    if (rst_n && run) begin
+      if (corr_valid && corr_ready) begin
+        if (!decoding) begin
+          errors++;
+          $error("correction %p outside a decode", corr);
+        end
+        if (seen.size() == 0) begin
+          first_corr_cycle = cycle;
+        end
+        seen.push_back(corr);
+      end
+      if (done) begin
+        if (!decoding) begin
+          errors++;
+          $error("done outside a decode");
+        end
+        done_seen   = 1'b1;
+        done_status = status;
+        done_cycle  = cycle;
+      end
+      if (quiet && (corr_valid || done || busy)) begin
+        errors++;
+        $error("output while the window is abandoned: valid %b done %b busy %b", corr_valid, done,
+               busy);
+      end
+    end
+  end
+
+  // Check that a stalled correction holds
+  always @(posedge clk) begin
+    if (rst_n && run && corr_valid && !corr_ready) begin
+      correction_t held;
+      held = corr;
+      @(posedge clk);
+      if (rst_n && run && (!corr_valid || corr !== held)) begin
+        errors++;
+        $error("stalled correction %p changed to valid %b %p", held, corr_valid, corr);
+      end
+    end
+  end
+
+  // Window contents
+  int                       window_index;
+  string                    kind;
+  int                       d;
+  int                       layer_count;
+  int                       bottom_open;
+  int                       top_open;
+  int                       cap;
+  int                       expect_status;
+  int                       expect_count;
+  int                       defects;
+  int                       growth_rounds;
+  int                       tree_edges;
+  layer_load_t              layers        [MAX_LAYERS];
+  logic        [CORR_W-1:0] expected      [         $];
+
+  task automatic read_window(int handle);
+    int                           number;
+    int                           fields;
+    int                           corr_kind;
+    int                           corr_layer;
+    int                           corr_index;
+    logic        [   MAX_ANC-1:0] events;
+    logic        [ 2*MAX_ANC-1:0] time_weight;
+    logic        [2*MAX_DATA-1:0] space_weight;
+    correction_t                  entry;
+
+    fields = $fscanf(
+        handle,
+        " W %d %s %d %d %d %d %d %d %d %d %d %d",
+        window_index,
+        kind,
+        d,
+        layer_count,
+        bottom_open,
+        top_open,
+        cap,
+        expect_status,
+        expect_count,
+        defects,
+        growth_rounds,
+        tree_edges
+    );
+    if (fields != 12 || layer_count < 1 || layer_count > MAX_LAYERS) begin
+      $display("FAIL: malformed window header after window %0d", window_index);
+      $fatal(1, "bad vectors");
+    end
+    for (int k = 0; k < layer_count; k++) begin
+      fields = $fscanf(handle, " L %d %h %h %h", number, events, time_weight, space_weight);
+      if (fields != 4 || number != k) begin
+        $display("FAIL: malformed layer %0d of window %0d", k, window_index);
+        $fatal(1, "bad vectors");
+      end
+      layers[k].layer        = LAYER_W'(k);
+      layers[k].events       = events;
+      layers[k].time_weight  = time_weight;
+      layers[k].space_weight = space_weight;
+    end
+    expected.delete();
+    for (int k = 0; k < expect_count; k++) begin
+      fields = $fscanf(handle, " C %d %d %d", corr_kind, corr_layer, corr_index);
+      if (fields != 3) begin
+        $display("FAIL: malformed correction %0d of window %0d", k, window_index);
+        $fatal(1, "bad vectors");
+      end
+      entry.kind  = corr_kind_e'(corr_kind);
+      entry.layer = LAYER_W'(corr_layer);
+      entry.index = DATA_W'(corr_index);
+      expected.push_back(entry);
+    end
+  endtask
+
+  task automatic idle_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Wait for the clear pass that follows a reset
+  task automatic reset_decoder();
+    rst_n <= 1'b0;
+    run   <= 1'b0;
+    idle_cycles(RESET_CYCLES);
+    decoding = 1'b0;
+    rst_n <= 1'b1;
+    window_cycles = 0;
+    @(posedge clk);
+    while (!init_done) begin
+      if (window_cycles > INIT_CYCLES_MAX) begin
+        $display("FAIL: no o_init_done %0d cycles after reset", INIT_CYCLES_MAX);
+        $fatal(1, "init");
+      end
+      @(posedge clk);
+    end
+    run <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Open the window and load its layers, with random gaps
+  task automatic load_window(output int load_cycles);
+    int start;
+    start = cycle;
+    open <= 1'b1;
+    @(posedge clk);
+    open <= 1'b0;
+    for (int k = 0; k < layer_count; k++) begin
+      while ($urandom_range(
+          7
+      ) == 0) begin
+        load_valid <= 1'b0;
+        @(posedge clk);
+      end
+      load_valid <= 1'b1;
+      load       <= layers[k];
+      @(posedge clk);
+      while (!load_ready) begin
+        @(posedge clk);
+      end
+    end
+    load_valid <= 1'b0;
+    load       <= '0;
+    load_cycles = cycle - start;
+  endtask
+
+  task automatic start_decode();
+    window_shape_t next_shape;
+    next_shape.layers      = LAYER_W'(layer_count);
+    next_shape.bottom_open = bottom_open[0];
+    next_shape.top_open    = top_open[0];
+    idle_cycles($urandom_range(2));
+    seen.delete();
+    done_seen        = 1'b0;
+    first_corr_cycle = -1;
+    launch <= 1'b1;
+    shape  <= next_shape;
+    @(posedge clk);
+    launch <= 1'b0;
+    decoding     = 1'b1;
+    launch_cycle = cycle;
+  endtask
+
+  // Drop run or reset in mid-decode, then check that nothing comes out
+  task automatic interrupt_decode(bit use_reset);
+    int wait_cycles;
+    wait_cycles = $urandom_range(1, ABANDON_CYCLES_MAX);
+    while (wait_cycles > 0 && !done_seen) begin
+      @(posedge clk);
+      wait_cycles--;
+    end
+    if (done_seen) begin
+      $display("decoder: window %0d finished before its interruption", window_index);
+    end
+    if (use_reset) begin
+      reset_decoder();
+    end else begin
+      run <= 1'b0;
+      @(posedge clk);
+      decoding = 1'b0;
+      quiet    = 1'b1;
+      idle_cycles(3);
+      quiet = 1'b0;
+      run <= 1'b1;
+      @(posedge clk);
+    end
+    $display("decoder: window %0d interrupted by %s", window_index,
+             use_reset ? "reset" : "run low");
+  endtask
+
+  function automatic string describe(logic [CORR_W-1:0] value);
+    correction_t entry;
+    entry = value;
+    return $sformatf("(%0d, %0d, %0d)", entry.kind, entry.layer, entry.index);
+  endfunction
+
+  // Compare the correction sets of one window
+  task automatic check_window();
+    logic [CORR_W-1:0] got        [$];
+    logic [CORR_W-1:0] want       [$];
+    int                mismatches;
+    got  = seen;
+    want = expected;
+    got.sort();
+    want.sort();
+    if (done_status !== decode_status_e'(expect_status)) begin
+      errors++;
+      $error("window %0d (%s, d %0d): status %0d, expected %0d", window_index, kind, d,
+             done_status, expect_status);
+    end
+
+    // A capped window does not commit, so only its status is compared
+    if (expect_status != DECODE_OK) begin
+      return;
+    end
+    mismatches = 0;
+    for (int k = 0, j = 0; k < got.size() || j < want.size();) begin
+      if (j >= want.size() || (k < got.size() && got[k] < want[j])) begin
+        if (mismatches < 8) begin
+          $error("window %0d (%s, d %0d): extra correction %s", window_index, kind, d, describe(
+                 got[k]));
+        end
+        mismatches++;
+        k++;
+      end else if (k >= got.size() || want[j] < got[k]) begin
+        if (mismatches < 8) begin
+          $error("window %0d (%s, d %0d): missing correction %s", window_index, kind, d, describe(
+                 want[j]));
+        end
+        mismatches++;
+        j++;
+      end else begin
+        k++;
+        j++;
+      end
+    end
+    if (mismatches > 0) begin
+      errors++;
+      $error("window %0d (%s, d %0d): %0d corrections differ, %0d seen, %0d expected",
+             window_index, kind, d, mismatches, got.size(), want.size());
+    end
+  endtask
+
+  task automatic record_timing(int load_cycles, int handle);
+    int decode_cycles;
+    decode_cycles = done_cycle - launch_cycle;
+    if (!kind_windows.exists(kind)) begin
+      kind_windows[kind]    = 0;
+      kind_decode_sum[kind] = 0;
+      kind_decode_max[kind] = 0;
+      kind_load_sum[kind]   = 0;
+      kind_first_sum[kind]  = 0;
+    end
+    kind_windows[kind]++;
+    kind_decode_sum[kind] += decode_cycles;
+    kind_load_sum[kind] += load_cycles;
+    kind_first_sum[kind] += (first_corr_cycle < 0) ? decode_cycles : first_corr_cycle - launch_cycle;
+    if (decode_cycles > kind_decode_max[kind]) begin
+      kind_decode_max[kind] = decode_cycles;
+    end
+    kind_decode_all[kind].push_back(decode_cycles);
+    if (handle != 0) begin
+      $fdisplay(handle, "%0d,%s,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d", window_index, kind, d, defects,
+                growth_rounds, tree_edges, seen.size(), load_cycles,
+                (first_corr_cycle < 0) ? -1 : first_corr_cycle - launch_cycle, decode_cycles);
+    end
+  endtask
+
+  // Report cycles by window kind and check the budgets
+  task automatic report_timing();
+    foreach (kind_windows[name]) begin
+      int    sorted_cycles[$];
+      int    p99;
+      real   mean;
+      string line;
+      sorted_cycles = kind_decode_all[name];
+      sorted_cycles.sort();
+      p99 = sorted_cycles[(sorted_cycles.size()*99)/100];
+      mean = real'(kind_decode_sum[name]) / kind_windows[name];
+      line = $sformatf(
+          "decoder: %-12s %5d windows, launch to done mean %7.1f p99 %5d max %5d",
+          name,
+          kind_windows[name],
+          mean,
+          p99,
+          kind_decode_max[name]
+      );
+      line = {
+        line,
+        $sformatf(
+            ", first correction mean %7.1f, load mean %5.1f cycles",
+            real'(kind_first_sum[name]) / kind_windows[name],
+            real'(kind_load_sum[name]) / kind_windows[name]
+        )
+      };
+      $display("%s", line);
+      if (mean_budget > 0 && mean > mean_budget) begin
+        errors++;
+        $error("%s: mean decode %0.1f cycles over the budget of %0d", name, mean, mean_budget);
+      end
+      if (max_budget > 0 && kind_decode_max[name] > max_budget) begin
+        errors++;
+        $error("%s: decode of %0d cycles over the budget of %0d", name, kind_decode_max[name],
+               max_budget);
+      end
+    end
+  endtask
+
+  initial begin
+    int handle;
+    int cycles_handle;
+    int window_total;
+    int load_cycles;
+    int decoded;
+    int interrupted;
+
+    if (!$value$plusargs("vectors=%s", vectors)) vectors = "decoder_vectors.txt";
+    if (!$value$plusargs("ready_percent=%d", ready_percent)) ready_percent = 70;
+    if (!$value$plusargs("abandon_every=%d", abandon_every)) abandon_every = 0;
+    if (!$value$plusargs("reset_every=%d", reset_every)) reset_every = 0;
+    if (!$value$plusargs("mean_budget=%d", mean_budget)) mean_budget = 0;
+    if (!$value$plusargs("max_budget=%d", max_budget)) max_budget = 0;
+    cycles_handle = 0;
+    if ($value$plusargs("cycles_file=%s", cycles_file)) begin
+      cycles_handle = $fopen(cycles_file, "w");
+      $fdisplay(cycles_handle,
+                "window,kind,d,defects,growth_rounds,tree_edges,corrections,load,first,decode");
+    end
+
+    handle = $fopen(vectors, "r");
+    if (handle == 0) begin
+      $display("FAIL: cannot open %s", vectors);
+      $fatal(1, "no vectors");
+    end
+    void'($fscanf(handle, "%d", window_total));
+    $display("decoder: type %0d, %0d lanes, %0d windows from %s, ready %0d%%", `DEC_TYPE,
+             `DEC_LANES, window_total, vectors, ready_percent);
+
+    distance    = DIST_W'(MAX_DISTANCE);
+    cluster_cap = CAP_W'(NODE_COUNT);
+    run         = 1'b0;
+    open        = 1'b0;
+    load_valid  = 1'b0;
+    load        = '0;
+    launch      = 1'b0;
+    shape       = '0;
+    corr_ready  = 1'b0;
+    reset_decoder();
+    $display("decoder: clear pass done after reset");
+
+    decoded     = 0;
+    interrupted = 0;
+    for (int w = 0; w < window_total; w++) begin
+      read_window(handle);
+
+      // Change the registers only while the decoder is idle
+      if (distance != DIST_W'(d) || cluster_cap != CAP_W'(cap)) begin
+        idle_cycles(2);
+        distance    <= DIST_W'(d);
+        cluster_cap <= CAP_W'(cap);
+        idle_cycles(2);
+      end
+      window_cycles = 0;
+
+      // Interrupt some windows, then decode them again
+      if ((abandon_every > 0 && w % abandon_every == abandon_every - 1)
+          || (reset_every > 0 && w % reset_every == reset_every - 1)) begin
+        load_window(load_cycles);
+        start_decode();
+        interrupt_decode(reset_every > 0 && w % reset_every == reset_every - 1);
+        interrupted++;
+        window_cycles = 0;
+      end
+
+      load_window(load_cycles);
+      start_decode();
+      while (!done_seen) begin
+        @(posedge clk);
+        if (decoding && cycle > launch_cycle && !done_seen && !done && !busy) begin
+          errors++;
+          $error("window %0d: o_busy low before done", window_index);
+        end
+      end
+      decoding = 1'b0;
+      check_window();
+      record_timing(load_cycles, cycles_handle);
+      decoded++;
+      if (decoded % 50 == 0 || decoded == window_total) begin
+        $display("decoder: %0d of %0d windows decoded, %0d errors", decoded, window_total, errors);
+      end
+    end
+    $fclose(handle);
+    if (cycles_handle != 0) begin
+      $fclose(cycles_handle);
+    end
+
+    idle_cycles(4);
+    report_timing();
+    if (errors == 0 && decoded == window_total && decoded > 0) begin
+      $display("PASS: %0d windows, %0d interrupted and decoded again", decoded, interrupted);
+    end else begin
+      $display("FAIL: %0d errors in %0d windows", errors, decoded);
+    end
+    $finish;
+  end
+
+endmodule
