@@ -6,3 +6,6 @@
 
 // The package holds constants for every unit, and a build of one module reads only a few
 lint_off -rule UNUSEDPARAM -file "*rtl/amb_pkg.sv"
+
+// Detection reads only the support outputs of its geometry lookup
+lint_off -rule PINCONNECTEMPTY -file "*rtl/amb_detect.sv"

@@ -1,0 +1,75 @@
+#!/usr/bin/env python3
+# Front-end chain test vectors
+
+import argparse
+import os
+
+from ambmodel import TYPE_X, TYPE_Z
+from ambmodel.generator import generate
+from ambmodel.instance import InstanceModel
+
+ROUND_CYCLES = 80
+FAULTS = {
+    "clean": (),
+    "faults": (("drop", 7), ("crc", 12), ("duplicate", 20), ("late", 30, 100), ("drop", 41),
+               ("truncate", 50), ("no_tlast", 55), ("header", 63)),
+}
+
+
+def to_hex(bits):
+    value = 0
+    for k, bit in enumerate(bits):
+        value |= int(bit) << k
+    return f"{value:x}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write front-end chain stimulus and records.")
+    parser.add_argument("scenario", choices=sorted(FAULTS))
+    parser.add_argument("--distance", type=int, default=11)
+    parser.add_argument("--rounds", type=int, default=60)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", default=".")
+    options = parser.parse_args()
+    d = options.distance
+    print(f"gen: front {options.scenario} at d = {d}, {options.rounds} rounds")
+
+    init_basis = options.seed % 2
+    final_basis = (options.seed // 2) % 2
+    exp = generate(d, options.rounds, options.seed, init_basis=init_basis,
+                   final_basis=final_basis, density=0.05, leak_rate=0.02, erase_rate=0.02)
+    frames = exp.frames(link_faults=FAULTS[options.scenario])
+
+    # The model judges each frame when its last word arrives
+    model = InstanceModel(d, init_basis)
+    model.feed_frames(frames)
+    result = model.results()
+    run = result.experiments[0]
+
+    with open(os.path.join(options.out, "stim.txt"), "w", encoding="utf-8") as handle:
+        handle.write(f"cfg {d} {init_basis}\n")
+        for frame in frames:
+            handle.write(f"frame {frame.send_cycle} {len(frame.words)}\n")
+            last = set(frame.last)
+            for k, word in enumerate(frame.words):
+                handle.write(f"{word & 0xFFFFFFFF:08x} {1 if k in last else 0}\n")
+        handle.write("end\n")
+
+    events = {t: dict(run.events[t]) for t in (TYPE_X, TYPE_Z)}
+    raw = run.final[2] if run.final else 0
+    with open(os.path.join(options.out, "expect.txt"), "w", encoding="utf-8") as handle:
+        for rnd, status in run.records:
+            basis = final_basis if status == 2 else 0
+            parity = raw if status == 2 else 0
+            handle.write(f"rec {rnd:x} {status} {basis} {parity} {to_hex(events[TYPE_X][rnd])} "
+                         f"{to_hex(events[TYPE_Z][rnd])}\n")
+        counters = result.counters
+        handle.write("cnt {} {} {} {} {} {} {} {}\n".format(
+            counters["FRAMES_OK"], counters["CRC_ERRORS"], counters["LENGTH_ERRORS"],
+            counters["HEADER_ERRORS"], counters["DUPLICATES"], counters["LATE_FRAMES"],
+            counters["GAP_ROUNDS"], counters["TIMEOUT_ROUNDS"]))
+    print(f"gen: {len(frames)} frames, {len(run.records)} records, counters {result.counters}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,3 @@
+amb_ingest.sv
+amb_detect.sv
+amb_synq.sv

@@ -1,0 +1,671 @@
+// Syndrome ingest
+
+module amb_ingest
+  import amb_pkg::*;
+#(
+    localparam int unsigned ROUND_TIMEOUT_W = CYCLE_W,
+    localparam int unsigned START_TIMEOUT_W = 32,
+    localparam int unsigned LINK_LIMIT_W    = 8
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_s_tvalid,
+    output logic                             o_s_tready,
+    input  logic       [         WORD_W-1:0] i_s_tdata,
+    input  logic                             i_s_tlast,
+    input  logic                             i_run,
+    input  logic                             i_start,
+    input  logic                             i_enable,
+    input  logic                             i_patch_lost,
+    input  logic                             i_initializing,
+    input  logic       [         DIST_W-1:0] i_distance,
+    input  logic       [ROUND_TIMEOUT_W-1:0] i_round_timeout,
+    input  logic       [START_TIMEOUT_W-1:0] i_start_timeout,
+    input  logic       [   LINK_LIMIT_W-1:0] i_link_limit,
+    output logic                             o_rec_valid,
+    input  logic                             i_rec_ready,
+    output round_rec_t                       o_rec,
+    output logic                             o_first_round,
+    output logic                             o_lost_link,
+    output logic                             o_lost_start,
+    output logic                             o_count_ok,
+    output logic                             o_count_crc,
+    output logic                             o_count_length,
+    output logic                             o_count_header,
+    output logic                             o_count_duplicate,
+    output logic                             o_count_late,
+    output logic                             o_count_timeout,
+    output logic                             o_count_gap
+);
+
+  // Frame layout by distance
+  localparam int unsigned DISTANCES = (MAX_DISTANCE - MIN_DISTANCE) / 2 + 1;
+  localparam int unsigned INDEX_W = $clog2(FLAG_WORDS_MAX);
+  localparam int unsigned SYND_INDEX_W = $clog2(SYND_WORDS_MAX);
+  localparam int unsigned SYND_FIELD_W = SYND_WORDS_MAX * WORD_W;
+  localparam int unsigned FLAG_FIELD_W = FLAG_WORDS_MAX * WORD_W;
+  localparam int unsigned RUN_W = LINK_LIMIT_W + 1;
+  localparam int unsigned TIMER_W = ROUND_TIMEOUT_W + 1;
+  localparam int unsigned HISTORY = QUEUE_ROUNDS;
+  localparam int unsigned HISTORY_W = QUEUE_ADDR_W;
+  localparam logic [ROUND_W-1:0] HISTORY_SPAN = HISTORY;
+
+  // Header bits that may be set
+  localparam int unsigned MAGIC_W = $bits(FRAME_MAGIC);
+  localparam logic [WORD_W-1:0] HEADER_USED = WORD_W'({HDR_TYPE_W{1'b1}}) << HDR_TYPE_LSB
+      | WORD_W'({DIST_W{1'b1}}) << HDR_DIST_LSB | WORD_W'(1'b1) << HDR_BASIS_BIT
+      | WORD_W'({MAGIC_W{1'b1}}) << HDR_MAGIC_LSB;
+
+  function automatic int unsigned distance_of(int unsigned k);
+    return MIN_DISTANCE + 2 * k;
+  endfunction
+
+  function automatic int unsigned words_of(int unsigned bits);
+    return (bits + WORD_W - 1) / WORD_W;
+  endfunction
+
+  typedef enum logic [2:0] {
+    FIELD_HEADER,
+    FIELD_ROUND,
+    FIELD_SYND,
+    FIELD_LEAK,
+    FIELD_ERASE,
+    FIELD_CRC,
+    FIELD_DRAIN
+  } field_e;
+
+  // Parser
+  field_e                                       field_r;
+  field_e                                       field_nxt;
+  logic       [        INDEX_W-1:0]             index_r;
+  logic       [        INDEX_W-1:0]             index_nxt;
+  logic       [        INDEX_W-1:0]             synd_last;
+  logic       [        INDEX_W-1:0]             flag_last;
+  logic                                         beat;
+  logic                                         frame_end;
+  logic                                         header_good;
+  logic                                         header_good_r;
+  logic                                         header_final_r;
+  basis_e                                       header_basis_r;
+  logic       [        ROUND_W-1:0]             round_r;
+  logic       [ SYND_WORDS_MAX-1:0][WORD_W-1:0] synd_field_r;
+  logic       [ FLAG_WORDS_MAX-1:0][WORD_W-1:0] leak_field_r;
+  logic       [ FLAG_WORDS_MAX-1:0][WORD_W-1:0] erase_field_r;
+  logic                                         crc_clear;
+  logic                                         crc_valid;
+  logic       [         WORD_W-1:0]             crc;
+  logic                                         crc_good;
+  logic                                         length_bad;
+  logic                                         crc_bad;
+  logic                                         header_bad;
+  logic                                         frame_good;
+
+  // Sequencing
+  logic                                         active;
+  logic                                         halted_r;
+  logic                                         halted_nxt;
+  logic                                         pend_valid_r;
+  logic                                         pend_valid_nxt;
+  logic       [        ROUND_W-1:0]             expected_r;
+  logic       [        ROUND_W-1:0]             expected_nxt;
+  logic                                         started_r;
+  logic                                         started_nxt;
+  logic                                         final_done_r;
+  logic                                         final_done_nxt;
+  logic       [        HISTORY-1:0]             erased_map_r;
+  logic       [        HISTORY-1:0]             erased_map_nxt;
+  logic       [          RUN_W-1:0]             erased_run_r;
+  logic       [          RUN_W-1:0]             erased_run_nxt;
+  logic       [        TIMER_W-1:0]             round_timer_r;
+  logic       [        TIMER_W-1:0]             round_timer_nxt;
+  logic       [        TIMER_W-1:0]             frame_age_r;
+  logic       [        TIMER_W-1:0]             frame_age_nxt;
+  logic                                         timeout_due_r;
+  logic                                         timeout_due_nxt;
+  logic       [START_TIMEOUT_W-1:0]             start_timer_r;
+  logic       [START_TIMEOUT_W-1:0]             start_timer_nxt;
+
+  // Classification of the pending frame
+  logic       [        ROUND_W-1:0]             ahead_by;
+  logic       [        ROUND_W-1:0]             behind_by;
+  logic                                         round_equal;
+  logic                                         round_ahead;
+  logic                                         gap_fits;
+  logic                                         round_recent;
+  logic                                         round_filled;
+
+  // Record output
+  logic                                         slot_free;
+  logic                                         emit;
+  logic                                         emit_erased;
+  logic                                         emit_final;
+  logic                                         emit_timeout;
+  logic                                         rec_valid_r;
+  logic                                         rec_valid_nxt;
+  round_rec_t                                   rec_r;
+  round_rec_t                                   rec_nxt;
+  round_rec_t                                   rec_frame;
+  logic                                         rec_first_r;
+  logic                                         rec_first_nxt;
+  logic       [        MAX_ANC-1:0]             synd_x;
+  logic       [        MAX_ANC-1:0]             synd_z;
+  logic       [       MAX_DATA-1:0]             data_bits;
+  logic       [     MAX_QUBITS-1:0]             leak_bits;
+  logic       [     MAX_QUBITS-1:0]             erase_bits;
+  logic                                         tready_r;
+  logic                                         tready_nxt;
+
+  // Event pulses
+  logic                                         count_ok;
+  logic                                         count_crc;
+  logic                                         count_length;
+  logic                                         count_header;
+  logic                                         count_duplicate;
+  logic                                         count_late;
+  logic                                         count_timeout;
+  logic                                         count_gap;
+  logic                                         lost_link;
+  logic                                         lost_start;
+  logic                                         first_round;
+  logic                                         count_ok_r;
+  logic                                         count_crc_r;
+  logic                                         count_length_r;
+  logic                                         count_header_r;
+  logic                                         count_duplicate_r;
+  logic                                         count_late_r;
+  logic                                         count_timeout_r;
+  logic                                         count_gap_r;
+  logic                                         lost_link_r;
+  logic                                         lost_start_r;
+  logic                                         first_round_r;
+
+  assign active = i_run && !halted_r;
+
+  // Look up the field lengths of the configured distance
+  always_comb begin
+    synd_last = INDEX_W'(words_of(MAX_DATA) - 1);
+    flag_last = INDEX_W'(words_of(MAX_QUBITS) - 1);
+    for (int k = 0; k < DISTANCES; k++) begin
+      if (i_distance == DIST_W'(distance_of(k))) begin
+        synd_last = INDEX_W'(words_of(distance_of(k) * distance_of(k)) - 1);
+        flag_last = INDEX_W'(words_of(2 * distance_of(k) * distance_of(k) - 1) - 1);
+      end
+    end
+  end
+
+  assign beat      = i_s_tvalid && tready_r;
+  assign frame_end = beat && i_s_tlast;
+
+  // Check the header word
+  always_comb begin
+    logic [HDR_TYPE_W-1:0] kind;
+    kind = i_s_tdata[HDR_TYPE_LSB+:HDR_TYPE_W];
+    header_good = (i_s_tdata[HDR_MAGIC_LSB+:MAGIC_W] == FRAME_MAGIC)
+        && (kind == FRAME_ROUND || kind == FRAME_FINAL)
+        && (i_s_tdata[HDR_DIST_LSB+:DIST_W] == i_distance)
+        && ((i_s_tdata & ~HEADER_USED) == '0)
+        && !(kind == FRAME_ROUND && i_s_tdata[HDR_BASIS_BIT]);
+  end
+
+  // Step through the fields
+  always_comb begin
+    field_nxt = field_r;
+    index_nxt = index_r;
+    if (beat) begin
+      index_nxt = index_r + 1'b1;
+      case (field_r)
+        FIELD_HEADER: field_nxt = FIELD_ROUND;
+        FIELD_ROUND: begin
+          field_nxt = FIELD_SYND;
+          index_nxt = '0;
+        end
+        FIELD_SYND: begin
+          if (index_r == synd_last) begin
+            field_nxt = FIELD_LEAK;
+            index_nxt = '0;
+          end
+        end
+        FIELD_LEAK: begin
+          if (index_r == flag_last) begin
+            field_nxt = FIELD_ERASE;
+            index_nxt = '0;
+          end
+        end
+        FIELD_ERASE: begin
+          if (index_r == flag_last) begin
+            field_nxt = FIELD_CRC;
+          end
+        end
+        FIELD_CRC:    field_nxt = FIELD_DRAIN;
+        FIELD_DRAIN:  field_nxt = FIELD_DRAIN;
+        default:      field_nxt = FIELD_HEADER;
+      endcase
+      if (i_s_tlast) begin
+        field_nxt = FIELD_HEADER;
+      end
+    end
+  end
+
+  // Fold every word before the CRC word
+  assign crc_clear = beat && field_r == FIELD_HEADER;
+  assign crc_valid = beat && field_r != FIELD_CRC && field_r != FIELD_DRAIN;
+
+  amb_crc32 u_crc32 (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(crc_clear),
+      .i_valid(crc_valid),
+      .i_data (i_s_tdata),
+      .o_crc  (crc)
+  );
+
+  // Judge the frame on its last word, length first, then CRC, then header
+  assign crc_good   = (i_s_tdata == crc);
+  assign length_bad = frame_end && field_r != FIELD_CRC;
+  assign crc_bad    = frame_end && field_r == FIELD_CRC && !crc_good;
+  assign header_bad = frame_end && field_r == FIELD_CRC && crc_good && !header_good_r;
+  assign frame_good = frame_end && field_r == FIELD_CRC && crc_good && header_good_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      field_r <= FIELD_HEADER;
+      index_r <= '0;
+    end else begin
+      field_r <= field_nxt;
+      index_r <= index_nxt;
+    end
+  end
+
+  // Capture the fields
+  always_ff @(posedge i_clk) begin
+    if (beat) begin
+      case (field_r)
+        FIELD_HEADER: begin
+          header_good_r  <= header_good;
+          header_final_r <= (i_s_tdata[HDR_TYPE_LSB+:HDR_TYPE_W] == FRAME_FINAL);
+          header_basis_r <= basis_e'(i_s_tdata[HDR_BASIS_BIT]);
+        end
+        FIELD_ROUND: round_r <= i_s_tdata;
+        FIELD_SYND:  synd_field_r[index_r[SYND_INDEX_W-1:0]] <= i_s_tdata;
+        FIELD_LEAK:  leak_field_r[index_r] <= i_s_tdata;
+        FIELD_ERASE: erase_field_r[index_r] <= i_s_tdata;
+        default:     ;
+      endcase
+    end
+  end
+
+  // Cut the fields to the configured distance
+  always_comb begin
+    logic [SYND_FIELD_W-1:0] synd_field;
+    logic [FLAG_FIELD_W-1:0] leak_field;
+    logic [FLAG_FIELD_W-1:0] erase_field;
+    synd_field  = synd_field_r;
+    leak_field  = leak_field_r;
+    erase_field = erase_field_r;
+    synd_x      = '0;
+    synd_z      = '0;
+    data_bits   = '0;
+    leak_bits   = '0;
+    erase_bits  = '0;
+    for (int k = 0; k < DISTANCES; k++) begin
+      if (i_distance == DIST_W'(distance_of(k))) begin
+        for (int a = 0; a < (distance_of(k) * distance_of(k) - 1) / 2; a++) begin
+          synd_x[a] = synd_field[a];
+          synd_z[a] = synd_field[(distance_of(k)*distance_of(k)-1)/2+a];
+        end
+        for (int q = 0; q < distance_of(k) * distance_of(k); q++) begin
+          data_bits[q] = synd_field[q];
+        end
+        for (int q = 0; q < 2 * distance_of(k) * distance_of(k) - 1; q++) begin
+          leak_bits[q]  = leak_field[q];
+          erase_bits[q] = erase_field[q];
+        end
+      end
+    end
+  end
+
+  // Assemble the record of the pending frame
+  always_comb begin
+    rec_frame       = '0;
+    rec_frame.round = expected_r;
+    if (header_final_r) begin
+      rec_frame.status    = ROUND_FINAL;
+      rec_frame.basis     = header_basis_r;
+      rec_frame.data_bits = data_bits;
+    end else begin
+      rec_frame.status = ROUND_NORMAL;
+      rec_frame.basis  = BASIS_Z;
+      rec_frame.synd_x = synd_x;
+      rec_frame.synd_z = synd_z;
+      rec_frame.leak   = leak_bits;
+      rec_frame.erase  = erase_bits;
+    end
+  end
+
+  // Compare the pending round with the expected round
+  assign ahead_by     = round_r - expected_r;
+  assign behind_by    = expected_r - round_r;
+  assign round_equal  = (round_r == expected_r);
+  assign round_ahead  = (round_r > expected_r);
+  assign gap_fits     = (ahead_by <= ROUND_W'(i_link_limit));
+  assign round_recent = (behind_by <= HISTORY_SPAN);
+  assign round_filled = erased_map_r[round_r[HISTORY_W-1:0]];
+
+  assign slot_free    = !rec_valid_r || i_rec_ready;
+
+  // Sequence rounds, one record a cycle at most
+  always_comb begin
+    halted_nxt      = halted_r;
+    pend_valid_nxt  = pend_valid_r;
+    expected_nxt    = expected_r;
+    started_nxt     = started_r;
+    final_done_nxt  = final_done_r;
+    erased_run_nxt  = erased_run_r;
+    start_timer_nxt = start_timer_r;
+    emit            = 1'b0;
+    emit_erased     = 1'b0;
+    emit_final      = 1'b0;
+    emit_timeout    = 1'b0;
+    count_ok        = 1'b0;
+    count_duplicate = 1'b0;
+    count_late      = 1'b0;
+    count_timeout   = 1'b0;
+    count_gap       = 1'b0;
+    lost_link       = 1'b0;
+    lost_start      = 1'b0;
+
+    // Queue a good frame for sequencing
+    if (frame_good && active && !final_done_r) begin
+      pend_valid_nxt = 1'b1;
+    end
+
+    // Drop every frame that ends after the FINAL record
+    if (frame_end && final_done_r) begin
+      count_late = 1'b1;
+    end
+
+    // Take a pending frame ahead of a timeout, which can only have expired after the frame ended
+    // because the stream is held while a timeout is due
+    if (timeout_due_r && slot_free && !pend_valid_r) begin
+      emit          = 1'b1;
+      emit_erased   = 1'b1;
+      emit_timeout  = 1'b1;
+      count_timeout = 1'b1;
+    end else if (pend_valid_r) begin
+      if (round_equal) begin
+        if (slot_free) begin
+          pend_valid_nxt = 1'b0;
+          emit           = 1'b1;
+          emit_final     = header_final_r;
+          count_ok       = 1'b1;
+        end
+      end else if (round_ahead) begin
+        if (!gap_fits) begin
+          pend_valid_nxt = 1'b0;
+          lost_link      = 1'b1;
+        end else if (slot_free) begin
+          emit        = 1'b1;
+          emit_erased = 1'b1;
+          count_gap   = 1'b1;
+        end
+      end else if (!round_recent) begin
+        pend_valid_nxt = 1'b0;
+        count_late     = 1'b1;
+      end else if (round_filled) begin
+        if (!header_final_r) begin
+          pend_valid_nxt = 1'b0;
+          count_late     = 1'b1;
+        end else if (slot_free) begin
+          pend_valid_nxt = 1'b0;
+          emit           = 1'b1;
+          emit_final     = 1'b1;
+          count_ok       = 1'b1;
+          count_late     = 1'b1;
+        end
+      end else begin
+        pend_valid_nxt  = 1'b0;
+        count_duplicate = 1'b1;
+      end
+    end
+
+    // Advance the expected round
+    if (emit) begin
+      expected_nxt = expected_r + 1'b1;
+      started_nxt  = 1'b1;
+      if (emit_final) begin
+        final_done_nxt = 1'b1;
+      end
+      if (emit_erased) begin
+        erased_run_nxt = erased_run_r + 1'b1;
+        if (erased_run_r >= RUN_W'(i_link_limit)) begin
+          lost_link = 1'b1;
+        end
+      end else if (!emit_final) begin
+        erased_run_nxt = '0;
+      end
+    end
+
+    // Give up when round 0 never comes
+    if (!started_r && !emit) begin
+      if (start_timer_r >= i_start_timeout) begin
+        lost_start = 1'b1;
+      end else begin
+        start_timer_nxt = start_timer_r + 1'b1;
+      end
+    end
+
+    if (lost_link || lost_start) begin
+      halted_nxt     = 1'b1;
+      pend_valid_nxt = 1'b0;
+    end
+
+    // Clear the experiment while not running
+    if (!active || i_start) begin
+      pend_valid_nxt = 1'b0;
+      expected_nxt   = '0;
+      started_nxt    = 1'b0;
+      final_done_nxt = 1'b0;
+      erased_run_nxt = '0;
+    end
+    if (!active) begin
+      start_timer_nxt = '0;
+    end
+    if (!i_run) begin
+      halted_nxt = 1'b0;
+    end
+  end
+
+  // Mark each emitted round as erased or received
+  always_comb begin
+    erased_map_nxt = erased_map_r;
+    if (emit) begin
+      erased_map_nxt[expected_r[HISTORY_W-1:0]] = emit_erased;
+    end
+  end
+
+  // Time the rounds from the last word of the last frame taken, or from the nominal time of the
+  // last timeout, so that a late insertion does not push the next one back
+  always_comb begin
+    logic running_nxt;
+    frame_age_nxt = frame_age_r + 1'b1;
+    if (frame_end) begin
+      frame_age_nxt = TIMER_W'(1);
+    end
+    round_timer_nxt = round_timer_r + 1'b1;
+    if (emit_timeout) begin
+      round_timer_nxt = round_timer_r + 1'b1 - TIMER_W'(i_round_timeout);
+    end else if (emit) begin
+      round_timer_nxt = frame_age_r + 1'b1;
+    end
+    running_nxt = active && !i_start && started_nxt && !final_done_nxt && !lost_link && !lost_start;
+    if (!running_nxt) begin
+      round_timer_nxt = '0;
+    end
+    timeout_due_nxt = running_nxt && (round_timer_nxt >= TIMER_W'(i_round_timeout));
+  end
+
+  // Load the output record
+  always_comb begin
+    rec_valid_nxt = rec_valid_r;
+    rec_nxt       = rec_r;
+    rec_first_nxt = rec_first_r;
+    if (rec_valid_r && i_rec_ready) begin
+      rec_valid_nxt = 1'b0;
+    end
+    if (emit && !lost_link) begin
+      rec_valid_nxt = 1'b1;
+      rec_first_nxt = !started_r;
+      if (emit_erased) begin
+        rec_nxt        = '0;
+        rec_nxt.round  = expected_r;
+        rec_nxt.status = ROUND_ERASED;
+      end else begin
+        rec_nxt = rec_frame;
+      end
+    end
+    if (!i_run) begin
+      rec_valid_nxt = 1'b0;
+    end
+  end
+
+  assign first_round = rec_valid_r && i_rec_ready && rec_first_r && i_run;
+
+  // Hold the stream while a frame waits or a timeout is due
+  assign tready_nxt  = !i_initializing && !pend_valid_nxt && !timeout_due_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      halted_r      <= 1'b0;
+      pend_valid_r  <= 1'b0;
+      expected_r    <= '0;
+      started_r     <= 1'b0;
+      final_done_r  <= 1'b0;
+      erased_map_r  <= '0;
+      erased_run_r  <= '0;
+      round_timer_r <= '0;
+      frame_age_r   <= '0;
+      timeout_due_r <= 1'b0;
+      start_timer_r <= '0;
+      rec_valid_r   <= 1'b0;
+      rec_first_r   <= 1'b0;
+      tready_r      <= 1'b0;
+    end else begin
+      halted_r      <= halted_nxt;
+      pend_valid_r  <= pend_valid_nxt;
+      expected_r    <= expected_nxt;
+      started_r     <= started_nxt;
+      final_done_r  <= final_done_nxt;
+      erased_map_r  <= erased_map_nxt;
+      erased_run_r  <= erased_run_nxt;
+      round_timer_r <= round_timer_nxt;
+      frame_age_r   <= frame_age_nxt;
+      timeout_due_r <= timeout_due_nxt;
+      start_timer_r <= start_timer_nxt;
+      rec_valid_r   <= rec_valid_nxt;
+      rec_first_r   <= rec_first_nxt;
+      tready_r      <= tready_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rec_r <= rec_nxt;
+  end
+
+  // Count frame errors, except after FINAL where every frame is late
+  assign count_crc    = crc_bad && active && !final_done_r;
+  assign count_header = header_bad && active && !final_done_r;
+  assign count_length = length_bad && active && !final_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_ok_r        <= 1'b0;
+      count_crc_r       <= 1'b0;
+      count_length_r    <= 1'b0;
+      count_header_r    <= 1'b0;
+      count_duplicate_r <= 1'b0;
+      count_late_r      <= 1'b0;
+      count_timeout_r   <= 1'b0;
+      count_gap_r       <= 1'b0;
+      lost_link_r       <= 1'b0;
+      lost_start_r      <= 1'b0;
+      first_round_r     <= 1'b0;
+    end else begin
+      count_ok_r        <= count_ok && active;
+      count_crc_r       <= count_crc;
+      count_length_r    <= count_length;
+      count_header_r    <= count_header;
+      count_duplicate_r <= count_duplicate && active;
+      count_late_r      <= count_late && active;
+      count_timeout_r   <= count_timeout && active;
+      count_gap_r       <= count_gap && active;
+      lost_link_r       <= lost_link && active;
+      lost_start_r      <= lost_start && active;
+      first_round_r     <= first_round;
+    end
+  end
+
+  assign o_s_tready        = tready_r;
+  assign o_rec_valid       = rec_valid_r;
+  assign o_rec             = rec_r;
+  assign o_first_round     = first_round_r;
+  assign o_lost_link       = lost_link_r;
+  assign o_lost_start      = lost_start_r;
+  assign o_count_ok        = count_ok_r;
+  assign o_count_crc       = count_crc_r;
+  assign o_count_length    = count_length_r;
+  assign o_count_header    = count_header_r;
+  assign o_count_duplicate = count_duplicate_r;
+  assign o_count_late      = count_late_r;
+  assign o_count_timeout   = count_timeout_r;
+  assign o_count_gap       = count_gap_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_run_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run |-> i_enable && !i_patch_lost)
+  else $error("run is high while disabled or lost");
+
+  a_ready_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_initializing) |-> !o_s_tready)
+  else $error("stream ready during the initialization pass");
+
+  a_record_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+    o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+      o_rec
+  ))
+  else $error("record changed while detection was busy");
+
+  a_record_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run || i_start)
+    emit |=> expected_r == $past(
+      expected_r
+  ) + 1'b1)
+  else $error("expected round did not step by one");
+
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {count_ok, count_duplicate, count_gap, count_timeout}
+  ) && !(count_late && (count_duplicate || count_gap || count_timeout)))
+  else $error("more than one sequencing event in a cycle");
+
+  a_frame_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_valid_r |-> !o_s_tready)
+  else $error("stream ready while a frame waits for sequencing");
+
+  a_stream_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_s_tvalid, o_s_tready}
+  ) && (!i_s_tvalid || !$isunknown(
+      i_s_tlast
+  )))
+  else $error("stream handshake is unknown");
+
+  a_control_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_run, i_start, i_initializing, i_rec_ready}
+  ))
+  else $error("ingest control is unknown");
+`endif
+
+endmodule
