@@ -1,0 +1,96 @@
+#!/usr/bin/env python3
+"""Random decoding windows and the reference model's corrections for them."""
+
+import argparse
+import random
+
+import numpy as np
+
+from ambmodel.decoder import Layer, Shape, decode_window
+from ambmodel.geometry import geometry
+
+
+def random_window(rng, geom, t, layers, density, flag_rate, bottom_open, top_open):
+    """Independent data and measurement faults, tuned to about density events per node."""
+    n_anc, n_data = geom.n_anc, geom.n_data
+    events = np.zeros((layers, n_anc), dtype=np.uint8)
+    check = geom.check[t]
+    p = density / 4.0
+    for layer in range(1 if bottom_open else 0, layers):
+        flips = (np.array([rng.random() for _ in range(n_data)]) < p).astype(np.uint8)
+        events[layer] ^= (check.astype(np.int64) @ flips % 2).astype(np.uint8)
+        for a in range(n_anc):
+            if rng.random() < p and layer + 1 < layers:
+                events[layer, a] ^= 1
+                events[layer + 1, a] ^= 1
+            elif rng.random() < p / 4:
+                events[layer, a] ^= 1
+    result = []
+    for layer in range(layers):
+        time_weight = np.full(n_anc, 2, dtype=np.uint8)
+        space_weight = np.full(n_data, 2, dtype=np.uint8)
+        for a in range(n_anc):
+            if rng.random() < flag_rate:
+                time_weight[a] = rng.choice([0, 1])
+        for q in range(n_data):
+            if rng.random() < flag_rate:
+                space_weight[q] = rng.choice([0, 1])
+        result.append(Layer(events[layer], time_weight, space_weight))
+    return result
+
+
+def hex_of(values, width):
+    number = 0
+    for index, value in enumerate(values):
+        number |= int(value) << (index * width)
+    return f"{number:x}"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--distance", type=int, default=11)
+    parser.add_argument("--type", type=int, default=0)
+    parser.add_argument("--windows", type=int, default=8)
+    parser.add_argument("--density", type=float, default=0.01)
+    parser.add_argument("--flag-rate", type=float, default=0.0)
+    parser.add_argument("--shapes", default="normal", choices=["normal", "mixed"])
+    parser.add_argument("--cap", type=int, default=1408)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", default="windows.txt")
+    options = parser.parse_args()
+    rng = random.Random(options.seed)
+    geom = geometry(options.distance)
+    d = options.distance
+
+    lines = []
+    for window in range(options.windows):
+        layers = 2 * d
+        bottom_open = False
+        top_open = True
+        cap = options.cap
+        if options.shapes == "mixed":
+            layers = rng.randint(2, 2 * d)
+            bottom_open = rng.random() < 0.3
+            top_open = rng.random() < 0.7
+            cap = rng.choice([options.cap, options.cap, 4, 12])
+        data = random_window(rng, geom, options.type, layers, options.density,
+                             options.flag_rate, bottom_open, top_open)
+        shape = Shape(layers, bottom_open, top_open)
+        result = decode_window(geom, options.type, data, shape, cap)
+        lines.append(f"W {layers} {int(bottom_open)} {int(top_open)} {cap} {result.status} "
+                     f"{len(result.corrections)} {sum(int(x.events.sum()) for x in data)}")
+        for layer, entry in enumerate(data):
+            lines.append(f"L {layer} {hex_of(entry.events, 1)} {hex_of(entry.time_weight, 2)} "
+                         f"{hex_of(entry.space_weight, 2)}")
+        for kind, layer, index in result.corrections:
+            lines.append(f"C {kind} {layer} {index}")
+        print(f"gen_windows: window {window}: {layers} layers, {result.stats['defects']} defects, "
+              f"{len(result.corrections)} corrections, status {result.status}, "
+              f"{result.stats['growth_rounds']} rounds")
+    lines.append("X")
+    with open(options.out, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,7 @@
+// Union-find decoder of one stabilizer type, after amb_common.f
+amb_graph.sv
+amb_grow_iter.sv
+amb_grow.sv
+amb_root.sv
+amb_peel.sv
+amb_decoder.sv

@@ -1,0 +1,360 @@
+// Union-find decoder of one stabilizer type
+
+module amb_decoder
+  import amb_pkg::DIST_W, amb_pkg::NODE_W, amb_pkg::SLOT_W, amb_pkg::EPOCH_W, amb_pkg::NODE_COUNT;
+  import amb_pkg::layer_load_t, amb_pkg::window_shape_t, amb_pkg::correction_t;
+  import amb_pkg::decode_status_e, amb_pkg::DECODE_OK, amb_pkg::DECODE_CAPPED;
+  import amb_pkg::stab_type_e, amb_pkg::TYPE_X;
+#(
+    parameter stab_type_e  TYPE  = TYPE_X,
+    parameter int unsigned LANES = amb_pkg::LANES
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic           [DIST_W-1:0] i_distance,
+    input  logic           [NODE_W-1:0] i_cluster_cap,
+    input  logic                        i_run,
+    input  logic                        i_open,
+    input  logic                        i_load_valid,
+    output logic                        o_load_ready,
+    input  layer_load_t                 i_load,
+    input  logic                        i_launch,
+    input  window_shape_t               i_shape,
+    output logic                        o_corr_valid,
+    input  logic                        i_corr_ready,
+    output correction_t                 o_corr,
+    output logic                        o_done,
+    output decode_status_e              o_status,
+    output logic                        o_busy,
+    output logic                        o_init_done
+);
+
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned PORTS = 2;
+  localparam int unsigned BANK_WORDS = NODE_COUNT / BANKS;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS);
+  localparam int unsigned CLEAR_STEPS = BANK_WORDS / 2;
+  localparam int unsigned COUNT_W = 2;
+  localparam int unsigned ENTRY_W =
+      EPOCH_W + 1 + amb_pkg::SLOT_COUNT * (amb_pkg::WEIGHT_W + COUNT_W + 1);
+  localparam int unsigned EPOCHS = 1 << EPOCH_W;
+
+  // A tag value returns after 2^EPOCH_W windows, so every word is scrubbed within one less
+  localparam int unsigned SCRUB_QUOTA = (BANK_WORDS + EPOCHS - 2) / (EPOCHS - 1);
+  localparam int unsigned QUOTA_W = $clog2(SCRUB_QUOTA + 1);
+
+  typedef enum logic [2:0] {
+    STATE_CLEAR   = 3'd0,
+    STATE_IDLE    = 3'd1,
+    STATE_PENDING = 3'd2,
+    STATE_GROW    = 3'd3,
+    STATE_DRAIN   = 3'd4,
+    STATE_PEEL    = 3'd5
+  } state_e;
+
+  state_e state_r;
+  logic [EPOCH_W-1:0] epoch_r;
+  logic flush;
+  logic [BANK_ADDR_W-1:0] clear_word_r;
+  logic clear_valid;
+  logic [BANK_ADDR_W-1:0] scrub_word_r;
+  logic [QUOTA_W-1:0] scrub_owed_r;
+  logic [1:0] scrub_tail_r;
+  logic scrub_valid;
+  window_shape_t shape_r;
+  logic launch;
+  logic capped_r;
+
+  // Graph store to the other units
+  logic graph_load_ready;
+  logic load_idle;
+  logic [BANKS-1:0] node_valid;
+  logic [BANKS-1:0][NODE_W-1:0] node_addr;
+  logic [BANKS-1:0] node_defect;
+  logic [BANKS-1:0] node_zero;
+  logic [BANKS-1:0] set_valid;
+  logic [BANKS-1:0][PORTS-1:0] acc_en;
+  logic [BANKS-1:0][PORTS-1:0] acc_we;
+  logic [BANKS-1:0][PORTS-1:0][BANK_ADDR_W-1:0] acc_word;
+  logic [BANKS-1:0][PORTS-1:0][ENTRY_W-1:0] acc_wdata;
+  logic [BANKS-1:0][PORTS-1:0][ENTRY_W-1:0] acc_rdata;
+
+  // Growth engine and root table
+  logic req_valid;
+  logic req_ready;
+  logic [LANES-1:0] req_lane;
+  logic [LANES-1:0] req_query;
+  logic [LANES-1:0][NODE_W-1:0] req_u;
+  logic [LANES-1:0][NODE_W-1:0] req_v;
+  logic [LANES-1:0][SLOT_W-1:0] req_slot;
+  logic res_valid;
+  logic res_ready;
+  logic [LANES-1:0] res_lane;
+  logic [LANES-1:0] res_query;
+  logic [LANES-1:0] res_tree;
+  logic [LANES-1:0][NODE_W-1:0] res_node;
+  logic [LANES-1:0][NODE_W-1:0] res_other;
+  logic [LANES-1:0][SLOT_W-1:0] res_slot;
+  logic [LANES-1:0] res_active;
+  logic [LANES-1:0] res_capped_odd;
+  logic res_has_tree;
+  logic root_idle;
+  logic grow_done;
+  logic grow_capped;
+  logic grow_busy;
+  logic [amb_pkg::MAX_LAYERS-1:0][amb_pkg::ANC_SLOTS-1:0] anchor;
+  logic [LANES-1:0][NODE_W-1:0] res_root;
+
+  // Peeling engine
+  logic tree_ready;
+  logic build_idle;
+  logic peel_start;
+  logic peel_done;
+
+  assign flush     = i_open || !i_run;
+  assign set_valid = node_valid & node_defect;
+
+  amb_graph #(
+      .TYPE(TYPE)
+  ) u_graph (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_distance   (i_distance),
+      .i_epoch      (epoch_r),
+      .i_flush      (flush),
+      .i_clear_valid(clear_valid),
+      .i_clear_word (clear_word_r),
+      .i_scrub_valid(scrub_valid),
+      .i_scrub_word (scrub_word_r),
+      .i_load_valid (i_load_valid && state_r == STATE_IDLE),
+      .o_load_ready (graph_load_ready),
+      .i_load       (i_load),
+      .o_load_idle  (load_idle),
+      .o_node_valid (node_valid),
+      .o_node_addr  (node_addr),
+      .o_node_defect(node_defect),
+      .o_node_zero  (node_zero),
+      .i_acc_en     (acc_en),
+      .i_acc_we     (acc_we),
+      .i_acc_word   (acc_word),
+      .i_acc_wdata  (acc_wdata),
+      .o_acc_rdata  (acc_rdata)
+  );
+
+  amb_grow #(
+      .TYPE (TYPE),
+      .LANES(LANES)
+  ) u_grow (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_distance      (i_distance),
+      .i_flush         (flush),
+      .i_launch        (launch),
+      .i_shape         (shape_r),
+      .i_node_valid    (node_valid),
+      .i_node_addr     (node_addr),
+      .i_node_defect   (node_defect),
+      .i_node_zero     (node_zero),
+      .o_acc_en        (acc_en),
+      .o_acc_we        (acc_we),
+      .o_acc_word      (acc_word),
+      .o_acc_wdata     (acc_wdata),
+      .i_acc_rdata     (acc_rdata),
+      .o_req_valid     (req_valid),
+      .i_req_ready     (req_ready),
+      .o_req_lane      (req_lane),
+      .o_req_query     (req_query),
+      .o_req_u         (req_u),
+      .o_req_v         (req_v),
+      .o_req_slot      (req_slot),
+      .i_res_fire      (res_valid && res_ready),
+      .i_res_lane      (res_lane),
+      .i_res_query     (res_query),
+      .i_res_node      (res_node),
+      .i_res_active    (res_active),
+      .i_res_capped_odd(res_capped_odd),
+      .i_res_root      (res_root),
+      .o_anchor        (anchor),
+      .o_done          (grow_done),
+      .o_capped        (grow_capped),
+      .o_busy          (grow_busy)
+  );
+
+  amb_root #(
+      .LANES(LANES)
+  ) u_root (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_epoch         (epoch_r),
+      .i_cluster_cap   (i_cluster_cap),
+      .i_flush         (flush),
+      .i_clear_valid   (clear_valid),
+      .i_clear_word    (clear_word_r),
+      .i_scrub_valid   (scrub_valid),
+      .i_scrub_word    (scrub_word_r),
+      .i_set_valid     (set_valid),
+      .i_set_node      (node_addr),
+      .i_req_valid     (req_valid),
+      .o_req_ready     (req_ready),
+      .i_req_lane      (req_lane),
+      .i_req_query     (req_query),
+      .i_req_u         (req_u),
+      .i_req_v         (req_v),
+      .i_req_slot      (req_slot),
+      .o_res_valid     (res_valid),
+      .i_res_ready     (res_ready),
+      .o_res_lane      (res_lane),
+      .o_res_query     (res_query),
+      .o_res_tree      (res_tree),
+      .o_res_node      (res_node),
+      .o_res_other     (res_other),
+      .o_res_slot      (res_slot),
+      .o_res_active    (res_active),
+      .o_res_capped_odd(res_capped_odd),
+      .o_res_root      (res_root),
+      .o_idle          (root_idle)
+  );
+
+  // Only groups with a tree edge go to the peeling engine
+  assign res_has_tree = (res_tree & res_lane) != '0;
+  assign res_ready    = !res_has_tree || tree_ready;
+
+  amb_peel #(
+      .TYPE (TYPE),
+      .LANES(LANES)
+  ) u_peel (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_distance   (i_distance),
+      .i_epoch      (epoch_r),
+      .i_flush      (flush),
+      .i_launch     (launch),
+      .i_shape      (shape_r),
+      .i_clear_valid(clear_valid),
+      .i_clear_word (clear_word_r),
+      .i_scrub_valid(scrub_valid),
+      .i_scrub_word (scrub_word_r),
+      .i_set_valid  (set_valid),
+      .i_set_node   (node_addr),
+      .i_tree_valid (res_valid && res_has_tree),
+      .o_tree_ready (tree_ready),
+      .i_tree_lane  (res_lane & res_tree),
+      .i_tree_node  (res_node),
+      .i_tree_slot  (res_slot),
+      .i_tree_other (res_other),
+      .i_start      (peel_start),
+      .i_anchor     (anchor),
+      .o_corr_valid (o_corr_valid),
+      .i_corr_ready (i_corr_ready),
+      .o_corr       (o_corr),
+      .o_done       (peel_done),
+      .o_build_idle (build_idle)
+  );
+
+  // Clear pass after reset, then scrub a quota of words in every window
+  assign clear_valid = (state_r == STATE_CLEAR);
+  assign scrub_valid = (scrub_owed_r != '0) && load_idle && !i_open
+      && ((state_r == STATE_IDLE && !i_load_valid) || state_r == STATE_PENDING);
+  assign launch = (state_r == STATE_PENDING) && (scrub_owed_r == '0) && (scrub_tail_r == '0)
+      && load_idle;
+  assign peel_start = (state_r == STATE_DRAIN) && root_idle && build_idle && !res_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= STATE_CLEAR;
+      epoch_r      <= '0;
+      clear_word_r <= '0;
+      scrub_word_r <= '0;
+      scrub_owed_r <= '0;
+      scrub_tail_r <= '0;
+      capped_r     <= 1'b0;
+    end else begin
+      scrub_tail_r <= {scrub_tail_r[0], scrub_valid};
+      if (scrub_valid) begin
+        scrub_owed_r <= scrub_owed_r - 1'b1;
+        scrub_word_r <= (scrub_word_r == BANK_ADDR_W'(BANK_WORDS - 1)) ? '0 : scrub_word_r + 1'b1;
+      end
+      if (i_open && state_r != STATE_CLEAR) begin
+        epoch_r      <= epoch_r + 1'b1;
+        scrub_owed_r <= QUOTA_W'(SCRUB_QUOTA);
+      end
+
+      case (state_r)
+        STATE_CLEAR: begin
+          clear_word_r <= clear_word_r + 1'b1;
+          if (clear_word_r == BANK_ADDR_W'(CLEAR_STEPS - 1)) begin
+            state_r <= STATE_IDLE;
+          end
+        end
+        STATE_IDLE: begin
+          if (i_launch && i_run) begin
+            state_r <= STATE_PENDING;
+          end
+        end
+        STATE_PENDING: begin
+          if (launch) begin
+            state_r <= STATE_GROW;
+          end
+        end
+        STATE_GROW: begin
+          if (grow_done) begin
+            capped_r <= grow_capped;
+            state_r  <= STATE_DRAIN;
+          end
+        end
+        STATE_DRAIN: begin
+          if (peel_start) begin
+            state_r <= STATE_PEEL;
+          end
+        end
+        default: begin
+          if (peel_done) begin
+            state_r <= STATE_IDLE;
+          end
+        end
+      endcase
+      if (!i_run && state_r != STATE_CLEAR) begin
+        state_r <= STATE_IDLE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && i_launch) begin
+      shape_r <= i_shape;
+    end
+  end
+
+  assign o_load_ready = graph_load_ready && (state_r == STATE_IDLE);
+  assign o_done       = (state_r == STATE_PEEL) && peel_done;
+  assign o_status     = capped_r ? DECODE_CAPPED : DECODE_OK;
+  assign o_busy       = (state_r != STATE_IDLE) && (state_r != STATE_CLEAR);
+  assign o_init_done  = (state_r != STATE_CLEAR);
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_launch_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_launch && i_run |-> state_r == STATE_IDLE)
+  else $error("decoder launched while busy or initializing");
+
+  a_load_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_load_ready |-> state_r == STATE_IDLE)
+  else $error("decoder took a layer while busy");
+
+  a_open_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_open |-> state_r == STATE_IDLE && !o_busy)
+  else $error("decoder window opened while busy");
+
+  a_done_with_peel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !o_corr_valid)
+  else $error("decoder done with corrections still queued");
+
+  a_grow_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == STATE_IDLE && i_run |-> !grow_busy)
+  else $error("growth engine busy while the decoder is idle");
+`endif
+
+endmodule

@@ -1,0 +1,382 @@
+// Graph store
+
+module amb_graph
+  import amb_pkg::*;
+#(
+    parameter  stab_type_e  TYPE        = TYPE_X,
+    localparam int unsigned BANKS       = 4,
+    localparam int unsigned BANK_W      = 2,
+    localparam int unsigned PORTS       = 2,
+    localparam int unsigned BANK_WORDS  = NODE_COUNT / BANKS,
+    localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS),
+    localparam int unsigned COUNT_W     = 2,
+    localparam int unsigned ENTRY_W     = EPOCH_W + 1 + SLOT_COUNT * (WEIGHT_W + COUNT_W + 1)
+) (
+    input  logic                                                       i_clk,
+    input  logic                                                       i_rst_n,
+    input  logic        [     DIST_W-1:0]                              i_distance,
+    input  logic        [    EPOCH_W-1:0]                              i_epoch,
+    input  logic                                                       i_flush,
+    // Maintenance, only while idle
+    input  logic                                                       i_clear_valid,
+    input  logic        [BANK_ADDR_W-1:0]                              i_clear_word,
+    input  logic                                                       i_scrub_valid,
+    input  logic        [BANK_ADDR_W-1:0]                              i_scrub_word,
+    // Layer loads
+    input  logic                                                       i_load_valid,
+    output logic                                                       o_load_ready,
+    input  layer_load_t                                                i_load,
+    output logic                                                       o_load_idle,
+    output logic        [      BANKS-1:0]                              o_node_valid,
+    output logic        [      BANKS-1:0][NODE_W-1:0]                  o_node_addr,
+    output logic        [      BANKS-1:0]                              o_node_defect,
+    output logic        [      BANKS-1:0]                              o_node_zero,
+    // Growth engine access, read data with stale entries as defaults
+    input  logic        [      BANKS-1:0][ PORTS-1:0]                  i_acc_en,
+    input  logic        [      BANKS-1:0][ PORTS-1:0]                  i_acc_we,
+    input  logic        [      BANKS-1:0][ PORTS-1:0][BANK_ADDR_W-1:0] i_acc_word,
+    input  logic        [      BANKS-1:0][ PORTS-1:0][    ENTRY_W-1:0] i_acc_wdata,
+    output logic        [      BANKS-1:0][ PORTS-1:0][    ENTRY_W-1:0] o_acc_rdata
+);
+
+  localparam int unsigned GROUPS = ANC_SLOTS / BANKS;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned BOUND_MAX = 2;
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0]                  epoch;
+    logic                                defect;
+    logic [SLOT_COUNT-1:0][WEIGHT_W-1:0] weight;
+    logic [SLOT_COUNT-1:0][COUNT_W-1:0]  count;
+    logic [SLOT_COUNT-1:0]               fused;
+  } node_entry_t;
+
+  function automatic node_entry_t default_entry(logic [EPOCH_W-1:0] epoch);
+    node_entry_t entry;
+    entry.epoch  = epoch;
+    entry.defect = 1'b0;
+    entry.weight = {SLOT_COUNT{WEIGHT_NORMAL}};
+    entry.count  = '0;
+    entry.fused  = '0;
+    return entry;
+  endfunction
+
+  // RAM ports
+  logic        [      BANKS-1:0][      PORTS-1:0]                  ram_en;
+  logic        [      BANKS-1:0][      PORTS-1:0]                  ram_we;
+  logic        [      BANKS-1:0][      PORTS-1:0][BANK_ADDR_W-1:0] ram_addr;
+  logic        [      BANKS-1:0][      PORTS-1:0][    ENTRY_W-1:0] ram_wdata;
+  logic        [      BANKS-1:0][      PORTS-1:0][    ENTRY_W-1:0] ram_rdata;
+
+  // Layer being scanned
+  logic                                                            layer_valid_r;
+  logic        [    LAYER_W-1:0]                                   layer_r;
+  logic        [    MAX_ANC-1:0]                                   events_r;
+  logic        [    MAX_ANC-1:0][   WEIGHT_W-1:0]                  time_weight_r;
+  logic        [    MAX_ANC-1:0][   WEIGHT_W-1:0]                  down_weight_r;
+  logic        [   MAX_DATA-1:0][   WEIGHT_W-1:0]                  space_weight_r;
+  logic        [     GROUPS-1:0]                                   pending_r;
+  logic        [     GROUPS-1:0]                                   pending_nxt;
+  logic        [     GROUPS-1:0]                                   pending_load;
+  logic                                                            space_flagged;
+  logic        [    GROUP_W-1:0]                                   group;
+  logic                                                            group_valid;
+  logic                                                            layer_accept;
+
+  // Scan stage per bank
+  logic        [      BANKS-1:0][      ANC_W-1:0]                  anc;
+  logic        [      BANKS-1:0]                                   anc_valid;
+  logic        [      BANKS-1:0][SPACE_SLOTS-1:0]                  slot_exists;
+  logic        [      BANKS-1:0][SPACE_SLOTS-1:0][     DATA_W-1:0] slot_data;
+  logic        [      BANKS-1:0][  BOUND_MAX-1:0]                  bound_valid;
+  logic        [      BANKS-1:0][  BOUND_MAX-1:0][     DATA_W-1:0] bound_data;
+  logic                                                            write_valid_r;
+  logic        [    LAYER_W-1:0]                                   write_layer_r;
+  logic        [      BANKS-1:0]                                   write_anc_valid_r;
+  logic        [      BANKS-1:0][      ANC_W-1:0]                  write_anc_r;
+  logic        [      BANKS-1:0]                                   write_defect_r;
+  logic        [      BANKS-1:0][ SLOT_COUNT-1:0][   WEIGHT_W-1:0] write_weight_r;
+  logic        [      BANKS-1:0][ SLOT_COUNT-1:0][   WEIGHT_W-1:0] write_weight;
+  logic        [      BANKS-1:0]                                   write_needed;
+
+  // Scrub pipeline
+  logic                                                            scrub_read_r;
+  logic                                                            scrub_check_r;
+  logic        [BANK_ADDR_W-1:0]                                   scrub_word_read_r;
+  logic        [BANK_ADDR_W-1:0]                                   scrub_word_check_r;
+  node_entry_t [      BANKS-1:0]                                   scrub_entry_r;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    amb_ram_2p #(
+        .WORDS(BANK_WORDS),
+        .WIDTH(ENTRY_W)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_a_en   (ram_en[bank][0]),
+        .i_a_we   (ram_we[bank][0]),
+        .i_a_addr (ram_addr[bank][0]),
+        .i_a_wdata(ram_wdata[bank][0]),
+        .i_a_wmask({ENTRY_W{1'b1}}),
+        .o_a_rdata(ram_rdata[bank][0]),
+        .i_b_en   (ram_en[bank][1]),
+        .i_b_we   (ram_we[bank][1]),
+        .i_b_addr (ram_addr[bank][1]),
+        .i_b_wdata(ram_wdata[bank][1]),
+        .i_b_wmask({ENTRY_W{1'b1}}),
+        .o_b_rdata(ram_rdata[bank][1])
+    );
+
+    amb_geom #(
+        .TYPE(TYPE)
+    ) u_geom (
+        .i_distance     (i_distance),
+        .i_anc          (anc[bank]),
+        .o_anc_count    (),
+        .o_data_count   (),
+        .o_anc_valid    (anc_valid[bank]),
+        .o_plaq_row     (),
+        .o_plaq_col     (),
+        .o_support_valid(),
+        .o_support      (),
+        .o_slot_exists  (slot_exists[bank]),
+        .o_slot_anc     (),
+        .o_slot_data    (slot_data[bank]),
+        .o_bound_valid  (bound_valid[bank]),
+        .o_bound_data   (bound_data[bank]),
+        .o_bound_exists (),
+        .o_bound_canon  (),
+        .o_row0_mask    (),
+        .o_col0_mask    ()
+    );
+
+    assign anc[bank] = {group, BANK_W'(bank)};
+  end
+
+  // Read data with the epoch check
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        node_entry_t entry;
+        entry             = ram_rdata[b][p];
+        o_acc_rdata[b][p] = entry;
+        if (entry.epoch != i_epoch) begin
+          o_acc_rdata[b][p] = default_entry(i_epoch);
+        end
+      end
+    end
+  end
+
+  // Groups of four ancillas that can hold a non-default node
+  always_comb begin
+    space_flagged = 1'b0;
+    for (int q = 0; q < MAX_DATA; q++) begin
+      if (i_load.space_weight[q] != WEIGHT_NORMAL) begin
+        space_flagged = 1'b1;
+      end
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      pending_load[g] = space_flagged;
+      for (int b = 0; b < BANKS; b++) begin
+        if (g * BANKS + b < MAX_ANC) begin
+          if (i_load.events[g*BANKS+b] || i_load.time_weight[g*BANKS+b] != WEIGHT_NORMAL
+              || time_weight_r[g*BANKS+b] != WEIGHT_NORMAL) begin
+            pending_load[g] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Pick the lowest pending group
+  always_comb begin
+    group       = '0;
+    group_valid = 1'b0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (pending_r[g]) begin
+        group       = GROUP_W'(g);
+        group_valid = 1'b1;
+      end
+    end
+    pending_nxt = pending_r;
+    if (group_valid) begin
+      pending_nxt[group] = 1'b0;
+    end
+  end
+
+  assign o_load_ready = !i_clear_valid && !i_scrub_valid && !scrub_read_r && !scrub_check_r
+      && (!layer_valid_r || pending_nxt == '0);
+  assign layer_accept = i_load_valid && o_load_ready;
+  assign o_load_idle = !layer_valid_r && !write_valid_r;
+
+  // Layer registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      layer_valid_r <= 1'b0;
+      pending_r     <= '0;
+      time_weight_r <= {MAX_ANC{WEIGHT_NORMAL}};
+    end else if (layer_accept) begin
+      layer_valid_r <= 1'b1;
+      pending_r     <= pending_load;
+      time_weight_r <= i_load.time_weight;
+    end else begin
+      pending_r <= pending_nxt;
+      if (pending_nxt == '0) begin
+        layer_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // The DOWN weight of a layer is the time weight of the layer below
+  always_ff @(posedge i_clk) begin
+    if (layer_accept) begin
+      layer_r        <= i_load.layer;
+      events_r       <= i_load.events;
+      down_weight_r  <= time_weight_r;
+      space_weight_r <= i_load.space_weight;
+    end
+  end
+
+  // Slot weights of the four ancillas of the group
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      logic [   ANC_W-1:0] a;
+      logic [WEIGHT_W-1:0] bound_weight;
+      a = anc[b];
+      for (int s = 0; s < SPACE_SLOTS; s++) begin
+        write_weight[b][s] = slot_exists[b][s] ? space_weight_r[slot_data[b][s]] : WEIGHT_NORMAL;
+      end
+      bound_weight = WEIGHT_NORMAL;
+      for (int k = 0; k < BOUND_MAX; k++) begin
+        if (bound_valid[b][k] && space_weight_r[bound_data[b][k]] < bound_weight) begin
+          bound_weight = space_weight_r[bound_data[b][k]];
+        end
+      end
+      write_weight[b][SLOT_BOUND] = bound_weight;
+      write_weight[b][SLOT_DOWN] = (int'(a) < MAX_ANC) ? down_weight_r[a] : WEIGHT_NORMAL;
+      write_weight[b][SLOT_UP] = (int'(a) < MAX_ANC) ? time_weight_r[a] : WEIGHT_NORMAL;
+      write_needed[b] = anc_valid[b] && (((int'(a) < MAX_ANC) && events_r[a])
+          || write_weight[b] != {SLOT_COUNT{WEIGHT_NORMAL}});
+    end
+  end
+
+  // Write stage registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      write_valid_r <= 1'b0;
+    end else begin
+      write_valid_r <= layer_valid_r && group_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_layer_r <= layer_r;
+    for (int b = 0; b < BANKS; b++) begin
+      write_anc_valid_r[b] <= write_needed[b];
+      write_anc_r[b]       <= anc[b];
+      write_defect_r[b]    <= (int'(anc[b]) < MAX_ANC) && events_r[anc[b]];
+      write_weight_r[b]    <= write_weight[b];
+    end
+  end
+
+  // Drive the banks
+  always_comb begin
+    node_entry_t entry;
+    entry     = default_entry(i_epoch);
+    ram_en    = '0;
+    ram_we    = '0;
+    ram_addr  = '0;
+    ram_wdata = '0;
+    if (i_clear_valid) begin
+      for (int b = 0; b < BANKS; b++) begin
+        ram_en[b]       = '1;
+        ram_we[b]       = '1;
+        ram_addr[b][0]  = i_clear_word;
+        ram_addr[b][1]  = i_clear_word + BANK_ADDR_W'(BANK_WORDS / 2);
+        ram_wdata[b][0] = default_entry(i_epoch);
+        ram_wdata[b][1] = default_entry(i_epoch);
+      end
+    end else if (i_scrub_valid || scrub_check_r) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (i_scrub_valid) begin
+          ram_en[b][1]   = 1'b1;
+          ram_addr[b][1] = i_scrub_word;
+        end
+        if (scrub_check_r && scrub_entry_r[b].epoch != i_epoch) begin
+          ram_en[b][0]    = 1'b1;
+          ram_we[b][0]    = 1'b1;
+          ram_addr[b][0]  = scrub_word_check_r;
+          ram_wdata[b][0] = default_entry(i_epoch);
+        end
+      end
+    end else if (write_valid_r) begin
+      for (int b = 0; b < BANKS; b++) begin
+        entry           = default_entry(i_epoch);
+        entry.defect    = write_defect_r[b];
+        entry.weight    = write_weight_r[b];
+        ram_en[b][0]    = write_anc_valid_r[b];
+        ram_we[b][0]    = 1'b1;
+        ram_addr[b][0]  = {write_layer_r, write_anc_r[b][ANC_W-1:BANK_W]};
+        ram_wdata[b][0] = entry;
+      end
+    end else begin
+      ram_en    = i_acc_en;
+      ram_we    = i_acc_we;
+      ram_addr  = i_acc_word;
+      ram_wdata = i_acc_wdata;
+    end
+  end
+
+  // Report the written nodes
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      o_node_valid[b]  = write_valid_r && write_anc_valid_r[b];
+      o_node_addr[b]   = {write_layer_r, write_anc_r[b]};
+      o_node_defect[b] = write_defect_r[b];
+      o_node_zero[b]   = 1'b0;
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        if (write_weight_r[b][s] == WEIGHT_ERASED) begin
+          o_node_zero[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Scrub pipeline: read, capture, rewrite if stale
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scrub_read_r  <= 1'b0;
+      scrub_check_r <= 1'b0;
+    end else begin
+      scrub_read_r  <= i_scrub_valid;
+      scrub_check_r <= scrub_read_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    scrub_word_read_r  <= i_scrub_word;
+    scrub_word_check_r <= scrub_word_read_r;
+    if (scrub_read_r) begin
+      for (int b = 0; b < BANKS; b++) begin
+        scrub_entry_r[b] <= ram_rdata[b][1];
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_access_while_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|i_acc_en) |-> !(i_clear_valid || i_scrub_valid || scrub_check_r || write_valid_r))
+  else $error("graph store access while loading or scrubbing");
+
+  a_load_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_valid |-> !$isunknown(i_load))
+  else $error("graph store load with unknown fields");
+
+  a_layer_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_valid |-> i_load.layer < LAYER_W'(MAX_LAYERS))
+  else $error("graph store load of layer %0d", i_load.layer);
+`endif
+
+endmodule

@@ -1,0 +1,700 @@
+// Growth engine
+
+module amb_grow
+  import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
+  import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_BOUND, amb_pkg::SLOT_DOWN;
+  import amb_pkg::SLOT_UP, amb_pkg::EPOCH_W, amb_pkg::WEIGHT_W, amb_pkg::WEIGHT_ERASED;
+  import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT, amb_pkg::BOUNDARY_NODE;
+  import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t;
+#(
+    parameter  stab_type_e  TYPE        = TYPE_X,
+    parameter  int unsigned LANES       = amb_pkg::LANES,
+    localparam int unsigned BANKS       = 4,
+    localparam int unsigned PORTS       = 2,
+    localparam int unsigned BANK_WORDS  = NODE_COUNT / BANKS,
+    localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS),
+    localparam int unsigned COUNT_W     = 2,
+    localparam int unsigned ENTRY_W     = EPOCH_W + 1 + SLOT_COUNT * (WEIGHT_W + COUNT_W + 1)
+) (
+    input  logic                                                           i_clk,
+    input  logic                                                           i_rst_n,
+    input  logic          [    DIST_W-1:0]                                 i_distance,
+    input  logic                                                           i_flush,
+    input  logic                                                           i_launch,
+    input  window_shape_t                                                  i_shape,
+    // Nodes written by the load
+    input  logic          [     BANKS-1:0]                                 i_node_valid,
+    input  logic          [     BANKS-1:0][   NODE_W-1:0]                  i_node_addr,
+    input  logic          [     BANKS-1:0]                                 i_node_defect,
+    input  logic          [     BANKS-1:0]                                 i_node_zero,
+    // Node store
+    output logic          [     BANKS-1:0][    PORTS-1:0]                  o_acc_en,
+    output logic          [     BANKS-1:0][    PORTS-1:0]                  o_acc_we,
+    output logic          [     BANKS-1:0][    PORTS-1:0][BANK_ADDR_W-1:0] o_acc_word,
+    output logic          [     BANKS-1:0][    PORTS-1:0][    ENTRY_W-1:0] o_acc_wdata,
+    input  logic          [     BANKS-1:0][    PORTS-1:0][    ENTRY_W-1:0] i_acc_rdata,
+    // Root table requests and results
+    output logic                                                           o_req_valid,
+    input  logic                                                           i_req_ready,
+    output logic          [     LANES-1:0]                                 o_req_lane,
+    output logic          [     LANES-1:0]                                 o_req_query,
+    output logic          [     LANES-1:0][   NODE_W-1:0]                  o_req_u,
+    output logic          [     LANES-1:0][   NODE_W-1:0]                  o_req_v,
+    output logic          [     LANES-1:0][   SLOT_W-1:0]                  o_req_slot,
+    input  logic                                                           i_res_fire,
+    input  logic          [     LANES-1:0]                                 i_res_lane,
+    input  logic          [     LANES-1:0]                                 i_res_query,
+    input  logic          [     LANES-1:0][   NODE_W-1:0]                  i_res_node,
+    input  logic          [     LANES-1:0]                                 i_res_active,
+    input  logic          [     LANES-1:0]                                 i_res_capped_odd,
+    input  logic          [     LANES-1:0][   NODE_W-1:0]                  i_res_root,
+    output logic          [MAX_LAYERS-1:0][ANC_SLOTS-1:0]                  o_anchor,
+    // Status
+    output logic                                                           o_done,
+    output logic                                                           o_capped,
+    output logic                                                           o_busy
+);
+
+  localparam int unsigned READS = SLOT_COUNT + 1;
+  localparam int unsigned OWN = SLOT_COUNT;
+  localparam int unsigned REPORTS = LANES * SLOT_COUNT;
+  localparam int unsigned GROUP_COUNT_W = 16;
+  localparam int unsigned BANK_W = 2;
+  localparam int unsigned FUSED_LSB = 0;
+  localparam int unsigned COUNT_LSB = SLOT_COUNT;
+
+  // Count one more use of a bank port
+  function automatic logic [BANKS-1:0][1:0] count_use(logic [BANKS-1:0][1:0] used,
+                                                      logic [BANK_W-1:0] bank);
+    logic [BANKS-1:0][1:0] result;
+    result = used;
+    for (int b = 0; b < BANKS; b++) begin
+      if (BANK_W'(b) == bank) begin
+        result[b] = used[b] + 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0]                  epoch;
+    logic                                defect;
+    logic [SLOT_COUNT-1:0][WEIGHT_W-1:0] weight;
+    logic [SLOT_COUNT-1:0][COUNT_W-1:0]  count;
+    logic [SLOT_COUNT-1:0]               fused;
+  } node_entry_t;
+
+  typedef enum logic [2:0] {
+    PHASE_IDLE  = 3'd0,
+    PHASE_ZERO  = 3'd1,
+    PHASE_QUERY = 3'd2,
+    PHASE_GROW  = 3'd3,
+    PHASE_DONE  = 3'd4
+  } phase_e;
+
+  function automatic logic [SLOT_W-1:0] opposite(int slot);
+    if (slot < SPACE_SLOTS) begin
+      return SLOT_W'(SPACE_SLOTS - 1 - slot);
+    end
+    return (slot == int'(SLOT_DOWN)) ? SLOT_UP : SLOT_DOWN;
+  endfunction
+
+  // Phase and shape
+  phase_e                                                              phase_r;
+  phase_e                                                              phase_nxt;
+  window_shape_t                                                       shape_r;
+  logic          [      LAYER_W-1:0]                                   first_layer;
+  logic          [      LAYER_W-1:0]                                   top_layer;
+  logic                                                                capped_r;
+  logic          [GROUP_COUNT_W-1:0]                                   queries_sent_r;
+  logic          [GROUP_COUNT_W-1:0]                                   queries_back_r;
+  logic                                                                scan_start;
+
+  // Bitmaps
+  logic          [   MAX_LAYERS-1:0][      ANC_SLOTS-1:0]              zero_r;
+  logic          [   MAX_LAYERS-1:0][      ANC_SLOTS-1:0]              cand_r;
+  logic          [   MAX_LAYERS-1:0][      ANC_SLOTS-1:0]              front_r;
+  logic          [   MAX_LAYERS-1:0][      ANC_SLOTS-1:0]              anchor_r;
+  logic          [   MAX_LAYERS-1:0][      ANC_SLOTS-1:0]              scan_rows;
+  logic          [    ANC_SLOTS-1:0]                                   anc_mask;
+  logic          [        ANC_W-1:0]                                   anc_count;
+
+  // Scan output
+  logic                                                                scan_valid;
+  logic          [      LAYER_W-1:0]                                   scan_row;
+  logic          [        LANES-1:0]                                   scan_lane;
+  logic          [        LANES-1:0][          ANC_W-1:0]              scan_anc;
+  logic                                                                scan_take;
+  logic                                                                scan_busy;
+
+  // Geometry of the scanned group
+  logic          [        LANES-1:0][    SPACE_SLOTS-1:0]              geom_exists;
+  logic          [        LANES-1:0][    SPACE_SLOTS-1:0][  ANC_W-1:0] geom_anc;
+  logic          [        LANES-1:0]                                   geom_bound;
+  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              slot_exists;
+  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              slot_boundary;
+  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              slot_front;
+  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              slot_below;
+  logic          [        LANES-1:0][     SLOT_COUNT-1:0][ NODE_W-1:0] slot_node;
+  logic          [        LANES-1:0][          READS-1:0]              read_want;
+
+  // Read stage
+  logic                                                                read_valid_r;
+  logic                                                                read_zero_r;
+  logic          [      LAYER_W-1:0]                                   read_row_r;
+  logic          [        LANES-1:0]                                   read_lane_r;
+  logic          [        LANES-1:0][         NODE_W-1:0]              read_node_r;
+  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              read_exists_r;
+  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              read_boundary_r;
+  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              read_front_r;
+  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              read_below_r;
+  logic          [        LANES-1:0][     SLOT_COUNT-1:0][ NODE_W-1:0] read_other_r;
+  logic          [        LANES-1:0][          READS-1:0]              read_need_r;
+  logic          [        LANES-1:0][          READS-1:0]              read_wait_r;
+  logic          [        LANES-1:0][          READS-1:0][ BANK_W-1:0] read_bank_r;
+  logic          [        LANES-1:0][          READS-1:0]              read_port_r;
+  logic          [        LANES-1:0][          READS-1:0][ENTRY_W-1:0] read_data_r;
+  logic          [        LANES-1:0][          READS-1:0]              read_grant;
+  logic          [        LANES-1:0][          READS-1:0][ BANK_W-1:0] read_grant_bank;
+  logic          [        LANES-1:0][          READS-1:0]              read_grant_port;
+  logic                                                                read_complete;
+  logic                                                                read_advance;
+  logic                                                                read_load;
+
+  // Compute
+  node_entry_t   [        LANES-1:0]                                   new_entry;
+  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              new_report;
+  logic          [        LANES-1:0]                                   new_settled;
+
+  // Write and report stage
+  logic                                                                post_valid_r;
+  logic          [        LANES-1:0]                                   post_write_r;
+  logic          [        LANES-1:0][         NODE_W-1:0]              post_node_r;
+  node_entry_t   [        LANES-1:0]                                   post_entry_r;
+  logic          [        LANES-1:0][     SLOT_COUNT-1:0][ NODE_W-1:0] post_other_r;
+  logic          [      REPORTS-1:0]                                   report_r;
+  logic          [      REPORTS-1:0]                                   report_left;
+  logic          [        LANES-1:0]                                   report_lane;
+  logic          [        LANES-1:0][$clog2(REPORTS)-1:0]              report_index;
+  logic          [        LANES-1:0]                                   write_grant;
+  logic                                                                post_free;
+  logic                                                                pipe_empty;
+
+  // Row, ancilla and node helpers
+  assign first_layer = shape_r.bottom_open ? LAYER_W'(1) : LAYER_W'(0);
+  assign top_layer   = shape_r.layers - LAYER_W'(1);
+
+  always_comb begin
+    for (int a = 0; a < ANC_SLOTS; a++) begin
+      anc_mask[a] = (ANC_W'(a) < anc_count);
+    end
+    for (int r = 0; r < MAX_LAYERS; r++) begin
+      logic [ANC_SLOTS-1:0] row;
+      case (phase_r)
+        PHASE_ZERO:  row = zero_r[r];
+        PHASE_QUERY: row = cand_r[r];
+        default:     row = front_r[r];
+      endcase
+      scan_rows[r] = (LAYER_W'(r) >= first_layer && LAYER_W'(r) <= top_layer) ? (row & anc_mask) : '0;
+    end
+  end
+
+  amb_grow_iter #(
+      .LANES(LANES)
+  ) u_iter (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(scan_start),
+      .i_stop (i_flush),
+      .i_rows (scan_rows),
+      .i_take (scan_take),
+      .o_valid(scan_valid),
+      .o_row  (scan_row),
+      .o_lane (scan_lane),
+      .o_anc  (scan_anc),
+      .o_busy (scan_busy)
+  );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    if (lane == 0) begin : g_count
+      amb_geom #(
+          .TYPE(TYPE)
+      ) u_geom (
+          .i_distance     (i_distance),
+          .i_anc          (scan_anc[lane]),
+          .o_anc_count    (anc_count),
+          .o_data_count   (),
+          .o_anc_valid    (),
+          .o_plaq_row     (),
+          .o_plaq_col     (),
+          .o_support_valid(),
+          .o_support      (),
+          .o_slot_exists  (geom_exists[lane]),
+          .o_slot_anc     (geom_anc[lane]),
+          .o_slot_data    (),
+          .o_bound_valid  (),
+          .o_bound_data   (),
+          .o_bound_exists (geom_bound[lane]),
+          .o_bound_canon  (),
+          .o_row0_mask    (),
+          .o_col0_mask    ()
+      );
+    end else begin : g_plain
+      amb_geom #(
+          .TYPE(TYPE)
+      ) u_geom (
+          .i_distance     (i_distance),
+          .i_anc          (scan_anc[lane]),
+          .o_anc_count    (),
+          .o_data_count   (),
+          .o_anc_valid    (),
+          .o_plaq_row     (),
+          .o_plaq_col     (),
+          .o_support_valid(),
+          .o_support      (),
+          .o_slot_exists  (geom_exists[lane]),
+          .o_slot_anc     (geom_anc[lane]),
+          .o_slot_data    (),
+          .o_bound_valid  (),
+          .o_bound_data   (),
+          .o_bound_exists (geom_bound[lane]),
+          .o_bound_canon  (),
+          .o_row0_mask    (),
+          .o_col0_mask    ()
+      );
+    end
+  end
+
+  // Far end of every slot of the scanned nodes
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [ANC_W-1:0] a;
+      a = scan_anc[lane];
+      for (int s = 0; s < SPACE_SLOTS; s++) begin
+        slot_exists[lane][s]   = geom_exists[lane][s];
+        slot_boundary[lane][s] = 1'b0;
+        slot_node[lane][s]     = {scan_row, geom_anc[lane][s]};
+        slot_front[lane][s]    = front_r[scan_row][geom_anc[lane][s]];
+        slot_below[lane][s]    = geom_anc[lane][s] < a;
+      end
+      slot_exists[lane][SLOT_BOUND]   = geom_bound[lane];
+      slot_boundary[lane][SLOT_BOUND] = 1'b1;
+      slot_node[lane][SLOT_BOUND]     = BOUNDARY_NODE;
+      slot_front[lane][SLOT_BOUND]    = 1'b0;
+      slot_below[lane][SLOT_BOUND]    = 1'b0;
+
+      slot_below[lane][SLOT_DOWN]     = 1'b1;
+      slot_node[lane][SLOT_DOWN]      = {scan_row - LAYER_W'(1), a};
+      slot_front[lane][SLOT_DOWN]     = 1'b0;
+      if (scan_row > first_layer) begin
+        slot_exists[lane][SLOT_DOWN]   = 1'b1;
+        slot_boundary[lane][SLOT_DOWN] = 1'b0;
+        slot_front[lane][SLOT_DOWN]    = front_r[scan_row-LAYER_W'(1)][a];
+      end else begin
+        slot_exists[lane][SLOT_DOWN]   = shape_r.bottom_open;
+        slot_boundary[lane][SLOT_DOWN] = 1'b1;
+        slot_node[lane][SLOT_DOWN]     = BOUNDARY_NODE;
+      end
+
+      slot_below[lane][SLOT_UP] = 1'b0;
+      slot_node[lane][SLOT_UP]  = {scan_row + LAYER_W'(1), a};
+      slot_front[lane][SLOT_UP] = 1'b0;
+      if (scan_row < top_layer) begin
+        slot_exists[lane][SLOT_UP]   = 1'b1;
+        slot_boundary[lane][SLOT_UP] = 1'b0;
+        slot_front[lane][SLOT_UP]    = front_r[scan_row+LAYER_W'(1)][a];
+      end else begin
+        slot_exists[lane][SLOT_UP]   = shape_r.top_open;
+        slot_boundary[lane][SLOT_UP] = 1'b1;
+        slot_node[lane][SLOT_UP]     = BOUNDARY_NODE;
+      end
+
+      // A grower below in this round has already fused or will fuse the edge, so it is not read
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        read_want[lane][s] = scan_lane[lane] && (phase_r == PHASE_GROW) && slot_exists[lane][s]
+            && !slot_boundary[lane][s] && !(slot_front[lane][s] && slot_below[lane][s]);
+      end
+      read_want[lane][OWN] = scan_lane[lane];
+    end
+  end
+
+  assign read_complete = read_valid_r && (read_need_r == '0) && (read_wait_r == '0);
+  assign read_advance = read_complete && post_free;
+  assign scan_take = scan_valid && ((phase_r == PHASE_QUERY) ? i_req_ready
+      : (phase_r == PHASE_ZERO || phase_r == PHASE_GROW) && (!read_valid_r || read_advance));
+  assign read_load = scan_take && (phase_r != PHASE_QUERY);
+
+  // Allocate the bank ports: own writes first, then reads in lane and slot order
+  always_comb begin
+    logic [ BANKS-1:0][1:0] used;
+    logic [BANK_W-1:0]      bank;
+    o_acc_en        = '0;
+    o_acc_we        = '0;
+    o_acc_word      = '0;
+    o_acc_wdata     = '0;
+    write_grant     = '0;
+    read_grant      = '0;
+    read_grant_bank = '0;
+    read_grant_port = '0;
+    used            = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      bank = post_node_r[lane][BANK_W-1:0];
+      if (post_valid_r && post_write_r[lane] && used[bank] < 2'(PORTS)) begin
+        o_acc_en[bank][used[bank][0]]    = 1'b1;
+        o_acc_we[bank][used[bank][0]]    = 1'b1;
+        o_acc_word[bank][used[bank][0]]  = BANK_ADDR_W'(post_node_r[lane] >> BANK_W);
+        o_acc_wdata[bank][used[bank][0]] = post_entry_r[lane];
+        write_grant[lane]                = 1'b1;
+        used                             = count_use(used, bank);
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int k = 0; k < READS; k++) begin
+        logic [NODE_W-1:0] node;
+        node = (k == OWN) ? read_node_r[lane] : read_other_r[lane][k];
+        bank = node[BANK_W-1:0];
+        if (read_valid_r && read_need_r[lane][k] && used[bank] < 2'(PORTS)) begin
+          o_acc_en[bank][used[bank][0]]   = 1'b1;
+          o_acc_word[bank][used[bank][0]] = BANK_ADDR_W'(node >> BANK_W);
+          read_grant[lane][k]             = 1'b1;
+          read_grant_bank[lane][k]        = bank;
+          read_grant_port[lane][k]        = used[bank][0];
+          used                            = count_use(used, bank);
+        end
+      end
+    end
+  end
+
+  // Read stage registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      read_valid_r <= 1'b0;
+      read_need_r  <= '0;
+      read_wait_r  <= '0;
+    end else if (read_load) begin
+      read_valid_r <= 1'b1;
+      read_need_r  <= read_want;
+      read_wait_r  <= '0;
+    end else begin
+      if (read_advance) begin
+        read_valid_r <= 1'b0;
+      end
+      read_need_r <= read_need_r & ~read_grant;
+      read_wait_r <= read_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_load) begin
+      read_zero_r     <= (phase_r == PHASE_ZERO);
+      read_row_r      <= scan_row;
+      read_lane_r     <= scan_lane;
+      read_exists_r   <= slot_exists;
+      read_boundary_r <= slot_boundary;
+      read_front_r    <= slot_front;
+      read_below_r    <= slot_below;
+      read_other_r    <= slot_node;
+      for (int lane = 0; lane < LANES; lane++) begin
+        read_node_r[lane] <= {scan_row, scan_anc[lane]};
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int k = 0; k < READS; k++) begin
+        if (read_grant[lane][k]) begin
+          read_bank_r[lane][k] <= read_grant_bank[lane][k];
+          read_port_r[lane][k] <= read_grant_port[lane][k];
+        end
+        if (read_wait_r[lane][k]) begin
+          read_data_r[lane][k] <= i_acc_rdata[read_bank_r[lane][k]][read_port_r[lane][k]];
+        end
+      end
+    end
+  end
+
+  // Grow every unfused slot and find the edges that fuse
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      node_entry_t                own;
+      logic        [WEIGHT_W-1:0] weight;
+      logic        [   COUNT_W:0] grown;
+      logic        [  SLOT_W-1:0] far;
+      logic                       other_fused;
+      logic        [ COUNT_W-1:0] other_count;
+      logic                       fused_before;
+      own               = node_entry_t'(read_data_r[lane][OWN]);
+      new_entry[lane]   = own;
+      new_report[lane]  = '0;
+      new_settled[lane] = 1'b1;
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        far          = opposite(s);
+        other_fused  = read_data_r[lane][s][FUSED_LSB+int'(far)];
+        other_count  = read_data_r[lane][s][COUNT_LSB+COUNT_W*int'(far)+:COUNT_W];
+        weight       = own.weight[s];
+        grown        = {1'b0, own.count[s]} + 1'b1;
+        fused_before = own.fused[s] || other_fused || (weight == WEIGHT_ERASED);
+        if (!read_exists_r[lane][s]) begin
+          new_report[lane][s] = 1'b0;
+        end else if (read_zero_r) begin
+          new_report[lane][s] = (weight == WEIGHT_ERASED)
+              && (read_boundary_r[lane][s] || !read_below_r[lane][s]);
+        end else if (read_boundary_r[lane][s]) begin
+          if (!own.fused[s] && weight != WEIGHT_ERASED) begin
+            new_entry[lane].count[s] = grown[COUNT_W-1:0];
+            if (grown >= {1'b0, weight}) begin
+              new_entry[lane].fused[s] = 1'b1;
+              new_report[lane][s]      = 1'b1;
+            end
+          end
+        end else if (read_front_r[lane][s] && read_below_r[lane][s]) begin
+          new_entry[lane].fused[s] = 1'b1;
+        end else if (fused_before) begin
+          new_entry[lane].fused[s] = 1'b1;
+        end else begin
+          new_entry[lane].count[s] = grown[COUNT_W-1:0];
+          if (read_front_r[lane][s] || (grown + {1'b0, other_count}) >= {1'b0, weight}) begin
+            new_entry[lane].fused[s] = 1'b1;
+            new_report[lane][s]      = 1'b1;
+          end
+        end
+        if (read_exists_r[lane][s] && !new_entry[lane].fused[s] && weight != WEIGHT_ERASED) begin
+          new_settled[lane] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Write and report stage
+  assign post_free = !post_valid_r || ((post_write_r & ~write_grant) == '0 && report_left == '0
+      && (report_r == '0 || i_req_ready));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      post_valid_r <= 1'b0;
+      post_write_r <= '0;
+      report_r     <= '0;
+    end else if (read_advance) begin
+      post_valid_r <= 1'b1;
+      post_write_r <= read_zero_r ? '0 : read_lane_r;
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int s = 0; s < SLOT_COUNT; s++) begin
+          report_r[lane*SLOT_COUNT+s] <= read_lane_r[lane] && new_report[lane][s];
+        end
+      end
+    end else begin
+      post_write_r <= post_write_r & ~write_grant;
+      if (o_req_valid && i_req_ready && phase_r != PHASE_QUERY) begin
+        report_r <= report_left;
+      end
+      if (post_free) begin
+        post_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_advance) begin
+      post_node_r  <= read_node_r;
+      post_entry_r <= new_entry;
+      post_other_r <= read_other_r;
+    end
+  end
+
+  // Send the lowest pending reports, up to one a lane
+  always_comb begin
+    logic [REPORTS-1:0] pending;
+    pending      = report_r;
+    report_lane  = '0;
+    report_index = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int i = REPORTS - 1; i >= 0; i--) begin
+        if (pending[i]) begin
+          report_index[lane] = ($clog2(REPORTS))'(i);
+        end
+      end
+      report_lane[lane] = (pending != '0);
+      pending           = pending & (pending - 1'b1);
+    end
+    report_left = pending;
+  end
+
+  // Root table requests: queries straight from the scan, unions from the reports
+  always_comb begin
+    int unsigned index;
+    int unsigned source;
+    int unsigned slot;
+    index       = 0;
+    source      = 0;
+    slot        = 0;
+    o_req_valid = 1'b0;
+    o_req_lane  = '0;
+    o_req_query = '0;
+    o_req_u     = '0;
+    o_req_v     = '0;
+    o_req_slot  = '0;
+    if (phase_r == PHASE_QUERY) begin
+      o_req_valid = scan_valid;
+      o_req_lane  = scan_lane;
+      o_req_query = scan_lane;
+      for (int lane = 0; lane < LANES; lane++) begin
+        o_req_u[lane] = {scan_row, scan_anc[lane]};
+      end
+    end else begin
+      o_req_valid = post_valid_r && (report_r != '0);
+      o_req_lane  = report_lane;
+      for (int lane = 0; lane < LANES; lane++) begin
+        index            = int'(report_index[lane]);
+        source           = index / SLOT_COUNT;
+        slot             = index % SLOT_COUNT;
+        o_req_u[lane]    = post_node_r[source];
+        o_req_v[lane]    = post_other_r[source][slot];
+        o_req_slot[lane] = SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign pipe_empty = !read_valid_r && !post_valid_r;
+
+  // Phase sequence
+  always_comb begin
+    phase_nxt  = phase_r;
+    scan_start = 1'b0;
+    case (phase_r)
+      PHASE_IDLE: begin
+        if (i_launch) begin
+          phase_nxt  = PHASE_ZERO;
+          scan_start = 1'b1;
+        end
+      end
+      PHASE_ZERO, PHASE_GROW: begin
+        if (!scan_busy && pipe_empty) begin
+          phase_nxt  = PHASE_QUERY;
+          scan_start = 1'b1;
+        end
+      end
+      PHASE_QUERY: begin
+        if (!scan_busy && queries_sent_r == queries_back_r) begin
+          phase_nxt  = (front_r == '0) ? PHASE_DONE : PHASE_GROW;
+          scan_start = (front_r != '0);
+        end
+      end
+      default: phase_nxt = PHASE_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      phase_r        <= PHASE_IDLE;
+      capped_r       <= 1'b0;
+      queries_sent_r <= '0;
+      queries_back_r <= '0;
+    end else begin
+      phase_r <= phase_nxt;
+      if (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY) begin
+        capped_r <= 1'b0;
+      end else if (i_res_fire && phase_r == PHASE_QUERY && (i_res_capped_odd & i_res_lane) != '0) begin
+        capped_r <= 1'b1;
+      end
+      if (phase_r == PHASE_QUERY && o_req_valid && i_req_ready) begin
+        queries_sent_r <= queries_sent_r + 1'b1;
+      end
+      if (i_res_fire && (i_res_query & i_res_lane) != '0) begin
+        queries_back_r <= queries_back_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_launch && phase_r == PHASE_IDLE) begin
+      shape_r <= i_shape;
+    end
+  end
+
+  // Bitmaps
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      zero_r   <= '0;
+      cand_r   <= '0;
+      front_r  <= '0;
+      anchor_r <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (i_node_valid[b] && i_node_defect[b]) begin
+          cand_r[i_node_addr[b][NODE_W-1:ANC_W]][i_node_addr[b][ANC_W-1:0]] <= 1'b1;
+        end
+        if (i_node_valid[b] && i_node_zero[b]) begin
+          zero_r[i_node_addr[b][NODE_W-1:ANC_W]][i_node_addr[b][ANC_W-1:0]] <= 1'b1;
+        end
+      end
+      if (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY) begin
+        front_r  <= '0;
+        anchor_r <= '0;
+      end
+      if (i_res_fire && phase_r == PHASE_QUERY) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (i_res_lane[lane] && i_res_query[lane] && i_res_active[lane]) begin
+            front_r[i_res_node[lane][NODE_W-1:ANC_W]][i_res_node[lane][ANC_W-1:0]] <= 1'b1;
+          end
+          if (i_res_lane[lane] && i_res_query[lane] && i_res_capped_odd[lane]) begin
+            anchor_r[i_res_root[lane][NODE_W-1:ANC_W]][i_res_root[lane][ANC_W-1:0]] <= 1'b1;
+          end
+        end
+      end
+      // A node in the cluster of B never grows again
+      if (i_res_fire && phase_r == PHASE_QUERY) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (i_res_lane[lane] && i_res_query[lane] && i_res_root[lane] == BOUNDARY_NODE) begin
+            cand_r[i_res_node[lane][NODE_W-1:ANC_W]][i_res_node[lane][ANC_W-1:0]] <= 1'b0;
+          end
+        end
+      end
+      if (read_advance) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (read_lane_r[lane]) begin
+            if (read_zero_r && new_report[lane] != '0) begin
+              cand_r[read_row_r][read_node_r[lane][ANC_W-1:0]] <= 1'b1;
+            end
+            if (!read_zero_r && new_settled[lane]) begin
+              cand_r[read_row_r][read_node_r[lane][ANC_W-1:0]] <= 1'b0;
+            end
+            for (int s = 0; s < SLOT_COUNT; s++) begin
+              if (new_report[lane][s] && !read_boundary_r[lane][s]) begin
+                cand_r[read_other_r[lane][s][NODE_W-1:ANC_W]][read_other_r[lane][s][ANC_W-1:0]] <= 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Roots of odd capped clusters from the last activity pass, kept by the peeling engine
+  assign o_anchor = anchor_r;
+  assign o_done   = (phase_r == PHASE_DONE);
+  assign o_capped = capped_r;
+  assign o_busy   = (phase_r != PHASE_IDLE);
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_launch_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_launch |-> phase_r == PHASE_IDLE)
+  else $error("growth engine launched while busy");
+
+  a_result_query_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_fire && (i_res_query & i_res_lane) != '0 |-> phase_r == PHASE_QUERY)
+  else $error("activity result outside the query phase");
+
+  a_read_data_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_advance && !read_zero_r |-> !$isunknown(
+      new_report
+  ))
+  else $error("growth decision from unknown node store data");
+
+  a_reports_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_req_valid && phase_r != PHASE_QUERY |-> report_lane[0])
+  else $error("report group without a first lane");
+`endif
+
+endmodule
