@@ -70,7 +70,7 @@ help:
 	@echo "make test        every registered test (TESTS=glob, RANDOM_STATE=seed, TEST_ROOTS=dirs)"
 	@echo "make elab        synthesis read of the design: no latch, loop, undriven or multiply driven net"
 	@echo "make coverage    Verilator line and branch coverage of the Verilator-capable tests"
-	@echo "make formal      every formal/*.sby job"
+	@echo "make formal      every formal/*.sby and formal/*/*.sby job"
 	@echo "make mutants     mutation run"
 	@echo "make synth       synthesis of the full design at the slow corner"
 	@echo "make equiv       equivalence of the synthesized netlist against the RTL"
@@ -132,7 +132,7 @@ coverage:
 # Formal
 
 formal:
-	@jobs="$(wildcard $(FORMAL_DIR)/*.sby)"; \
+	@jobs="$(wildcard $(FORMAL_DIR)/*.sby $(FORMAL_DIR)/*/*.sby)"; \
 	test -n "$$jobs" || { echo "formal: no job in $(FORMAL_DIR)/"; exit 1; }; \
 	mkdir -p $(BUILD)/formal; status=0; \
 	for job in $$jobs; do \

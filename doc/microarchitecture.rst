@@ -99,7 +99,9 @@ amb_crc32
 
 One 32-bit word per cycle, reflected CRC-32 with polynomial 0xEDB88320,
 initial value 0xFFFFFFFF and final inversion, bytes taken least significant
-first, equal to zlib's ``crc32``.
+first, equal to zlib's ``crc32``. The output is the finished CRC of the words
+so far, 0 after a clear. A clear and a word in the same cycle start a new CRC
+from that word.
 
 amb_ram_1p and amb_ram_2p
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -110,6 +112,8 @@ than 4,096 bits map to the kit's sg13g2_sram macros in synthesis (DLY tied
 to 1, BIST ports tied off inside the wrapper), smaller ones to flops. The
 simulation model returns X after a write and read of one address on the two
 ports of amb_ram_2p in the same cycle, and powers up with random contents.
+Read data holds until the next read of that port. Two writes to one word in
+the same cycle are illegal, because the macros have no conflict handling.
 Callers register read data before any logic wider than a mux.
 
 amb_sync and amb_fifo

@@ -568,4 +568,15 @@ module amb_qec
   assign o_trace_z_round  = trace_z.round;
   assign o_trace_z_index  = trace_z.index;
 
+  // Assertions
+`ifndef SYNTHESIS
+  a_detect_lockstep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) detect_valid_x == detect_valid_z)
+  else $error("detection units out of step");
+
+  a_no_grant_in_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_tinj_grant && o_stall))
+  else $error("T-injection grant while stalled");
+`endif
+
 endmodule

@@ -7,5 +7,9 @@
 // The package holds constants for every unit, and a build of one module reads only a few
 lint_off -rule UNUSEDPARAM -file "*rtl/amb_pkg.sv"
 
-// Detection reads only the support outputs of its geometry lookup
-lint_off -rule PINCONNECTEMPTY -file "*rtl/amb_detect.sv"
+// Geometry lookups, FIFO counts and busy flags are left open where a unit needs only
+// part of them, and synthesis removes the logic behind an open output
+lint_off -rule PINCONNECTEMPTY
+
+// APB protection is accepted and ignored, as the interface specification allows
+lint_off -rule UNUSEDSIGNAL -file "*rtl/amb_qec.sv" -match "*i_pprot*"

@@ -1,0 +1,25 @@
+amb_pkg.sv
+amb_geom.sv
+amb_crc32.sv
+amb_ram_1p.sv
+amb_ram_2p.sv
+amb_sync.sv
+amb_fifo.sv
+amb_ingest.sv
+amb_detect.sv
+amb_synq.sv
+amb_window_load.sv
+amb_window_ring.sv
+amb_window.sv
+amb_graph.sv
+amb_grow_iter.sv
+amb_grow.sv
+amb_root.sv
+amb_peel.sv
+amb_decoder.sv
+amb_frame.sv
+amb_monitor.sv
+amb_regs_counter.sv
+amb_regs.sv
+amb_apb_bridge.sv
+amb_qec.sv
