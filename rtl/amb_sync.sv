@@ -29,7 +29,7 @@ module amb_sync #(
   // Assertions
 `ifndef SYNTHESIS
   a_reset_value :
-  assert property (@(posedge i_clk) $past(!i_rst_n) |-> o_q == RESET_VALUE)
+  assert property (@(posedge i_clk) !i_rst_n |=> o_q == RESET_VALUE)
   else $error("synchronizer left reset with %h", o_q);
 `endif
 
