@@ -101,6 +101,30 @@ def functional_window(geom, t, rng, kind):
     return layers, shape, cap
 
 
+def boundary_cap_window(geom, rng):
+    """Erased top round fused to B at load, then one defect that joins it under a low cap."""
+    d = geom.d
+    shape = Shape(2 * d, False, True)
+    layers, _ = random_window(geom, rng, 0.0, shape=shape)
+    top = layers[-1]
+    top.time_weight[:] = 0
+    ancilla = int(rng.integers(geom.n_anc))
+    layers[-2].events[ancilla] = 1
+    return layers, shape
+
+
+def two_lane_window(geom, t, rng):
+    """A data fault and a measurement fault in adjacent layers, reported in one group."""
+    d = geom.d
+    shape = Shape(2 * d, False, True)
+    layer = int(rng.integers(1, 2 * d - 2))
+    qubit = int(rng.integers(geom.n_data))
+    ancilla = int(rng.integers(geom.n_anc))
+    faults = [("data", layer, qubit), ("meas", layer + 1, ancilla)]
+    layers, _ = fault_window(geom, t, shape, faults, mix=WEIGHTS_CLEAN, rng=rng)
+    return layers, shape
+
+
 def write_window(handle, index, geom, t, layers, shape, cap, kind):
     result = decode_window(geom, t, layers, shape, cluster_cap=cap)
     stats = result.stats
@@ -124,7 +148,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--type", type=int, choices=(0, 1), default=0)
-    parser.add_argument("--set", choices=("functional", "timing"), default="functional")
+    parser.add_argument("--set", choices=("functional", "timing", "directed"), default="functional")
     parser.add_argument("--windows", type=int, default=3, help="windows of each kind per distance")
     parser.add_argument("--density", type=float, default=0.01, help="event density of the timing set")
     parser.add_argument("--distance", type=int, default=0, help="only this distance")
@@ -143,6 +167,14 @@ def main():
                 for kind in FUNCTIONAL_KINDS:
                     layers, shape, cap = functional_window(geom, t, rng, kind)
                     windows.append((geom, layers, shape, cap, kind))
+    elif args.set == "directed":
+        d = args.distance or 11
+        geom = geometry(d)
+        for _ in range(args.windows):
+            layers, shape = boundary_cap_window(geom, rng)
+            windows.append((geom, layers, shape, 50, "boundary_cap"))
+            layers, shape = two_lane_window(geom, t, rng)
+            windows.append((geom, layers, shape, DEFAULT_CAP, "two_lane"))
     else:
         d = args.distance or 11
         geom = geometry(d)
