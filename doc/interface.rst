@@ -996,14 +996,24 @@ response. After the reset the instance runs its initialization pass, which
 clears every tagged RAM and each hot history in about 260 cycles while
 STATUS.INITIALIZING is set. The instance cannot be enabled during the pass.
 
-APB accesses to core registers that start while the core is in reset, or
-that are in flight when the core reset starts, complete at once with
-PSLVERR and read data zero. After the core reset ends, the core's ready
-indication takes up to three ``i_pclk`` cycles and two ``i_clk`` cycles to
-reach the APB side. An access that starts before then, including one in the
-first ``i_pclk`` cycle after the reset ends, completes with PSLVERR. The core
-ignores a request that was in flight across its reset, so no access is ever
-carried out late.
+APB accesses to core registers that start while the APB side sees the core
+in reset complete with PSLVERR and read data zero. The core's reset reaches
+the APB side through a synchronizer, so an access in flight when the core
+reset starts ends within five ``i_pclk`` cycles of the reset's start, which
+can be after a minimum-width reset has ended. It ends in one of two ways,
+and the order of the reset and the access decides which:
+
+* the core had not yet performed the access: PSLVERR, read data zero, and a
+  write has no effect;
+* the core had performed it: OKAY with the value read, and a write took
+  effect before the reset cleared the register.
+
+It never ends OKAY with other read data. After the core reset ends, the
+core's ready indication takes up to three ``i_pclk`` cycles and two ``i_clk``
+cycles to reach the APB side. An access that starts before then, including
+one in the first ``i_pclk`` cycle after the reset ends, completes with
+PSLVERR. The core ignores a request that was in flight across its reset, so
+no access is ever carried out late.
 
 APB reset
 ~~~~~~~~~

@@ -559,12 +559,17 @@ module amb_regs
     irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
   end
 
+  // Keep the response through a core reset, because the bridge can already have seen the
+  // acknowledge of an access that the core performed just before the reset
+  always_ff @(posedge i_clk) begin
+    rdata_r <= rdata_nxt;
+    error_r <= error_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_seen_r            <= 1'b1;
       ack_r                 <= 1'b0;
-      rdata_r               <= '0;
-      error_r               <= 1'b0;
       core_ready_r          <= 1'b0;
       enable_r              <= 1'b0;
       initializing_r        <= 1'b1;
@@ -596,8 +601,6 @@ module amb_regs
     end else begin
       req_seen_r            <= req_sync;
       ack_r                 <= ack_nxt;
-      rdata_r               <= rdata_nxt;
-      error_r               <= error_nxt;
       core_ready_r          <= 1'b1;
       enable_r              <= enable_nxt;
       initializing_r        <= !(&i_init_done);
