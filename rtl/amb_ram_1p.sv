@@ -302,13 +302,15 @@ module amb_ram_1p #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // Start checking at the second edge, because the callers' synchronous reset has not
+  // yet taken effect at the first one
   a_control_known :
-  assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}))
+  assert property (@(posedge i_clk) 1'b1 |=> (i_en |-> !$isunknown({i_we, i_addr})))
   else $error("RAM access with unknown control");
 
   if (WORDS < (1 << ADDR_W)) begin : g_address_range
     a_address_range :
-    assert property (@(posedge i_clk) i_en |-> i_addr <= ADDR_W'(WORDS - 1))
+    assert property (@(posedge i_clk) 1'b1 |=> (i_en |-> i_addr <= ADDR_W'(WORDS - 1)))
     else $error("RAM address %0d beyond %0d words", i_addr, WORDS);
   end
 `endif

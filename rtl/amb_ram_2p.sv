@@ -413,26 +413,28 @@ module amb_ram_2p #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // Start checking at the second edge, because the callers' synchronous reset has not
+  // yet taken effect at the first one
   a_control_known :
-  assert property (@(posedge i_clk) i_a_en |-> !$isunknown({i_a_we, i_a_addr}))
+  assert property (@(posedge i_clk) 1'b1 |=> (i_a_en |-> !$isunknown({i_a_we, i_a_addr})))
   else $error("RAM port A access with unknown control");
 
   b_control_known :
-  assert property (@(posedge i_clk) i_b_en |-> !$isunknown({i_b_we, i_b_addr}))
+  assert property (@(posedge i_clk) 1'b1 |=> (i_b_en |-> !$isunknown({i_b_we, i_b_addr})))
   else $error("RAM port B access with unknown control");
 
   if (WORDS < (1 << ADDR_W)) begin : g_address_range
     a_address_range :
-    assert property (@(posedge i_clk) i_a_en |-> i_a_addr <= ADDR_W'(WORDS - 1))
+    assert property (@(posedge i_clk) 1'b1 |=> (i_a_en |-> i_a_addr <= ADDR_W'(WORDS - 1)))
     else $error("RAM port A address %0d beyond %0d words", i_a_addr, WORDS);
 
     b_address_range :
-    assert property (@(posedge i_clk) i_b_en |-> i_b_addr <= ADDR_W'(WORDS - 1))
+    assert property (@(posedge i_clk) 1'b1 |=> (i_b_en |-> i_b_addr <= ADDR_W'(WORDS - 1)))
     else $error("RAM port B address %0d beyond %0d words", i_b_addr, WORDS);
   end
 
   a_no_write_collision :
-  assert property (@(posedge i_clk) a_write && b_write |-> i_a_addr != i_b_addr)
+  assert property (@(posedge i_clk) 1'b1 |=> (a_write && b_write |-> i_a_addr != i_b_addr))
   else $error("RAM ports write word %0d in the same cycle", i_a_addr);
 `endif
 
