@@ -1,0 +1,6 @@
+tb_pkg.sv
+tb_apb_master.sv
+tb_readout.sv
+tb_sequencer.sv
+tb_scoreboard.sv
+tb_env.sv

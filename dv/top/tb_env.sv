@@ -1,0 +1,1003 @@
+// Testbench environment of one instance
+
+module tb_env
+  import tb_pkg::*;
+#(
+  parameter string PREFIX = "",
+  parameter real PCLK_PERIOD_NS = 40.0,
+  parameter real CLK_PERIOD_NS = 12.5
+) (
+  input  logic        clk,
+  input  logic        pclk,
+  input  logic        presetn,
+  output logic        rst_n,
+  output logic        apb_reset_req,
+
+  // Syndrome stream
+  output logic        s_tvalid,
+  input  logic        s_tready,
+  output logic [31:0] s_tdata,
+  output logic        s_tlast,
+
+  // Sequencer
+  output logic        tinj_req,
+  input  logic        tinj_grant,
+  input  logic [2:0]  throttle_level,
+  input  logic        stall,
+  input  logic [2:0]  stall_reason,
+  input  logic        patch_lost,
+  output logic        ff_req_valid,
+  input  logic        ff_req_ready,
+  output logic [31:0] ff_req_round,
+  output logic        ff_req_basis,
+  output logic        ff_req_raw,
+  output logic [7:0]  ff_req_tag,
+  input  logic        ff_rsp_valid,
+  output logic        ff_rsp_ready,
+  input  logic [7:0]  ff_rsp_tag,
+  input  logic        ff_rsp_outcome,
+  input  logic [1:0]  ff_rsp_status,
+
+  // Trace
+  input  logic        trace_x_valid,
+  input  logic [1:0]  trace_x_kind,
+  input  logic [31:0] trace_x_round,
+  input  logic [6:0]  trace_x_index,
+  input  logic        trace_z_valid,
+  input  logic [1:0]  trace_z_kind,
+  input  logic [31:0] trace_z_round,
+  input  logic [6:0]  trace_z_index,
+
+  // Interrupt and the instance's view of the APB bus
+  input  logic        irq,
+  input  logic        bus_pready,
+  input  logic        bus_pslverr,
+
+  // Port of the shared APB master
+  output logic        apb_req,
+  output logic        apb_write,
+  output logic [11:0] apb_addr,
+  output logic [31:0] apb_wdata,
+  output logic [3:0]  apb_strb,
+  output logic [1:0]  apb_start,
+  input  logic        apb_done,
+  input  logic [31:0] apb_rdata,
+  input  logic        apb_slverr,
+  input  logic        apb_aborted,
+  input  logic        apb_in_access,
+
+  output logic        finished
+);
+
+  localparam int STRICT_CYCLES = 100;
+  localparam int READY_POLLS = 400;
+
+  string  name;
+  longint cycle = 0;
+  int     frames_sent;
+
+  // Test and experiment settings
+  string       scenario = "plain";
+  logic        enable_during_init = 1'b0;
+  int          experiments = 0;
+  longint      cfg[string];
+  logic [11:0] write_addr[$];
+  logic [31:0] write_data[$];
+  logic [11:0] check_addr[$];
+  logic [31:0] check_value[$];
+  logic [31:0] check_mask[$];
+  string       check_name[$];
+
+  // Reset monitor
+  longint last_reset_edge = -1;
+  longint reset_start = 0;
+  logic   disabled_phase = 1'b0;
+
+  // Measurements
+  longint origin = 0;
+  longint depth_estimate = 0;
+  longint cross_cycle = -1;
+  longint level_cycle = -1;
+  longint early_level_cycle = -1;
+  longint release_cycle = -1;
+  longint level_zero_cycle = -1;
+  longint burst_end_cycle = -1;
+  int     poll_peak = 0;
+  longint poll_cycle[$];
+  int     poll_depth_value[$];
+  logic   measuring = 1'b0;
+  longint throttle_rise = 64;
+  int     burst_end_round = -1;
+  logic   polling = 1'b0;
+  int     stall_reasons[8];
+
+  tb_readout #(
+    .NAME($sformatf("%sreadout", PREFIX))
+  ) readout (
+    .clk        (clk),
+    .cycle      (cycle),
+    .tvalid     (s_tvalid),
+    .tready     (s_tready),
+    .tdata      (s_tdata),
+    .tlast      (s_tlast),
+    .frames_sent(frames_sent)
+  );
+
+  tb_sequencer #(
+    .NAME($sformatf("%ssequencer", PREFIX))
+  ) sequencer (
+    .clk           (clk),
+    .cycle         (cycle),
+    .frames_sent   (frames_sent),
+    .tinj_req      (tinj_req),
+    .tinj_grant    (tinj_grant),
+    .throttle_level(throttle_level),
+    .stall         (stall),
+    .stall_reason  (stall_reason),
+    .ff_req_valid  (ff_req_valid),
+    .ff_req_ready  (ff_req_ready),
+    .ff_req_round  (ff_req_round),
+    .ff_req_basis  (ff_req_basis),
+    .ff_req_raw    (ff_req_raw),
+    .ff_req_tag    (ff_req_tag),
+    .ff_rsp_valid  (ff_rsp_valid),
+    .ff_rsp_ready  (ff_rsp_ready),
+    .ff_rsp_tag    (ff_rsp_tag),
+    .ff_rsp_outcome(ff_rsp_outcome),
+    .ff_rsp_status (ff_rsp_status)
+  );
+
+  tb_scoreboard #(
+    .NAME($sformatf("%sscoreboard", PREFIX))
+  ) scoreboard (
+    .clk          (clk),
+    .cycle        (cycle),
+    .trace_x_valid(trace_x_valid),
+    .trace_x_kind (trace_x_kind),
+    .trace_x_round(trace_x_round),
+    .trace_x_index(trace_x_index),
+    .trace_z_valid(trace_z_valid),
+    .trace_z_kind (trace_z_kind),
+    .trace_z_round(trace_z_round),
+    .trace_z_index(trace_z_index)
+  );
+
+  initial begin
+    name = (PREFIX == "") ? "env" : PREFIX.substr(0, PREFIX.len() - 2);
+    rst_n = 1'b0;
+    apb_reset_req = 1'b0;
+    apb_req = 1'b0;
+    apb_write = 1'b0;
+    apb_addr = '0;
+    apb_wdata = '0;
+    apb_strb = '0;
+    apb_start = START_NOW;
+    finished = 1'b0;
+    foreach (stall_reasons[k]) stall_reasons[k] = 0;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Register access
+
+  task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] data,
+                            input logic [3:0] strobes, input logic [1:0] start,
+                            output logic [31:0] read_data, output logic slverr,
+                            output logic aborted);
+    apb_write = write;
+    apb_addr = address;
+    apb_wdata = data;
+    apb_strb = strobes;
+    apb_start = start;
+    apb_req = 1'b1;
+    wait (apb_done === 1'b1);
+    read_data = apb_rdata;
+    slverr = apb_slverr;
+    aborted = apb_aborted;
+    apb_req = 1'b0;
+    wait (apb_done === 1'b0);
+  endtask
+
+  task automatic write_reg(logic [11:0] address, logic [31:0] data, logic [3:0] strobes = 4'hF,
+                           logic expect_error = 1'b0);
+    logic [31:0] unused;
+    logic slverr;
+    logic aborted;
+    apb_access(1'b1, address, data, strobes, START_NOW, unused, slverr, aborted);
+    if (aborted || slverr !== expect_error) begin
+      error(name, $sformatf("write 0x%08h to 0x%03h: PSLVERR %0b, expected %0b%s", data, address,
+                            slverr, expect_error, aborted ? " (aborted)" : ""));
+    end
+  endtask
+
+  task automatic read_reg(logic [11:0] address, output logic [31:0] data);
+    logic slverr;
+    logic aborted;
+    apb_access(1'b0, address, 32'd0, 4'h0, START_NOW, data, slverr, aborted);
+    if (aborted || slverr !== 1'b0) begin
+      error(name, $sformatf("read of 0x%03h: PSLVERR %0b%s", address, slverr,
+                            aborted ? " (aborted)" : ""));
+    end
+  endtask
+
+  task automatic check_reg(logic [11:0] address, logic [31:0] expected, logic [31:0] mask,
+                           string what);
+    logic [31:0] data;
+    read_reg(address, data);
+    if ((data & mask) !== (expected & mask)) begin
+      error(name, $sformatf("%s (0x%03h) reads 0x%08h, expected 0x%08h under mask 0x%08h", what,
+                            address, data, expected, mask));
+    end
+  endtask
+
+  // Poll STATUS until the core answers and its initialization pass has ended
+  task automatic wait_ready(logic try_enable = 1'b0);
+    logic [31:0] data;
+    logic slverr;
+    logic aborted;
+    logic tried;
+    tried = 1'b0;
+    for (int poll = 0; poll < READY_POLLS; poll++) begin
+      apb_access(1'b0, REG_STATUS, 32'd0, 4'h0, START_NOW, data, slverr, aborted);
+      if (!aborted && !slverr && data[STATUS_INITIALIZING] && try_enable && !tried) begin
+        $display("[%s] cycle %0d: setting CTRL.ENABLE during the initialization pass", name, cycle);
+        write_reg(REG_CTRL, 32'h1, 4'hF, 1'b1);
+        tried = 1'b1;
+      end
+      if (!aborted && !slverr && !data[STATUS_INITIALIZING]) begin
+        $display("[%s] core ready at cycle %0d", name, cycle);
+        if (try_enable && !tried) begin
+          error(name, "the initialization pass was never seen, so enabling during it was not tried");
+        end
+        if (data[STATUS_ENABLED]) error(name, "instance enabled by a write during the initialization pass");
+        return;
+      end
+    end
+    error(name, $sformatf("core not ready after %0d STATUS reads", READY_POLLS));
+  endtask
+
+  task automatic check_reset_registers();
+    for (int k = 0; k < RESET_VALUES; k++) begin
+      check_reg(RESET_ADDR[k], RESET_DATA[k], 32'hFFFF_FFFF, "reset value");
+    end
+    check_reg(REG_STATUS, 32'h0000_00A0, 32'h0000_0FFF, "STATUS after reset");
+    check_reg(REG_IRQ_ENABLE, 32'd0, 32'hFFFF_FFFF, "IRQ_ENABLE after reset");
+    for (logic [11:0] address = REG_FRAMES_OK; address <= REG_FF_REQUESTS; address += 12'd4) begin
+      check_reg(address, 32'd0, 32'hFFFF_FFFF, "counter after reset");
+    end
+  endtask
+
+  // Reset and idle outputs
+
+  // Report a run of equal failures once
+  string idle_failure = "";
+
+  function automatic void check_idle(string phase, logic in_reset, logic initializing);
+    string text;
+    text = "";
+    if ((in_reset || initializing) && s_tready !== 1'b0) text = {text, " tready"};
+    if (in_reset && ff_req_ready !== 1'b0) text = {text, " ff_req_ready"};
+    if (tinj_grant !== 1'b0) text = {text, " grant"};
+    if (ff_rsp_valid !== 1'b0) text = {text, " ff_rsp_valid"};
+    if (trace_x_valid !== 1'b0 || trace_z_valid !== 1'b0) text = {text, " trace_valid"};
+    if (stall !== 1'b1 || stall_reason !== REASON_DISABLED) begin
+      text = {text, $sformatf(" stall %0b reason %0d", stall, stall_reason)};
+    end
+    if (patch_lost !== 1'b0) text = {text, " patch_lost"};
+    if (text != "" && text != idle_failure) begin
+      error(name, $sformatf("cycle %0d %s:%s", cycle, phase, text));
+    end
+    idle_failure = text;
+  endfunction
+
+  // Outputs are checked from the cycle after the first reset edge
+  always @(posedge clk) begin
+    if (last_reset_edge >= 0 && cycle - last_reset_edge == 1 && !rst_n) begin
+      check_idle("in core reset", 1'b1, 1'b1);
+    end else if (last_reset_edge >= 0 && cycle - last_reset_edge <= STRICT_CYCLES) begin
+      check_idle("after core reset", cycle - last_reset_edge == 1, 1'b1);
+    end else if (disabled_phase) begin
+      check_idle("while disabled", 1'b0, 1'b0);
+    end else begin
+      idle_failure = "";
+    end
+    if (!rst_n) last_reset_edge = cycle;
+  end
+
+  task automatic pulse_core_reset(int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Stimulus files
+
+  task automatic read_config(string path);
+    int fd;
+    int code;
+    string key;
+    longint value;
+    logic [31:0] address;
+    logic [31:0] data;
+    logic [31:0] mask;
+    string label;
+    cfg.delete();
+    write_addr.delete();
+    write_data.delete();
+    check_addr.delete();
+    check_value.delete();
+    check_mask.delete();
+    check_name.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      error(name, $sformatf("cannot open %s", path));
+      return;
+    end
+    forever begin
+      code = $fscanf(fd, "%s", key);
+      if (code != 1) break;
+      if (key == "write") begin
+        code = $fscanf(fd, "%h %h", address, data);
+        write_addr.push_back(address[11:0]);
+        write_data.push_back(data);
+      end else if (key == "check") begin
+        code = $fscanf(fd, "%h %h %h %s", address, data, mask, label);
+        check_addr.push_back(address[11:0]);
+        check_value.push_back(data);
+        check_mask.push_back(mask);
+        check_name.push_back(label);
+      end else begin
+        code = $fscanf(fd, "%d", value);
+        cfg[key] = value;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic longint setting(string key, longint fallback);
+    return cfg.exists(key) ? cfg[key] : fallback;
+  endfunction
+
+  task automatic read_test(string path);
+    int fd;
+    int code;
+    string key;
+    string value;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      error(name, $sformatf("cannot open %s", path));
+      return;
+    end
+    forever begin
+      code = $fscanf(fd, "%s %s", key, value);
+      if (code != 2) break;
+      if (key == "scenario") scenario = value;
+      if (key == "experiments") experiments = value.atoi();
+      if (key == "enable_during_init") enable_during_init = value.atoi() != 0;
+    end
+    $fclose(fd);
+  endtask
+
+  // Resets in mid-traffic
+
+  task automatic core_reset_action(int experiment);
+    logic [31:0] data;
+    logic slverr;
+    logic aborted;
+    logic in_flight_done;
+    int low_cycles;
+    int access;
+    int delay;
+    string access_name;
+    low_cycles = int'(setting("reset_cycles", 13));
+    delay = int'(setting("reset_delay", 1));
+    access = int'(setting("reset_access", 1));
+    access_name = (access == 1) ? string'("THROTTLE_4 write")
+        : (access == 2) ? string'("ID read") : string'("no access");
+    in_flight_done = 1'b0;
+
+    // Start an access and reset the core while it waits for the core
+    if (access != 0) begin
+      fork
+        begin
+          if (access == 1) begin
+            apb_access(1'b1, REG_THROTTLE_4, 32'h00AA_00BB, 4'hF, START_NOW, data, slverr, aborted);
+          end else begin
+            apb_access(1'b0, REG_ID, 32'd0, 4'h0, START_NOW, data, slverr, aborted);
+          end
+          in_flight_done = 1'b1;
+          $display("[%s] cycle %0d: access in flight ended with PSLVERR %0b data 0x%08h, %0d cycles after the reset started",
+                   name, cycle, slverr, data, cycle - reset_start);
+        end
+      join_none
+      wait (apb_in_access === 1'b1);
+      repeat (delay) @(posedge clk);
+      if (in_flight_done) begin
+        error(name, "the access finished before the core reset could start");
+      end
+    end
+    @(posedge clk);
+    rst_n <= 1'b0;
+    reset_start = cycle;
+    $display("[%s] cycle %0d: core reset for %0d cycles, %s in flight", name, cycle, low_cycles,
+             access_name);
+    readout.abort();
+    sequencer.abort();
+    scoreboard.abort();
+
+    // Release the reset in its own time
+    fork
+      begin
+        repeat (low_cycles) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join_none
+
+    // End the access in flight within five pclk cycles, either refused or performed
+    if (access != 0) begin
+      realtime reset_time;
+      reset_time = $realtime;
+      wait (in_flight_done);
+      if ($realtime - reset_time > 5 * PCLK_PERIOD_NS + CLK_PERIOD_NS) begin
+        error(name, $sformatf("%s in flight at the core reset ended %0t after the reset started, expected within five pclk cycles",
+                              access_name, $realtime - reset_time));
+      end
+      if (aborted || !((slverr === 1'b1 && data === 32'd0)
+          || (slverr === 1'b0 && (access == 1 || data === ID_VALUE)))) begin
+        error(name, $sformatf("%s in flight at the core reset: PSLVERR %0b data 0x%08h, expected PSLVERR 1 data 0, or OKAY with the register value",
+                              access_name, slverr, data));
+      end
+    end
+
+    // Access in the first pclk cycle after the reset ends
+    @(posedge clk);
+    if (rst_n === 1'b1) begin
+      $display("[%s] cycle %0d: the %s in flight outlasted the %0d-cycle core reset, so this reset has no first-cycle access",
+               name, cycle, access_name, low_cycles);
+    end else begin
+      apb_access(1'b0, REG_ID, 32'd0, 4'h0, START_AFTER_CORE_RESET, data, slverr, aborted);
+      if (aborted || slverr !== 1'b1 || data !== 32'd0) begin
+        error(name, $sformatf("read in the first pclk cycle after the core reset: PSLVERR %0b data 0x%08h, expected PSLVERR 1 data 0",
+                              slverr, data));
+      end else begin
+        $display("[%s] cycle %0d: read in the first pclk cycle after the reset ended with PSLVERR",
+                 name, cycle);
+      end
+    end
+
+    wait_ready();
+    check_reset_registers();
+    disabled_phase = 1'b1;
+  endtask
+
+  task automatic apb_reset_action();
+    logic [31:0] data;
+    logic slverr;
+    logic aborted;
+    logic in_flight_done;
+    logic irq_before;
+    int low_cycles;
+    low_cycles = int'(setting("reset_cycles", 5));
+    in_flight_done = 1'b0;
+    irq_before = irq;
+
+    // Start a write and reset the APB side while it waits for the core
+    fork
+      begin
+        apb_access(1'b1, REG_THROTTLE_4, 32'h0088_0099, 4'hF, START_NOW, data, slverr, aborted);
+        in_flight_done = 1'b1;
+      end
+    join_none
+    wait (apb_in_access === 1'b1);
+    @(posedge pclk);
+    if (in_flight_done) begin
+      error(name, "the access finished before the APB reset could start");
+    end
+    apb_reset_req <= 1'b1;
+    $display("[%s] cycle %0d: APB reset for %0d pclk cycles, THROTTLE_4 write in flight", name,
+             cycle, low_cycles);
+    @(posedge pclk);
+    for (int k = 0; k < low_cycles; k++) begin
+      @(posedge pclk);
+      if (k > 0 && (bus_pready !== 1'b1 || bus_pslverr !== 1'b0 || irq !== 1'b0)) begin
+        error(name, $sformatf("in APB reset: PREADY %0b PSLVERR %0b irq %0b, expected 1 0 0",
+                              bus_pready, bus_pslverr, irq));
+      end
+    end
+    wait (in_flight_done);
+    if (!aborted) begin
+      error(name, "the write in flight was not cut by the APB reset");
+    end
+
+    // The first access after the reset waits for the core side, then completes
+    fork
+      begin
+        @(posedge pclk);
+        apb_reset_req <= 1'b0;
+      end
+    join_none
+    apb_access(1'b0, REG_THROTTLE_4, 32'd0, 4'h0, START_AFTER_APB_RESET, data, slverr, aborted);
+    if (aborted || slverr !== 1'b0 || data !== 32'h0088_0099) begin
+      error(name, $sformatf("read in the first pclk cycle after the APB reset: PSLVERR %0b data 0x%08h, expected PSLVERR 0 data 0x00880099",
+                            slverr, data));
+    end
+
+    // The interrupt comes back once both sides are out of reset
+    if (irq_before) begin
+      repeat (20) @(posedge pclk);
+      if (irq !== 1'b1) error(name, "interrupt did not return after the APB reset");
+      else $display("[%s] interrupt low in the APB reset and back after it", name);
+    end
+    $display("[%s] cycle %0d: APB reset done, the in-flight write took effect", name, cycle);
+  endtask
+
+  // Error responses and byte strobes
+  task automatic check_register_access();
+    logic [31:0] data;
+    logic slverr;
+    logic aborted;
+    $display("[%s] cycle %0d: register access checks", name, cycle);
+    write_reg(REG_ID, 32'h1234_5678, 4'hF, 1'b1);
+    check_reg(REG_ID, ID_VALUE, 32'hFFFF_FFFF, "ID after a write");
+    write_reg(REG_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b1);
+    write_reg(REG_FRAMES_OK, 32'h5, 4'hF, 1'b1);
+    check_reg(REG_FRAMES_OK, 32'd0, 32'hFFFF_FFFF, "FRAMES_OK after a write");
+    write_reg(12'h070, 32'h1, 4'hF, 1'b1);
+    write_reg(12'hFFC, 32'h1, 4'hF, 1'b1);
+    apb_access(1'b0, 12'h070, 32'd0, 4'h0, START_NOW, data, slverr, aborted);
+    if (slverr !== 1'b1) error(name, "read of unmapped 0x070 completed without PSLVERR");
+    for (int d = 0; d < 16; d++) begin
+      logic legal;
+      legal = d == 3 || d == 5 || d == 7 || d == 9 || d == 11;
+      if (!legal) write_reg(REG_CONFIG, 32'(d), 4'hF, 1'b1);
+    end
+    check_reg(REG_CONFIG, 32'h0000_000B, 32'hFFFF_FFFF, "CONFIG after refused writes");
+
+    // A feed-forward request while disabled is answered LOST
+    begin
+      logic [7:0] tag;
+      logic outcome;
+      logic [1:0] status;
+      logic answered;
+      disabled_phase = 1'b0;
+      sequencer.lone_request(32'd5, 8'hA5, tag, outcome, status, answered);
+      repeat (4) @(posedge clk);
+      disabled_phase = 1'b1;
+      if (!answered || tag !== 8'hA5 || outcome !== 1'b0 || status !== 2'd1) begin
+        error(name, $sformatf("request while disabled: answered %0b tag 0x%02h outcome %0b status %0d, expected tag 0xa5 outcome 0 status 1 (LOST)",
+                              answered, tag, outcome, status));
+      end
+    end
+
+    // Write single bytes of THROTTLE_2, whose reserved bits read zero
+    write_reg(12'h048, 32'hAABB_CCDD, 4'b0101);
+    check_reg(12'h048, 32'h00BB_00DD, 32'hFFFF_FFFF, "THROTTLE_2 after bytes 0 and 2");
+    write_reg(12'h048, 32'hFFFF_FFFF, 4'b1010);
+    check_reg(12'h048, 32'h01BB_01DD, 32'hFFFF_FFFF, "THROTTLE_2 after bytes 1 and 3");
+    write_reg(12'h048, 32'h1234_5678, 4'b0000);
+    check_reg(12'h048, 32'h01BB_01DD, 32'hFFFF_FFFF, "THROTTLE_2 after a write without strobes");
+    write_reg(12'h048, 32'h0050_0060);
+
+    // CONFIG is refused while enabled
+    disabled_phase = 1'b0;
+    write_reg(REG_CTRL, 32'h1);
+    write_reg(REG_CONFIG, 32'h0000_0015, 4'hF, 1'b1);
+    check_reg(REG_CONFIG, 32'h0000_000B, 32'hFFFF_FFFF, "CONFIG after a write while enabled");
+    check_reg(REG_STATUS, 32'h0000_0125, 32'h0000_01FD, "STATUS while enabled without frames");
+    write_reg(REG_CTRL, 32'h0);
+    check_reg(REG_STATUS, 32'h0000_00A0, 32'h0000_01FD, "STATUS after disable");
+    repeat (8) @(posedge clk);
+    disabled_phase = 1'b1;
+  endtask
+
+  // Interrupt level follows IRQ_STATUS and IRQ_ENABLE
+  task automatic check_interrupt();
+    logic [31:0] data;
+    read_reg(REG_IRQ_STATUS, data);
+    if (!data[1]) error(name, "IRQ_STATUS.DONE not set after the final commit");
+    write_reg(REG_IRQ_ENABLE, 32'h2);
+    repeat (6) @(posedge pclk);
+    if (irq !== 1'b1) error(name, "o_irq low with IRQ_STATUS.DONE and IRQ_ENABLE.DONE set");
+    write_reg(REG_IRQ_STATUS, 32'h2);
+    check_reg(REG_IRQ_STATUS, 32'd0, 32'h2, "IRQ_STATUS.DONE after W1C");
+    repeat (6) @(posedge pclk);
+    if (irq !== 1'b0) error(name, "o_irq high after IRQ_STATUS.DONE was cleared");
+    write_reg(REG_IRQ_ENABLE, 32'h0);
+    $display("[%s] cycle %0d: interrupt set and cleared", name, cycle);
+  endtask
+
+  // Backlog measurements
+
+  always @(posedge clk) begin
+    if (measuring) begin
+      if (s_tvalid && s_tready && s_tlast) begin
+        depth_estimate++;
+        if (cross_cycle < 0 && depth_estimate >= throttle_rise) begin
+          cross_cycle = cycle;
+          if (throttle_level != 0) early_level_cycle = cycle;
+        end
+      end
+      if (trace_x_valid === 1'b1 && trace_x_kind == KIND_MARKER) begin
+        depth_estimate -= trace_x_index;
+      end
+      if (cross_cycle >= 0 && level_cycle < 0 && throttle_level >= 1) level_cycle = cycle;
+      if (burst_end_cycle < 0 && burst_end_round >= 0 && readout.round_accept.exists(burst_end_round)) begin
+        burst_end_cycle = readout.round_accept[burst_end_round];
+      end
+      if (burst_end_cycle >= 0 && level_cycle >= 0 && level_zero_cycle < 0 && throttle_level == 0) begin
+        level_zero_cycle = cycle;
+      end
+      if (stall === 1'b1) stall_reasons[stall_reason]++;
+    end
+  end
+
+  // Poll QUEUE_DEPTH and keep the curve in a file beside the stimulus
+  task automatic poll_depth(string path);
+    logic [31:0] data;
+    logic slverr;
+    logic aborted;
+    int fd;
+    fd = $fopen(path, "w");
+    while (polling) begin
+      apb_access(1'b0, REG_QUEUE_DEPTH, 32'd0, 4'h0, START_NOW, data, slverr, aborted);
+      if (!slverr && !aborted) begin
+        if (fd != 0) $fdisplay(fd, "%0d %0d %0d", cycle - origin, data[8:0], throttle_level);
+        if (data[8:0] > poll_peak) poll_peak = data[8:0];
+        poll_cycle.push_back(cycle);
+        poll_depth_value.push_back(data[8:0]);
+      end
+      repeat (int'(setting("poll_cycles", 40))) @(posedge clk);
+    end
+    if (fd != 0) $fclose(fd);
+  endtask
+
+  function automatic void metric(string what, real value, string unit, string target);
+    $display("METRIC %s%s %0.1f %s%s", PREFIX, what, value, unit, target);
+  endfunction
+
+  task automatic report_rate(int d, longint final_round);
+    longint latency[$];
+    longint sum;
+    real mean;
+    longint target;
+    longint final_first;
+
+    // Window latency from its last frame to its marker
+    for (int t = 0; t < 2; t++) begin
+      sum = 0;
+      latency.delete();
+      for (int w = 0; w < scoreboard.marker_cycle[t].size(); w++) begin
+        longint last_round;
+        last_round = (scoreboard.marker_count[t][w] == d
+                      && longint'(scoreboard.marker_first[t][w]) + d - 1 != final_round)
+            ? longint'(scoreboard.marker_first[t][w]) + 2 * d - 1 : final_round;
+        if (readout.round_accept.exists(int'(last_round))) begin
+          latency.push_back(scoreboard.marker_cycle[t][w] - readout.round_accept[int'(last_round)]);
+          sum += latency[$];
+        end
+      end
+      if (latency.size() == 0) begin
+        error(name, $sformatf("no window of type %0d could be timed", t));
+        continue;
+      end
+      mean = real'(sum) / latency.size();
+      target = setting("target_decode", 0);
+      metric(t == 0 ? "window_cycles_x_mean" : "window_cycles_z_mean", mean, "cycles",
+             $sformatf(" over %0d windows, last frame to marker (target %0d)", latency.size(), target));
+      if (target > 0 && mean > target) begin
+        error(name, $sformatf("mean window cycles of type %0d is %0.1f, target %0d", t, mean, target));
+      end
+    end
+
+    // Feed-forward latency from the last frame of the committing window
+    latency.delete();
+    final_first = scoreboard.marker_first[0].size() > 0 ? scoreboard.marker_first[0][$] : 0;
+    for (int j = 0; j < sequencer.responses; j++) begin
+      longint round;
+      longint last_round;
+      longint begin_cycle;
+      if (sequencer.response_status[j] != FF_OK) continue;
+      round = sequencer.request_round[j];
+      last_round = (round >= final_first) ? final_round : (round / d) * d + 2 * d - 1;
+      if (!readout.round_accept.exists(int'(last_round))) continue;
+      begin_cycle = readout.round_accept[int'(last_round)];
+      if (sequencer.request_accept[j] > begin_cycle) begin_cycle = sequencer.request_accept[j];
+      latency.push_back(sequencer.response_first_valid[j] - begin_cycle);
+    end
+    if (latency.size() == 0) begin
+      error(name, "no feed-forward response could be timed");
+    end else begin
+      int index;
+      latency.sort();
+      index = (latency.size() * 99 + 99) / 100 - 1;
+      target = setting("target_ff_p99", 0);
+      metric("ff_latency_p99", real'(latency[index]), "cycles",
+             $sformatf(" over %0d responses, max %0d (target %0d)", latency.size(), latency[$], target));
+      if (target > 0 && latency[index] > target) begin
+        error(name, $sformatf("99th-percentile feed-forward latency %0d, target %0d", latency[index],
+                              target));
+      end
+    end
+  endtask
+
+  task automatic report_burst(logic [31:0] depth_register);
+    longint target;
+    real rounds;
+    int round_period;
+    round_period = 80;
+    metric("queue_peak", real'(depth_register[24:16]), "rounds",
+           $sformatf(" from QUEUE_DEPTH, polled peak %0d (target below %0d)", poll_peak,
+                     setting("target_peak", 192)));
+    if (depth_register[24:16] >= setting("target_peak", 192)) begin
+      error(name, $sformatf("queue peak %0d, target below %0d", depth_register[24:16],
+                            setting("target_peak", 192)));
+    end
+
+    // Throttle reaction from the last word of the frame that brings depth to RISE
+    if (cross_cycle < 0 || level_cycle < 0) begin
+      error(name, $sformatf("throttle reaction not measured: crossing at %0d, level 1 at %0d",
+                            cross_cycle, level_cycle));
+    end else begin
+      longint reaction;
+      longint allowance;
+      reaction = level_cycle - cross_cycle;
+      target = setting("target_reaction", 8);
+      allowance = setting("ingest_allowance", 15);
+      metric("throttle_reaction_from_frame", real'(reaction), "cycles",
+             $sformatf(" (target %0d from the depth crossing, plus %0d for the frame's own ingest)",
+                       target, allowance));
+      if (early_level_cycle >= 0) begin
+        error(name, $sformatf("throttle level was already up when depth reached RISE, cycle %0d",
+                              early_level_cycle));
+      end
+      if (reaction > target + allowance) begin
+        error(name, $sformatf("level 1 rose %0d cycles after the frame that reached RISE, bound %0d",
+                              reaction, target + allowance));
+      end
+    end
+
+    // Rounds from the end of the burst until depth, past its peak, is below THROTTLE_1.RELEASE
+    begin
+      int peak_index;
+      peak_index = 0;
+      foreach (poll_depth_value[k]) begin
+        if (poll_depth_value[k] > poll_depth_value[peak_index]) peak_index = k;
+      end
+      for (int k = peak_index; k < poll_depth_value.size(); k++) begin
+        if (release_cycle < 0 && poll_depth_value[k] < setting("throttle_release", 48)) begin
+          release_cycle = poll_cycle[k];
+        end
+      end
+    end
+    if (burst_end_cycle < 0 || release_cycle < 0) begin
+      error(name, $sformatf("release not measured: burst end %0d, release %0d", burst_end_cycle,
+                            release_cycle));
+    end else begin
+      rounds = real'(release_cycle - burst_end_cycle) / round_period;
+      target = setting("target_release", 400);
+      metric("release_rounds", rounds, "rounds",
+             $sformatf(" after the burst, level 0 after %0.1f (target %0d)",
+                       real'(level_zero_cycle - burst_end_cycle) / round_period, target));
+      if (rounds > target) begin
+        error(name, $sformatf("depth released after %0.1f rounds, target %0d", rounds, target));
+      end
+    end
+  endtask
+
+  // One experiment
+
+  function automatic string end_state();
+    return $sformatf("frames %0d of %0d, responses %0d of %0d, windows X %0d Z %0d of %0d, final %0b%0b, patch_lost %0b",
+                     readout.frame_index, readout.frame_count, sequencer.responses,
+                     sequencer.expect_tag.size(), scoreboard.windows_seen[0],
+                     scoreboard.windows_seen[1], scoreboard.expected_windows(0),
+                     scoreboard.final_seen[0], scoreboard.final_seen[1], patch_lost);
+  endfunction
+
+  task automatic run_experiment(int experiment);
+    string base;
+    int d;
+    int init_basis;
+    int final_basis;
+    longint final_round;
+    longint expect_lost;
+    longint watchdog;
+    string action;
+    logic [31:0] data;
+    logic [31:0] depth_register;
+    int errors_before;
+
+    base = $sformatf("%se%0d", PREFIX, experiment);
+    errors_before = error_count;
+    read_config({base, ".cfg"});
+    d = int'(setting("distance", 11));
+    init_basis = int'(setting("init_basis", 0));
+    final_basis = int'(setting("final_basis", 0));
+    final_round = setting("final_round", -1);
+    expect_lost = setting("expect_lost", 0);
+    watchdog = setting("watchdog", 400000);
+    case (setting("action", 0))
+      1: action = "core_reset";
+      2: action = "apb_reset";
+      default: action = "none";
+    endcase
+    $display("[%s] experiment %0d: d=%0d init basis %0d final basis %0d final round %0d, action %s",
+             name, experiment, d, init_basis, final_basis, final_round, action);
+
+    // Load the stimulus and the expected results
+    readout.load({base, ".frames"});
+    sequencer.load_requests({base, ".req"});
+    sequencer.load_responses({base, ".ff"});
+    scoreboard.load_geometry({base, ".geom"}, d);
+    scoreboard.load_events({base, ".events"});
+    scoreboard.load_trace({base, ".trace"});
+    $display("[%s] %0d frames, %0d requests, %0d windows expected", name, readout.frame_count,
+             sequencer.request_count, scoreboard.expected_windows(0));
+
+    if (setting("register_checks", 0) != 0) check_register_access();
+
+    // Configure while disabled
+    write_reg(REG_CONFIG, 32'(d) | (32'(init_basis) << 4));
+    foreach (write_addr[k]) write_reg(write_addr[k], write_data[k]);
+    write_reg(REG_CTRL, 32'h2);
+    write_reg(REG_IRQ_STATUS, 32'h3F);
+
+    // Start the models and enable
+    scoreboard.start(init_basis, final_basis, final_round);
+    sequencer.start(setting("tinj", 1) != 0, int'(setting("tinj_idle", 40)),
+                    int'(setting("rsp_stall_percent", 20)), int'(setting("spacing_1", 80)),
+                    int'(setting("spacing_2", 160)), int'(setting("spacing_3", 320)),
+                    int'(setting("spacing_4", 640)));
+    depth_estimate = 0;
+    throttle_rise = setting("throttle_rise", 64);
+    burst_end_round = int'(setting("burst_end_round", -1));
+    cross_cycle = -1;
+    level_cycle = -1;
+    early_level_cycle = -1;
+    release_cycle = -1;
+    level_zero_cycle = -1;
+    burst_end_cycle = -1;
+    poll_peak = 0;
+    poll_cycle.delete();
+    poll_depth_value.delete();
+    foreach (stall_reasons[k]) stall_reasons[k] = 0;
+    disabled_phase = 1'b0;
+    write_reg(REG_CTRL, 32'h1);
+    origin = cycle;
+    readout.start(origin, int'(setting("gap_percent", 10)));
+    measuring = 1'b1;
+    if (setting("measure", 0) == 2) begin
+      polling = 1'b1;
+      fork
+        poll_depth({base, ".depth"});
+      join_none
+    end
+
+    // Resets in mid-traffic end the experiment
+    if (action != "none") begin
+      wait (cycle >= origin + setting("action_at", 1000));
+      if (action == "core_reset") begin
+        core_reset_action(experiment);
+        measuring = 1'b0;
+        $display("[%s] experiment %0d cut by the core reset, %0d windows checked before it", name,
+                 experiment, scoreboard.windows_seen[0]);
+        return;
+      end
+      apb_reset_action();
+    end
+
+    // Wait for the end of the experiment
+    forever begin
+      @(posedge clk);
+      if (readout.all_sent() && sequencer.all_answered()
+          && ((expect_lost == 0 && scoreboard.final_seen[0] && scoreboard.final_seen[1])
+              || (expect_lost != 0 && patch_lost === 1'b1))) begin
+        break;
+      end
+      if (cycle - origin > watchdog) begin
+        error(name, $sformatf("watchdog after %0d cycles: %s", watchdog, end_state()));
+        break;
+      end
+    end
+    sequencer.stop_injection();
+    polling = 1'b0;
+    for (int k = 0; k < 4000 && tinj_req; k++) @(posedge clk);
+    if (tinj_req) sequencer.withdraw_injection();
+    repeat (100) @(posedge clk);
+    measuring = 1'b0;
+    $display("[%s] experiment %0d ended at cycle %0d after %0d cycles: %s", name, experiment, cycle,
+             cycle - origin, end_state());
+
+    // Final outcome and state
+    if (setting("final_valid", 0) != 0) begin
+      check_reg(REG_FINAL_OUTCOME,
+                32'h1 | (32'(setting("final_basis_out", 0)) << 1)
+                | (32'(setting("final_outcome", 0)) << 2) | (32'(setting("final_raw", 0)) << 3),
+                32'hF, "FINAL_OUTCOME");
+    end
+    if (setting("logical", -1) >= 0) begin
+      read_reg(REG_FINAL_OUTCOME, data);
+      if (data[2] !== setting("logical", 0)) begin
+        error(name, $sformatf("logical error: final outcome %0d, prepared state %0d", data[2],
+                              setting("logical", 0)));
+      end
+    end
+    if (expect_lost == 0) begin
+      check_reg(REG_STATUS, 32'h9, 32'h1D, "STATUS at the end");
+      check_reg(REG_COMMIT_ROUND, 32'(final_round), 32'hFFFF_FFFF, "COMMIT_ROUND");
+    end else begin
+      check_reg(REG_STATUS, 32'h31 | (32'(REASON_LOST) << 6), 32'h1F5, "STATUS after patch lost");
+      check_reg(REG_LOST_CAUSE, 32'(expect_lost), 32'h1F, "LOST_CAUSE");
+    end
+    foreach (check_addr[k]) check_reg(check_addr[k], check_value[k], check_mask[k], check_name[k]);
+    if (setting("register_checks", 0) != 0) check_interrupt();
+    check_reg(REG_GRANTS, 32'(sequencer.grants), 32'hFFFF_FFFF, "GRANTS");
+    check_reg(REG_FF_REQUESTS, 32'(sequencer.request_accept.size()), 32'hFFFF_FFFF, "FF_REQUESTS");
+    read_reg(REG_DECODE_TIME, data);
+    read_reg(REG_QUEUE_DEPTH, depth_register);
+    $display("[%s] DECODE_TIME average %0d maximum %0d, queue peak %0d, %0d grants, stall in %0d cycles",
+             name, data[15:0], data[31:16], depth_register[24:16], sequencer.grants,
+             sequencer.stall_cycles);
+
+    // Every window checked
+    for (int t = 0; t < 2; t++) begin
+      if (scoreboard.windows_seen[t] < scoreboard.expected_windows(t)
+          || scoreboard.windows_matched[t] < scoreboard.expected_windows(t)
+          || scoreboard.windows_syndrome_ok[t] < scoreboard.expected_windows(t)) begin
+        error(name, $sformatf("type %0d: %0d windows seen, %0d matched, %0d syndrome-checked, %0d expected",
+                              t, scoreboard.windows_seen[t], scoreboard.windows_matched[t],
+                              scoreboard.windows_syndrome_ok[t], scoreboard.expected_windows(t)));
+      end
+    end
+    if (sequencer.responses != sequencer.expect_tag.size()) begin
+      error(name, $sformatf("%0d feed-forward responses, %0d expected", sequencer.responses,
+                            sequencer.expect_tag.size()));
+    end
+
+    // Scenario measurements
+    if (setting("measure", 0) == 1) report_rate(d, final_round);
+    if (setting("measure", 0) == 2) report_burst(depth_register);
+    if (setting("measure", 0) == 3) begin
+      $display("[%s] stall with a feed-forward request outstanding in %0d cycles, reasons DEPTH %0d TIME %0d",
+               name, sequencer.stall_with_request, stall_reasons[REASON_DEPTH],
+               stall_reasons[REASON_TIME]);
+      if (sequencer.stall_with_request == 0) begin
+        error(name, "stall never rose while a feed-forward request was outstanding");
+      end
+    end
+
+    if (setting("measure", 0) == 4) begin
+      $display("[%s] stall for TIME in %0d cycles", name, stall_reasons[REASON_TIME]);
+      if (stall_reasons[REASON_TIME] == 0) error(name, "stall reason TIME never seen");
+    end
+
+    // Disable
+    write_reg(REG_CTRL, 32'h0);
+    repeat (8) @(posedge clk);
+    disabled_phase = 1'b1;
+    $display("[%s] experiment %0d: %0d windows per type checked, %0d responses, %0d errors", name,
+             experiment, scoreboard.windows_seen[0], sequencer.responses, error_count - errors_before);
+  endtask
+
+  // Test flow
+
+  initial begin
+    read_test({PREFIX, "test.cfg"});
+    $display("[%s] scenario %s, %0d experiments", name, scenario, experiments);
+
+    // Reset the core for longer than four pclk cycles
+    repeat (3) @(posedge clk);
+    scoreboard.armed = 1'b1;
+    pulse_core_reset(16);
+    wait (presetn === 1'b1);
+    wait_ready(enable_during_init);
+    check_reset_registers();
+    disabled_phase = 1'b1;
+
+    for (int n = 0; n < experiments; n++) run_experiment(n);
+    if (experiments == 0) error(name, "no experiment to run");
+    finished = 1'b1;
+  end
+
+endmodule
