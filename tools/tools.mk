@@ -11,6 +11,9 @@ SIM_RANDOM_STATE := --two-state=random:{seed} --two-state-module {module}
 SIM_FAIL_REGEX   := ^(ERROR|FATAL|%Error|%Fatal)
 SIM_VERSION      := poppy --version
 
+# Elaboration alone, for the mutation run's build check
+export SIM_ELAB  := poppy elab
+
 # Elaboration check
 ELAB             := gatesyn lint
 ELAB_FLAGS       := --rules chip --no-latches
