@@ -1,0 +1,106 @@
+# Ambert-QEC timing constraints
+
+set core_period 12.5
+set apb_period  40.0
+
+# Port budgets
+# The maximum delays are shares of each clock's period. The negative minimum
+# output delay stands for a 0.3 ns hold time at the receiving register, which
+# the instance must meet on its own side.
+set input_max_share   0.40
+set output_max_share  0.40
+set input_min_delay   0.50
+set output_min_delay -0.30
+
+set driving_cell sg13g2_buf_4
+set driving_pin  X
+set port_load    0.010
+
+set reset_ports {i_rst_n i_presetn}
+set apb_ports {
+  i_presetn i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot
+  o_prdata o_pready o_pslverr o_irq
+}
+
+# Find a port's clock domain
+proc port_base_name {port} {
+  regsub {\[.*$} [get_full_name $port] {} name
+  return $name
+}
+
+proc domain_ports {ports apb_names has_core wanted} {
+  set found {}
+  foreach port $ports {
+    set name [port_base_name $port]
+    if {$name eq "i_clk" || $name eq "i_pclk"} {
+      continue
+    }
+    set domain core
+    if {!$has_core || [lsearch -exact $apb_names $name] >= 0} {
+      set domain apb
+    }
+    if {$domain eq $wanted} {
+      lappend found $port
+    }
+  }
+  return $found
+}
+
+# Create the clocks that the block has
+set clocks {}
+if {[llength [get_ports -quiet i_clk]] > 0} {
+  create_clock -name core_clk -period $core_period [get_ports i_clk]
+  lappend clocks core
+}
+if {[llength [get_ports -quiet i_pclk]] > 0} {
+  create_clock -name apb_clk -period $apb_period [get_ports i_pclk]
+  lappend clocks apb
+}
+set has_core [expr {[lsearch -exact $clocks core] >= 0}]
+
+set_clock_uncertainty -setup 0.20 [all_clocks]
+set_clock_uncertainty -hold 0.05 [all_clocks]
+set_clock_transition 0.15 [all_clocks]
+
+# Cut the two clocks apart
+# The only paths between them run through the two-flop synchronizers of the
+# register crossing, whose address and data registers are loaded only while
+# the request is held, so no timed path between the clocks is meaningful.
+if {[llength $clocks] == 2} {
+  set_clock_groups -asynchronous -name core_apb \
+    -group [get_clocks core_clk] -group [get_clocks apb_clk]
+}
+
+# Apply port delays by domain
+foreach domain $clocks {
+  set clock ${domain}_clk
+  set period [expr {$domain eq "core" ? $core_period : $apb_period}]
+  set inputs [domain_ports [all_inputs] $apb_ports $has_core $domain]
+  set outputs [domain_ports [all_outputs] $apb_ports $has_core $domain]
+
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock $clock -max [expr {$input_max_share * $period}] $inputs
+    set_input_delay -clock $clock -min $input_min_delay $inputs
+    set_driving_cell -lib_cell $driving_cell -pin $driving_pin $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock $clock -max [expr {$output_max_share * $period}] $outputs
+    set_output_delay -clock $clock -min $output_min_delay $outputs
+    set_load $port_load $outputs
+  }
+}
+
+# Leave the reset ports untimed until they are buffered
+# Each reset port fans out to thousands of data pins through one unbuffered net
+# until the resizer runs after global placement, and its estimate there would
+# drag the whole clock. syn/time_resets.tcl removes this exception from clock
+# tree synthesis on, so the routed design times the resets like any input.
+set present_resets {}
+foreach name $reset_ports {
+  if {[llength [get_ports -quiet $name]] > 0} {
+    lappend present_resets $name
+  }
+}
+if {[llength $present_resets] > 0} {
+  set_false_path -from [get_ports $present_resets]
+}

@@ -1,0 +1,47 @@
+# Ambert-QEC layout settings
+
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+TOP     ?= amb_qec
+
+export PLATFORM        = ihp-sg13g2
+export DESIGN_NAME     = $(TOP)
+export DESIGN_NICKNAME = $(TOP)
+export SDC_FILE        = $(SYN_DIR)amb_qec.sdc
+export ABC_CLOCK_PERIOD_IN_PS = 12500
+
+# Corners
+export CORNERS           = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export TNS_END_PERCENT   = 100
+
+# SRAM macros of the netlist, or of the RTL before synthesis
+SRAM_KIT    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_SOURCE = $(if $(wildcard $(SYNTH_NETLIST_FILES)),$(SYNTH_NETLIST_FILES),$(wildcard $(SYN_DIR)../rtl/*.sv))
+SRAM_MACROS := $(sort $(shell grep -ohE 'RM_IHPSG13_[0-9A-Za-z_]+' $(SRAM_SOURCE) /dev/null))
+
+export ADDITIONAL_LEFS      += $(foreach macro,$(SRAM_MACROS),$(SRAM_KIT)/lef/$(macro).lef)
+export ADDITIONAL_SLOW_LIBS += $(foreach macro,$(SRAM_MACROS),$(SRAM_KIT)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS += $(foreach macro,$(SRAM_MACROS),$(SRAM_KIT)/lib/$(macro)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS  += $(foreach macro,$(SRAM_MACROS),$(SRAM_KIT)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_GDS       += $(foreach macro,$(SRAM_MACROS),$(SRAM_KIT)/gds/$(macro).gds)
+
+# Floorplan
+# The full instance holds about 11 mm2 of cells and 44 SRAM macros (6 mm2), so
+# its die leaves the cells near half density around the macro halos. A unit
+# run alone is sized from its own area.
+ifeq ($(TOP),amb_qec)
+export DIE_AREA  = 0 0 5600 5600
+export CORE_AREA = 20 20 5580 5580
+else
+export CORE_UTILIZATION = 35
+endif
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 20 20
+export PDN_TCL          = $(SYN_DIR)pdn.tcl
+
+# Time the reset ports once the resizer has buffered them
+export PRE_CTS_TCL = $(SYN_DIR)time_resets.tcl
+
+# Finish, and fail on a timing or routing violation
+export USE_FILL              = 1
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff_checks.tcl
