@@ -34,14 +34,12 @@ module amb_decoder
   localparam int unsigned BANK_WORDS = NODE_COUNT / BANKS;
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS);
   localparam int unsigned CLEAR_STEPS = BANK_WORDS / 2;
-  localparam int unsigned COUNT_W = 2;
-  localparam int unsigned ENTRY_W =
-      EPOCH_W + 1 + amb_pkg::SLOT_COUNT * (amb_pkg::WEIGHT_W + COUNT_W + 1);
+  localparam int unsigned ENTRY_W = amb_pkg::NODE_ENTRY_W;
   localparam int unsigned EPOCHS = 1 << EPOCH_W;
 
   // A tag value returns after 2^EPOCH_W windows, so every word is scrubbed within one less
   localparam int unsigned SCRUB_QUOTA = (BANK_WORDS + EPOCHS - 2) / (EPOCHS - 1);
-  localparam int unsigned QUOTA_W = $clog2(SCRUB_QUOTA + 1);
+  localparam int unsigned QUOTA_W = $clog2(BANK_WORDS + 1);
 
   typedef enum logic [2:0] {
     STATE_CLEAR   = 3'd0,
@@ -59,6 +57,9 @@ module amb_decoder
   logic clear_valid;
   logic [BANK_ADDR_W-1:0] scrub_word_r;
   logic [QUOTA_W-1:0] scrub_owed_r;
+  logic [QUOTA_W-1:0] scrub_carry_r;
+  logic [EPOCH_W-1:0] scrub_epoch;
+  logic scrub_force;
   logic [1:0] scrub_tail_r;
   logic scrub_valid;
   window_shape_t shape_r;
@@ -126,7 +127,8 @@ module amb_decoder
       .i_clear_word (clear_word_r),
       .i_scrub_valid(scrub_valid),
       .i_scrub_word (scrub_word_r),
-      .i_load_valid (i_load_valid && state_r == STATE_IDLE),
+      .i_scrub_epoch(scrub_epoch),
+      .i_load_valid (i_load_valid && state_r == STATE_IDLE && !scrub_force),
       .o_load_ready (graph_load_ready),
       .i_load       (i_load),
       .o_load_idle  (load_idle),
@@ -192,6 +194,7 @@ module amb_decoder
       .i_clear_word    (clear_word_r),
       .i_scrub_valid   (scrub_valid),
       .i_scrub_word    (scrub_word_r),
+      .i_scrub_epoch   (scrub_epoch),
       .i_set_valid     (set_valid),
       .i_set_node      (node_addr),
       .i_req_valid     (req_valid),
@@ -234,6 +237,7 @@ module amb_decoder
       .i_clear_word (clear_word_r),
       .i_scrub_valid(scrub_valid),
       .i_scrub_word (scrub_word_r),
+      .i_scrub_epoch(scrub_epoch),
       .i_set_valid  (set_valid),
       .i_set_node   (node_addr),
       .i_tree_valid (res_valid && res_has_tree),
@@ -253,30 +257,45 @@ module amb_decoder
 
   // Clear pass after reset, then scrub a quota of words in every window
   assign clear_valid = (state_r == STATE_CLEAR);
-  assign scrub_valid = (scrub_owed_r != '0) && load_idle && !i_open
-      && ((state_r == STATE_IDLE && !i_load_valid) || state_r == STATE_PENDING);
-  assign launch = (state_r == STATE_PENDING) && (scrub_owed_r == '0) && (scrub_tail_r == '0)
+  // Pay a quota left by an abandoned window before any load of the new one. Its words are
+  // rewritten whatever their tag, because the new tag has already come round on them.
+  assign scrub_force = (scrub_carry_r != '0);
+  assign scrub_epoch = scrub_force ? epoch_r - 1'b1 : epoch_r;
+  assign scrub_valid = (scrub_force || scrub_owed_r != '0) && load_idle && !i_open
+      && ((state_r == STATE_IDLE && (scrub_force || !i_load_valid)) || state_r == STATE_PENDING);
+  assign launch = (state_r == STATE_PENDING) && !scrub_force && (scrub_owed_r == '0) && (scrub_tail_r == '0)
       && load_idle;
   assign peel_start = (state_r == STATE_DRAIN) && root_idle && build_idle && !res_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= STATE_CLEAR;
-      epoch_r      <= '0;
-      clear_word_r <= '0;
-      scrub_word_r <= '0;
-      scrub_owed_r <= '0;
-      scrub_tail_r <= '0;
-      capped_r     <= 1'b0;
+      state_r       <= STATE_CLEAR;
+      epoch_r       <= '0;
+      clear_word_r  <= '0;
+      scrub_word_r  <= '0;
+      scrub_owed_r  <= '0;
+      scrub_carry_r <= '0;
+      scrub_tail_r  <= '0;
+      capped_r      <= 1'b0;
     end else begin
       scrub_tail_r <= {scrub_tail_r[0], scrub_valid};
       if (scrub_valid) begin
-        scrub_owed_r <= scrub_owed_r - 1'b1;
+        if (scrub_force) begin
+          scrub_carry_r <= scrub_carry_r - 1'b1;
+        end else begin
+          scrub_owed_r <= scrub_owed_r - 1'b1;
+        end
         scrub_word_r <= (scrub_word_r == BANK_ADDR_W'(BANK_WORDS - 1)) ? '0 : scrub_word_r + 1'b1;
       end
+      // Carry the unpaid quota of an abandoned window, one full pass at most
       if (i_open && state_r != STATE_CLEAR) begin
         epoch_r      <= epoch_r + 1'b1;
         scrub_owed_r <= QUOTA_W'(SCRUB_QUOTA);
+        if ({1'b0, scrub_carry_r} + {1'b0, scrub_owed_r} >= (QUOTA_W + 1)'(BANK_WORDS)) begin
+          scrub_carry_r <= QUOTA_W'(BANK_WORDS);
+        end else begin
+          scrub_carry_r <= scrub_carry_r + scrub_owed_r;
+        end
       end
 
       case (state_r)
@@ -325,7 +344,7 @@ module amb_decoder
     end
   end
 
-  assign o_load_ready = graph_load_ready && (state_r == STATE_IDLE);
+  assign o_load_ready = graph_load_ready && (state_r == STATE_IDLE) && !scrub_force;
   assign o_done       = (state_r == STATE_PEEL) && peel_done;
   assign o_status     = capped_r ? DECODE_CAPPED : DECODE_OK;
   assign o_busy       = (state_r != STATE_IDLE) && (state_r != STATE_CLEAR);

@@ -9,8 +9,7 @@ module amb_graph
     localparam int unsigned PORTS       = 2,
     localparam int unsigned BANK_WORDS  = NODE_COUNT / BANKS,
     localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS),
-    localparam int unsigned COUNT_W     = 2,
-    localparam int unsigned ENTRY_W     = EPOCH_W + 1 + SLOT_COUNT * (WEIGHT_W + COUNT_W + 1)
+    localparam int unsigned ENTRY_W     = NODE_ENTRY_W
 ) (
     input  logic                                                       i_clk,
     input  logic                                                       i_rst_n,
@@ -22,6 +21,7 @@ module amb_graph
     input  logic        [BANK_ADDR_W-1:0]                              i_clear_word,
     input  logic                                                       i_scrub_valid,
     input  logic        [BANK_ADDR_W-1:0]                              i_scrub_word,
+    input  logic        [    EPOCH_W-1:0]                              i_scrub_epoch,
     // Layer loads
     input  logic                                                       i_load_valid,
     output logic                                                       o_load_ready,
@@ -42,14 +42,6 @@ module amb_graph
   localparam int unsigned GROUPS = ANC_SLOTS / BANKS;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned BOUND_MAX = 2;
-
-  typedef struct packed {
-    logic [EPOCH_W-1:0]                  epoch;
-    logic                                defect;
-    logic [SLOT_COUNT-1:0][WEIGHT_W-1:0] weight;
-    logic [SLOT_COUNT-1:0][COUNT_W-1:0]  count;
-    logic [SLOT_COUNT-1:0]               fused;
-  } node_entry_t;
 
   function automatic node_entry_t default_entry(logic [EPOCH_W-1:0] epoch);
     node_entry_t entry;
@@ -104,6 +96,8 @@ module amb_graph
   logic                                                            scrub_check_r;
   logic        [BANK_ADDR_W-1:0]                                   scrub_word_read_r;
   logic        [BANK_ADDR_W-1:0]                                   scrub_word_check_r;
+  logic        [    EPOCH_W-1:0]                                   scrub_epoch_read_r;
+  logic        [    EPOCH_W-1:0]                                   scrub_epoch_check_r;
   node_entry_t [      BANKS-1:0]                                   scrub_entry_r;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -301,7 +295,7 @@ module amb_graph
           ram_en[b][1]   = 1'b1;
           ram_addr[b][1] = i_scrub_word;
         end
-        if (scrub_check_r && scrub_entry_r[b].epoch != i_epoch) begin
+        if (scrub_check_r && (scrub_entry_r[b].epoch != i_epoch || scrub_epoch_check_r != i_epoch)) begin
           ram_en[b][0]    = 1'b1;
           ram_we[b][0]    = 1'b1;
           ram_addr[b][0]  = scrub_word_check_r;
@@ -342,6 +336,8 @@ module amb_graph
   end
 
   // Scrub pipeline: read, capture, rewrite if stale
+  // A word scrubbed for an earlier window is rewritten whatever its tag, because a tag equal to
+  // the current one can then only be left from 2^EPOCH_W windows before.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scrub_read_r  <= 1'b0;
@@ -353,8 +349,10 @@ module amb_graph
   end
 
   always_ff @(posedge i_clk) begin
-    scrub_word_read_r  <= i_scrub_word;
-    scrub_word_check_r <= scrub_word_read_r;
+    scrub_word_read_r   <= i_scrub_word;
+    scrub_word_check_r  <= scrub_word_read_r;
+    scrub_epoch_read_r  <= i_scrub_epoch;
+    scrub_epoch_check_r <= scrub_epoch_read_r;
     if (scrub_read_r) begin
       for (int b = 0; b < BANKS; b++) begin
         scrub_entry_r[b] <= ram_rdata[b][1];

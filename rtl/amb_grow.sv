@@ -6,6 +6,7 @@ module amb_grow
   import amb_pkg::SLOT_UP, amb_pkg::EPOCH_W, amb_pkg::WEIGHT_W, amb_pkg::WEIGHT_ERASED;
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT, amb_pkg::BOUNDARY_NODE;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t;
+  import amb_pkg::COUNT_W, amb_pkg::node_entry_t, amb_pkg::NODE_ENTRY_W;
 #(
     parameter  stab_type_e  TYPE        = TYPE_X,
     parameter  int unsigned LANES       = amb_pkg::LANES,
@@ -13,8 +14,7 @@ module amb_grow
     localparam int unsigned PORTS       = 2,
     localparam int unsigned BANK_WORDS  = NODE_COUNT / BANKS,
     localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS),
-    localparam int unsigned COUNT_W     = 2,
-    localparam int unsigned ENTRY_W     = EPOCH_W + 1 + SLOT_COUNT * (WEIGHT_W + COUNT_W + 1)
+    localparam int unsigned ENTRY_W     = NODE_ENTRY_W
 ) (
     input  logic                                                           i_clk,
     input  logic                                                           i_rst_n,
@@ -75,14 +75,6 @@ module amb_grow
     end
     return result;
   endfunction
-
-  typedef struct packed {
-    logic [EPOCH_W-1:0]                  epoch;
-    logic                                defect;
-    logic [SLOT_COUNT-1:0][WEIGHT_W-1:0] weight;
-    logic [SLOT_COUNT-1:0][COUNT_W-1:0]  count;
-    logic [SLOT_COUNT-1:0]               fused;
-  } node_entry_t;
 
   typedef enum logic [2:0] {
     PHASE_IDLE  = 3'd0,

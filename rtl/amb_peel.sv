@@ -26,6 +26,7 @@ module amb_peel
     input  logic          [BANK_ADDR_W-1:0]                i_clear_word,
     input  logic                                           i_scrub_valid,
     input  logic          [BANK_ADDR_W-1:0]                i_scrub_word,
+    input  logic          [    EPOCH_W-1:0]                i_scrub_epoch,
     input  logic          [      BANKS-1:0]                i_set_valid,
     input  logic          [      BANKS-1:0][   NODE_W-1:0] i_set_node,
     // Tree edges from the root table
@@ -237,6 +238,8 @@ module amb_peel
   logic                                                              scrub_check_r;
   logic        [ BANK_ADDR_W-1:0]                                    scrub_word_read_r;
   logic        [ BANK_ADDR_W-1:0]                                    scrub_word_check_r;
+  logic        [     EPOCH_W-1:0]                                    scrub_epoch_read_r;
+  logic        [     EPOCH_W-1:0]                                    scrub_epoch_check_r;
   forest_t     [       BANKS-1:0]                                    scrub_entry_r;
 
   // Corrections
@@ -421,7 +424,7 @@ module amb_peel
           ram_we[b][0]    = 1'b1;
           ram_addr[b][0]  = BANK_ADDR_W'(i_set_node[b] >> BANK_W);
           ram_wdata[b][0] = default_forest(i_epoch, 1'b1);
-        end else if (scrub_check_r && scrub_entry_r[b].epoch != i_epoch) begin
+        end else if (scrub_check_r && (scrub_entry_r[b].epoch != i_epoch || scrub_epoch_check_r != i_epoch)) begin
           ram_en[b][0]    = 1'b1;
           ram_we[b][0]    = 1'b1;
           ram_addr[b][0]  = scrub_word_check_r;
@@ -802,6 +805,8 @@ module amb_peel
   end
 
   // Scrub pipeline: read, capture, rewrite if stale
+  // A word scrubbed for an earlier window is rewritten whatever its tag, because a tag equal to
+  // the current one can then only be left from 2^EPOCH_W windows before.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scrub_read_r  <= 1'b0;
@@ -813,8 +818,10 @@ module amb_peel
   end
 
   always_ff @(posedge i_clk) begin
-    scrub_word_read_r  <= i_scrub_word;
-    scrub_word_check_r <= scrub_word_read_r;
+    scrub_word_read_r   <= i_scrub_word;
+    scrub_word_check_r  <= scrub_word_read_r;
+    scrub_epoch_read_r  <= i_scrub_epoch;
+    scrub_epoch_check_r <= scrub_epoch_read_r;
     if (scrub_read_r) begin
       for (int b = 0; b < BANKS; b++) begin
         scrub_entry_r[b] <= ram_rdata[b][1];

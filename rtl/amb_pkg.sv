@@ -75,6 +75,17 @@ package amb_pkg;
   localparam logic [WEIGHT_W-1:0] WEIGHT_LEAKED = 2'd1;
   localparam logic [WEIGHT_W-1:0] WEIGHT_NORMAL = 2'd2;
 
+  // Node store entry
+  localparam int unsigned COUNT_W = 2;
+  typedef struct packed {
+    logic [EPOCH_W-1:0]                  epoch;
+    logic                                defect;
+    logic [SLOT_COUNT-1:0][WEIGHT_W-1:0] weight;
+    logic [SLOT_COUNT-1:0][COUNT_W-1:0]  count;
+    logic [SLOT_COUNT-1:0]               fused;
+  } node_entry_t;
+  localparam int unsigned NODE_ENTRY_W = $bits(node_entry_t);
+
   // Round status
   typedef enum logic [1:0] {
     ROUND_NORMAL = 2'd0,

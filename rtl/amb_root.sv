@@ -23,6 +23,7 @@ module amb_root
     input  logic [BANK_ADDR_W-1:0]             i_clear_word,
     input  logic                               i_scrub_valid,
     input  logic [BANK_ADDR_W-1:0]             i_scrub_word,
+    input  logic [    EPOCH_W-1:0]             i_scrub_epoch,
     input  logic [      BANKS-1:0]             i_set_valid,
     input  logic [      BANKS-1:0][ADDR_W-1:0] i_set_node,
     // Union and activity requests
@@ -219,6 +220,8 @@ module amb_root
   logic                                                       scrub_check_r;
   logic       [BANK_ADDR_W-1:0]                               scrub_word_read_r;
   logic       [BANK_ADDR_W-1:0]                               scrub_word_check_r;
+  logic       [    EPOCH_W-1:0]                               scrub_epoch_read_r;
+  logic       [    EPOCH_W-1:0]                               scrub_epoch_check_r;
   logic       [      BANKS-1:0][ENTRY_W-1:0]                  scrub_data_r;
   entry_t     [      BANKS-1:0]                               scrub_entry;
   logic                                                       maintenance;
@@ -315,7 +318,7 @@ module amb_root
             ram_we[b][0]    = 1'b1;
             ram_addr[b][0]  = word_of(i_set_node[b]);
             ram_wdata[b][0] = default_entry(i_set_node[b], i_epoch, 1'b1);
-          end else if (scrub_check_r && scrub_entry[b].epoch != i_epoch) begin
+          end else if (scrub_check_r && (scrub_entry[b].epoch != i_epoch || scrub_epoch_check_r != i_epoch)) begin
             ram_en[b][0] = 1'b1;
             ram_we[b][0] = 1'b1;
             ram_addr[b][0] = scrub_word_check_r;
@@ -668,6 +671,8 @@ module amb_root
   assign o_res_root = res_root_r;
 
   // Scrub pipeline: read, capture, rewrite if stale
+  // A word scrubbed for an earlier window is rewritten whatever its tag, because a tag equal to
+  // the current one can then only be left from 2^EPOCH_W windows before.
   assign scrub_entry = scrub_data_r;
   assign maintenance = i_clear_valid || i_scrub_valid || scrub_read_r || scrub_check_r
       || (|i_set_valid);
@@ -683,8 +688,10 @@ module amb_root
   end
 
   always_ff @(posedge i_clk) begin
-    scrub_word_read_r  <= i_scrub_word;
-    scrub_word_check_r <= scrub_word_read_r;
+    scrub_word_read_r   <= i_scrub_word;
+    scrub_word_check_r  <= scrub_word_read_r;
+    scrub_epoch_read_r  <= i_scrub_epoch;
+    scrub_epoch_check_r <= scrub_epoch_read_r;
     if (scrub_read_r) begin
       for (int b = 0; b < BANKS; b++) begin
         scrub_data_r[b] <= ram_rdata[b][1];

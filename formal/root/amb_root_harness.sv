@@ -131,6 +131,7 @@ module amb_root_harness
       .i_clear_word    (clear_word),
       .i_scrub_valid   (1'b0),
       .i_scrub_word    ('0),
+      .i_scrub_epoch   (i_epoch),
       .i_set_valid     (set_valid),
       .i_set_node      (i_set_node),
       .i_req_valid     (req_valid),

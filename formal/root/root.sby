@@ -1,9 +1,10 @@
 [options]
+# Bounded at 12 cycles, the first four of them the clear pass. Depth 14 did not finish.
 mode bmc
-depth 14
+depth 12
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL amb_pkg.sv amb_ram_2p.sv amb_root.sv amb_root_harness.sv --top amb_root_harness

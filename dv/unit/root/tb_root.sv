@@ -78,6 +78,7 @@ module tb_root;
       .i_clear_word    (clear_word),
       .i_scrub_valid   (scrub_valid),
       .i_scrub_word    (scrub_word),
+      .i_scrub_epoch   (epoch),
       .i_set_valid     (set_valid),
       .i_set_node      (set_node),
       .i_req_valid     (req_valid),
