@@ -214,6 +214,30 @@ Ports
 
 Every output is driven from a register.
 
+Port timing
+~~~~~~~~~~~
+
+Every input is sampled by a register of its own clock domain, and every
+output is driven from one. The instance is timed with these budgets at the
+ports of each domain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Budget
+     - Value
+   * - Maximum input delay
+     - 40% of the clock period
+   * - Minimum input delay
+     - 0.5 ns
+   * - Maximum output delay
+     - 40% of the clock period
+   * - Minimum output delay
+     - -0.3 ns (0.3 ns hold at the receiving register)
+
+The resets are timed as data inputs of their own domain after the clock tree
+is built.
+
 Code geometry
 -------------
 
