@@ -212,8 +212,6 @@ Ports
      - 1
      - Interrupt, level, in the ``i_pclk`` domain
 
-Every output is driven from a register.
-
 Port timing
 ~~~~~~~~~~~
 
