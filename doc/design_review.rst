@@ -5,8 +5,7 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and saw only the requirements and the plan. A second review of the plan
 followed. Each finding below was worked as a concrete case. The fix is now part
 of the Ambert-QEC interface specification, and the last column names the test
-or run that covers it. A test marked "planned" is not written yet, and its
-finding is open in the known-issues list of the README.
+or run that covers it.
 
 Architecture review
 -------------------
@@ -29,7 +28,8 @@ Architecture review
      - Full clear pass of every tagged RAM and each hot history after every
        core reset, with the instance held off until it ends. The tag counter
        is not reset by disable.
-     - top test ``reset_traffic``; random start state test ``random_state``
+     - ``top.core_reset`` (reset under traffic, then a full experiment),
+       ``top.init_random``, ``decoder.z_reset_d11``
    * - R2
      - Two defects in adjacent layers on lanes 0 and 1 report six fused edges
        each in growth round 2. Interleaving one report per lane per cycle
@@ -38,21 +38,24 @@ Architecture review
      - high
      - Lane reports are merged in (node, slot) order before the root table,
        so the order does not depend on the lane count.
-     - decoder testbench, windows at LANES 1 and 4 against the model
+     - ``decoder.directed_d11`` (this case at LANES 4),
+       ``decoder.x_lanes1`` and ``decoder.x_lanes4`` against the model
    * - R3
      - A FINAL round at kd+2d, or a FINAL frame behind a 60-round backlog,
        asks for a final window of more than 2d layers.
      - high
      - A window is final only when its FINAL round is at most kd+2d-1, and a
        FINAL record never counts as the launch round.
-     - window unit test, FINAL at kd+2d-1, kd+2d and behind a backlog
+     - ``window.final_edge``, ``window.final_past_edge``,
+       ``window.backlog``
    * - R4
      - After FINAL the round timer inserts erased rounds until link loss, and
        a FINAL that arrives just after its timeout is dropped as late.
      - medium
      - The round timer runs only from round 0 to FINAL, and a late FINAL is
        taken at the next expected round.
-     - ingest unit test, idle after FINAL and late FINAL
+     - ``ingest.timeout`` (idle after FINAL past the link limit, FINAL
+       after its round timed out), ``ingest.sequence``
    * - R5
      - A three-cycle core reset at a 25 MHz pclk is never seen by the bridge,
        and a longer one leaves the request high so the core performs a stale
@@ -61,8 +64,8 @@ Architecture review
      - Minimum reset width of four cycles of the slower clock. After reset
        the core ignores the request until it has seen it low, and the bridge
        starts an access only with the acknowledge low and the core ready.
-     - register unit test, core reset at minimum and long width during a
-       write, first access after each reset
+     - ``regs.resets_slow_pclk``, ``regs.resets_fast_pclk``,
+       ``regs.resets_near_pclk``, ``top.core_reset``, ``top.apb_reset``
    * - R6
      - In a Z-basis run the parity of the data bits on Z_L cannot be
        recovered from stabilizer parities, and the queue record had no field
@@ -70,7 +73,7 @@ Architecture review
      - medium
      - Detection computes the raw logical parity of the FINAL data and the
        record carries it to the frame tracker.
-     - top tests ``clean_d3`` to ``clean_d11`` in both bases
+     - ``top.clean_d3_z`` to ``top.clean_d11_x``
    * - R7
      - Four lanes at full rate need 32 node-store accesses a cycle against
        eight ports, and one 2P forest RAM makes a 10% window cost 800 to
@@ -79,14 +82,15 @@ Architecture review
      - Growth is planned at about one node a cycle in the fuse phase, the
        forest is banked four ways, and a 10% window is budgeted at 1,500
        cycles by phase.
-     - decoder testbench, cycles per window by phase at 1% and 10%
+     - ``decoder_budget_1pct`` (566 cycles) and ``decoder_budget_10pct``
+       (3,890 cycles, over the ceiling and listed as a known issue)
    * - R8
      - Six back-to-back windows of 3,000 cycles from a depth of 2d peak at
        exactly 192 rounds, not about 150 as planned.
      - medium
      - A 10% window must take at most 2,700 cycles including reload, and is
        planned at 1,500.
-     - top test ``burst``, measured peak depth
+     - ``top.burst`` (peak 93 rounds)
 
 Second review
 -------------
@@ -107,7 +111,7 @@ Second review
      - high
      - A request whose round has left the 256-round history is answered with
        status EXPIRED. Requests are accepted and answered during stall.
-     - frame tracker unit test, expired requests
+     - ``frame.expire``
    * - S2
      - A request pending across disable and enable is answered from the next
        experiment, and a request beyond the FINAL round blocks every later
@@ -116,7 +120,7 @@ Second review
      - Disable answers pending requests with LOST, a request at or beyond
        the FINAL round is answered INVALID once the final window commits, and
        a core reset discards pending requests.
-     - frame tracker unit test, disable and final
+     - ``frame.lost``, ``frame.basic``, ``frame.reset``
    * - S3
      - A d = 11 run leaves a stuck ancilla's history full. After disable,
        d = 3 and enable, the healthy ancilla reads as hot, or a count
@@ -124,7 +128,7 @@ Second review
      - medium
      - Enable clears the hot counts, and history rows from before the
        experiment's round 0 count as zero.
-     - detection unit test, stuck ancilla then a new experiment
+     - ``detect.hot_d5``, ``detect.hot_d11``
    * - S4
      - A lost top round fuses 60 nodes to B at load, and B's cluster passes
        the cap. One later defect joins it and the window raises a false
@@ -132,18 +136,18 @@ Second review
      - medium
      - The cluster containing B is never capped, and a capped cluster that
        joins it loses its flag.
-     - decoder testbench, low cap with an erased top round
+     - ``decoder.directed_d11``
    * - S5
      - A link that is dead from enable never starts the round timer, so no
        stall or patch lost is raised while T injections are granted.
      - medium
      - Stall with reason NO_LINK from enable until round 0 is queued, and a
        start timeout that raises patch lost.
-     - monitor unit test and ingest unit test, start timeout
+     - ``monitor.stall``, ``ingest.timeout``
    * - S6
      - An APB reset one cycle after the bridge raised a write request clears
        the address and data that the core samples a few cycles later.
      - medium
      - The bridge holds address, direction, data and strobes in registers
        without reset, loaded only when a new access starts.
-     - register unit test, APB reset during a core-side write
+     - ``regs.resets_slow_pclk``, ``regs.resets_fast_pclk``
