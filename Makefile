@@ -44,6 +44,8 @@ MODEL_TESTS    ?= dv/model/tests
 TESTS          ?=
 RANDOM_STATE   ?=
 COV_MIN        ?= 90
+COVER_POINTS   ?= lost_round_in_buffer stuck_ancilla boundary_cluster stall_with_ff_pending \
+                  reset_beside_decoding
 RUNNER          = $(PYTHON) dv/run_tests.py --build $(BUILD) -j $(JOBS) \
                   --known-failures $(KNOWN_FAILURES) --model-tests $(MODEL_TESTS) \
                   $(if $(TESTS),--filter '$(TESTS)') $(if $(RANDOM_STATE),--random-state $(RANDOM_STATE))
@@ -118,16 +120,50 @@ elab:
 # Coverage
 
 coverage:
-	rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated
-	$(RUNNER) --coverage $(TEST_ROOTS)
-	$(VERILATOR_COV) --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/dat/*.dat
-	$(VERILATOR_COV) --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/merged.dat
+	@rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated
+	@status=0; $(RUNNER) --coverage $(TEST_ROOTS) || status=1; \
+	ls $(BUILD)/coverage/dat/*.dat > /dev/null 2>&1 || { echo "coverage: no coverage data"; exit 1; }; \
+	$(VERILATOR_COV) --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/dat/*.dat || exit 1; \
+	$(VERILATOR_COV) --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/merged.dat || exit 1; \
 	$(VERILATOR_COV) --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
-	  $(BUILD)/coverage/merged.dat | tee $(BUILD)/coverage/summary.txt
-	@awk -v min=$(COV_MIN) '/^ *(line|branch) *:/ { sub("%", "", $$3); seen++; \
-	    printf "coverage: %s %.1f%% (minimum %d%%)\n", $$1, $$3, min; if ($$3 + 0 < min) low++ } \
-	  END { if (seen != 2) { print "coverage: no line and branch figures"; exit 1 } \
-	    if (low) { print "coverage: FAIL"; exit 1 } print "coverage: PASS" }' $(BUILD)/coverage/summary.txt
+	  $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/annotate.log || exit 1; \
+	awk -F "'" -v root=$(ROOT)/ -v min=$(COV_MIN) -v points="$(COVER_POINTS)" \
+	  '/^C / { file = ""; type = ""; name = ""; \
+	    fields = split($$2, pairs, "\001"); \
+	    for (i = 2; i <= fields; i++) { split(pairs[i], pair, "\002"); \
+	      if (pair[1] == "f") file = pair[2]; else if (pair[1] == "t") type = pair[2]; \
+	      else if (pair[1] == "o") name = pair[2] } \
+	    hit = ($$3 + 0 > 0); \
+	    if (index(file, root) == 1) file = substr(file, length(root) + 1); \
+	    if (type == "user" && file == "dv/top/tb_cover.sv") { sub("^cover_", "", name); cover[name] += $$3; next } \
+	    if (file !~ /^rtl\// || (type != "line" && type != "branch")) next; \
+	    unit = file; sub("^rtl/", "", unit); sub("\\.sv$$", "", unit); units[unit] = 1; \
+	    total[unit, type]++; covered[unit, type] += hit; total["", type]++; covered["", type] += hit } \
+	  function figure(unit, type) { \
+	    return total[unit, type] ? sprintf("%5.1f%% %5d/%-5d", 100 * covered[unit, type] / total[unit, type], \
+	      covered[unit, type], total[unit, type]) : "    no points    " } \
+	  END { printf "coverage: %-20s %-19s %s\n", "unit", "line", "branch"; \
+	    count = 0; for (u in units) { k = ++count; \
+	      while (k > 1 && sorted[k - 1] > u) { sorted[k] = sorted[k - 1]; k-- } sorted[k] = u } \
+	    for (k = 1; k <= count; k++) { u = sorted[k]; low = ""; \
+	      for (t = 1; t <= 2; t++) { type = t == 1 ? "line" : "branch"; \
+	        if (total[u, type] && covered[u, type] < min / 100 * total[u, type]) low = "  below " min "%" } \
+	      printf "coverage: %-20s %s  %s%s\n", u, figure(u, "line"), figure(u, "branch"), low } \
+	    printf "coverage: %-20s %s  %s\n", "rtl/ overall", figure("", "line"), figure("", "branch"); \
+	    fail = 0; \
+	    for (t = 1; t <= 2; t++) { type = t == 1 ? "line" : "branch"; \
+	      if (!total["", type]) { print "coverage: no " type " points in rtl/"; fail = 1 } \
+	      else if (covered["", type] < min / 100 * total["", type]) { \
+	        printf "coverage: %s coverage is below %d%%\n", type, min; fail = 1 } } \
+	    wanted = split(points, names, " "); \
+	    for (k = 1; k <= wanted; k++) { n = names[k]; \
+	      if (!(n in cover)) { print "coverage: cover point " n " is missing"; fail = 1 } \
+	      else { printf "coverage: cover point %-24s %s\n", n, cover[n] > 0 ? "hit " cover[n] " times" : "NOT HIT"; \
+	        if (cover[n] == 0) fail = 1 } } \
+	    exit fail }' $(BUILD)/coverage/merged.dat | tee $(BUILD)/coverage/summary.txt || status=1; \
+	echo "coverage: annotated sources in $(BUILD)/coverage/annotated/"; \
+	if [ $$status -ne 0 ]; then echo "coverage: FAIL"; exit 1; fi; \
+	echo "coverage: PASS"
 
 # Formal
 
@@ -152,7 +188,7 @@ formal:
 
 mutants:
 	@test -f $(MUTANTS_SCRIPT) || { echo "mutants: $(MUTANTS_SCRIPT) is missing"; exit 1; }
-	MUTANTS_BUILD=$(BUILD)/mutants JOBS=$(JOBS) $(PYTHON) $(MUTANTS_SCRIPT)
+	MUTANTS_BUILD=$(or $(MUTANTS_BUILD),$(BUILD)/mutants) JOBS=$(JOBS) $(PYTHON) $(MUTANTS_SCRIPT)
 
 # Implementation
 

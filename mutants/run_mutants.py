@@ -83,7 +83,12 @@ def apply_row(tree, row):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return f"line gone: {row['file']}:{row['line']} no longer holds the old text"
+        # Follow a line that edits above it have moved, as long as its text is unique
+        matches = [number for number, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return f"line gone: {row['file']}:{row['line']} no longer holds the old text"
+        index = matches[0]
+        print(f"mutants: {row['id']} follows its line to {row['file']}:{index + 1}")
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w", encoding="utf-8") as handle:

@@ -236,6 +236,20 @@ def scenario_hot(d, seed):
     return s
 
 
+def scenario_cool(d, seed):
+    # Stop two stuck ancillas early, so their events leave the 256-round window and they cool
+    s = Scenario(d, seed, init_basis=0, threshold=20)
+    stuck = ((TYPE_X, 2, 0, 40), (TYPE_Z, s.geom.n_anc - 1, 10, 60))
+    exp = s.experiment(340, erased={100, 290, 291}, final_basis=0, density=0.01, stuck=stuck)
+
+    # Check that both ancillas rose and fell in the reference, or the test proves nothing
+    flags = [s.ref.hot[t] for t in (TYPE_X, TYPE_Z)]
+    if s.rises[TYPE_X] == 0 or s.rises[TYPE_Z] == 0 or any(np.any(f) for f in flags):
+        raise SystemExit("gen: the stuck ancillas did not both heat and cool")
+    print(f"gen: {exp.rounds} rounds, both stuck ancillas heat and cool")
+    return s
+
+
 def scenario_abandon(d, seed):
     s = Scenario(d, seed, init_basis=0, threshold=2)
     exp = generate(d, 10, seed, density=0.1)
@@ -258,6 +272,7 @@ def scenario_abandon(d, seed):
 SCENARIOS = {
     "normal": scenario_normal,
     "hot": scenario_hot,
+    "cool": scenario_cool,
     "abandon": scenario_abandon,
 }
 

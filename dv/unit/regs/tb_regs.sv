@@ -628,6 +628,15 @@ module tb_regs;
     presetn_low_edges = presetn ? 0 : presetn_low_edges + 1;
   end
 
+  // Crossing payload
+  // The core reads address, data and strobes without a synchronizer, so the bridge must hold them
+  // from the access until the acknowledge has fallen. The master's random idle bus shows a leak.
+  a_payload_held_until_ack_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) u_regs.access || ack |-> $stable(
+      {addr, write, wdata, strb}
+  ))
+  else fail($sformatf("crossing payload changed while the core held the access (addr %h)", addr));
+
   // APB master
 
   function automatic bit core_was_down(realtime started);
