@@ -14,6 +14,19 @@ behind. Software configures and observes the instance over APB4.
 This document gives everything that is seen at the ports and registers. A
 testbench written from it alone can check the instance bit for bit.
 
+Operation
+---------
+
+After a core reset, wait until STATUS.INITIALIZING is clear. Write CONFIG
+with the distance and the basis of the initial state, adjust any threshold
+you need, and set CTRL.ENABLE. The instance then stalls with reason NO_LINK
+until round 0 arrives, decodes every window as its rounds come in, and
+answers feed-forward requests as their rounds commit. When the window that
+holds the FINAL frame commits, STATUS.DONE is set and FINAL_OUTCOME holds the
+corrected outcome. Clear CTRL.ENABLE before you start the next experiment.
+Thresholds can be changed at any time, and CONFIG only while the instance is
+disabled.
+
 Clocks and resets
 -----------------
 
