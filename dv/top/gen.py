@@ -11,7 +11,7 @@ from ambmodel import TYPE_X, TYPE_Z
 from ambmodel.generator import generate, rates_for_density
 from ambmodel.geometry import geometry
 from ambmodel.instance import COUNTERS, DEFAULT_REGS, IRQ_DONE, IRQ_FRAME_ERROR, IRQ_HOT, IRQ_LOST
-from ambmodel.instance import InstanceModel
+from ambmodel.instance import LOST_BUDGET, LOST_OVERFLOW, InstanceModel
 
 # The model takes a frame as arriving one cycle a word after its send cycle, plus
 # a few cycles for the readout model's tvalid gaps
@@ -41,6 +41,7 @@ CONFIG_DEFAULTS = {
 }
 
 REGISTERS = {
+    "COMMIT_ROUND": 0x018,
     "ROUND_PERIOD": 0x020,
     "ROUND_TIMEOUT": 0x024,
     "START_TIMEOUT": 0x028,
@@ -76,12 +77,23 @@ REGISTERS = {
 # Interrupt bits whose value does not depend on decode timing
 IRQ_KNOWN = (1 << IRQ_LOST) | (1 << IRQ_DONE) | (1 << IRQ_FRAME_ERROR) | (1 << IRQ_HOT)
 
+# Requests issued once the final window has committed, written as frame -1
+AFTER_FINAL = 1 << 30
+
+# Feed-forward status values
+FF_LOST = 1
+
+# Counters that a clean link leaves at zero
+ERROR_COUNTERS = ("CRC_ERRORS", "LENGTH_ERRORS", "HEADER_ERRORS", "DUPLICATES", "LATE_FRAMES",
+                  "GAP_ROUNDS", "TIMEOUT_ROUNDS")
+
 
 class Experiment:
     """One enable-to-end run of an instance and its expected results."""
 
     def __init__(self, d, rounds, seed, init_basis=0, final_basis=None, density=0.01, faults=None,
-                 link_faults=(), regs=None, extra_faults=None, random_faults=True, **noise):
+                 link_faults=(), regs=None, extra_faults=None, random_faults=True, tag_base=0,
+                 **noise):
         self.d = d
         self.init_basis = init_basis
         self.final_basis = init_basis if final_basis is None else final_basis
@@ -98,7 +110,15 @@ class Experiment:
                                    random_faults=random_faults, **noise)
         self.frames = self.experiment.frames(link_faults=self.link_faults)
         self.requests = []
+        self.tag_base = tag_base
+        self.controls = []
         self.model = None
+
+        # Overrides where the model has no decode timing
+        self.all_lost = False
+        self.expected_windows = True
+        self.expected_lost = None
+        self.checks = None
 
     def frame_index(self, round_number):
         """Position after the first frame that carries the round, for a request."""
@@ -110,7 +130,7 @@ class Experiment:
     def request(self, round_number, after_frame, basis=None, raw=None):
         basis = int(self.rng.integers(2)) if basis is None else basis
         raw = int(self.rng.integers(2)) if raw is None else raw
-        tag = len(self.requests) & 0xFF
+        tag = (self.tag_base + len(self.requests)) & 0xFF
         self.requests.append((after_frame, round_number, basis, raw, tag))
 
     def run_model(self):
@@ -120,8 +140,12 @@ class Experiment:
         model.feed_frames(self.frames, cycle_of=lambda frame: frame.send_cycle + len(frame.words)
                           + WORD_MARGIN)
         for after_frame, round_number, basis, raw, tag in self.requests:
-            model.feed_request(round_number, basis, raw, tag, after_frame=after_frame)
-        last = max(frame.send_cycle for frame in self.frames) + 100000
+            model.feed_request(round_number, basis, raw, tag,
+                               after_frame=min(after_frame, len(self.frames)))
+        for kind, after_frame in self.controls:
+            if kind == "disable":
+                model.disable(after_frame=after_frame)
+        last = max((frame.send_cycle for frame in self.frames), default=0) + 100000
         model.advance(last)
         self.model = model.results()
         return self.model
@@ -157,14 +181,18 @@ class Experiment:
         # Requests and their responses
         with open(base + ".req", "w") as handle:
             for after_frame, round_number, basis, raw, tag in self.requests:
+                after_frame = -1 if after_frame == AFTER_FINAL else after_frame
                 handle.write(f"{after_frame} {round_number} {basis} {raw} {tag}\n")
+        responses = result.responses
+        if self.all_lost:
+            responses = [(tag, 0, FF_LOST) for _, _, _, _, tag in self.requests]
         with open(base + ".ff", "w") as handle:
-            for tag, outcome, status in result.responses:
+            for tag, outcome, status in responses:
                 handle.write(f"{tag} {outcome} {status}\n")
 
         # Committed windows
         with open(base + ".trace", "w") as handle:
-            for t in (TYPE_X, TYPE_Z):
+            for t in (TYPE_X, TYPE_Z) if self.expected_windows else ():
                 for first, count, corrections in result.windows[t]:
                     handle.write(f"W {t} {first} {count} {len(corrections)}\n")
                     for kind, round_number, index in sorted(corrections):
@@ -192,8 +220,11 @@ class Experiment:
             "final_round": -1,
             "final_valid": 0,
             "expect_lost": sum(1 << cause for cause in result.lost_causes),
-            "watchdog": max(frame.send_cycle for frame in self.frames) + 60000,
+            "watchdog": max((frame.send_cycle for frame in self.frames), default=0) + 60000,
+            "commit_round": -1 if result.commit_round is None else result.commit_round,
         }
+        if self.expected_lost is not None:
+            settings["expect_lost"] = self.expected_lost
         for level in range(1, 5):
             settings[f"spacing_{level}"] = self.regs[f"GRANT_SPACING_{level}"]
         if result.done:
@@ -208,9 +239,28 @@ class Experiment:
                 handle.write(f"{key} {int(value)}\n")
             for name, value in self.regs.items():
                 handle.write(f"write {REGISTERS[name]:03x} {value:08x}\n")
+            if self.checks is not None:
+                for name, value, mask in self.checks:
+                    handle.write(f"check {REGISTERS[name]:03x} {value:08x} {mask:08x} {name}\n")
+                return
             for name in COUNTERS:
                 handle.write(f"check {REGISTERS[name]:03x} {result.counters[name]:08x} ffffffff {name}\n")
             handle.write(f"check {REGISTERS['IRQ_STATUS']:03x} {irq:08x} {IRQ_KNOWN:08x} IRQ_STATUS\n")
+
+    def lost_by_timing(self, cause, windows):
+        """Expect a patch loss that the model cannot time.
+
+        Every request must then be answered LOST, only the deterministic
+        counters are checked, and the model's windows are kept only when the
+        instance may commit a prefix of them before the loss.
+        """
+        self.expected_lost = 1 << cause
+        self.all_lost = True
+        self.expected_windows = windows
+        self.checks = [(name, 0, 0xFFFFFFFF) for name in ERROR_COUNTERS]
+        known = (1 << IRQ_LOST) | (1 << IRQ_DONE) | (1 << IRQ_FRAME_ERROR)
+        self.checks.append(("IRQ_STATUS", 1 << IRQ_LOST, known))
+        self.settings.update(lost_checks=1, final_valid=0, final_round=-1)
 
     def summary(self):
         result = self.model
@@ -483,6 +533,193 @@ def scenario_registers(args):
     return "registers", [exp]
 
 
+def scenario_history(args):
+    d = 5
+    rounds = 300
+    exp = Experiment(d, rounds, args.seed, init_basis=1, density=0.01)
+    spread_requests(exp)
+
+    # Late in the run, round 10 has left the history and round 100 has not
+    at = exp.frame_index(rounds - 1)
+    exp.request(10, at)
+    exp.request(100, at)
+
+    # Once the last committed round is the FINAL round, the history ends exactly at F - 255
+    exp.request(rounds - 256, AFTER_FINAL)
+    exp.request(rounds - 255, AFTER_FINAL)
+    exp.request(rounds - 1, AFTER_FINAL)
+    exp.request(rounds, AFTER_FINAL)
+    exp.settings["no_backlog_stall"] = 1
+    return "plain", [exp]
+
+
+def scenario_disable(args):
+    d = 5
+    sent = 32
+
+    # Stop the frames after round 31 and disable with requests still waiting.
+    # The raised round timeout keeps the idle link from inserting erased rounds.
+    first = Experiment(d, 60, args.seed, init_basis=0, density=0.01,
+                       regs={"ROUND_TIMEOUT": 50000})
+    first.frames = first.frames[:sent]
+    first.request(3, 6)
+    first.request(12, 20)
+    first.request(40, 25)
+    first.request(10, 28)
+    first.request(28, sent)
+    first.controls.append(("disable", sent))
+    first.settings.update(action=3, gap_percent=5)
+
+    # A request beyond the FINAL round heads the queue of the next experiment
+    second = Experiment(d, 30, args.seed + 1, init_basis=1, density=0.02, tag_base=0x80)
+    final = second.experiment.final_round
+    second.request(final + 40, 2)
+    spread_requests(second)
+    second.request(final - 2, AFTER_FINAL)
+    return "plain", [first, second]
+
+
+def scenario_hot_reconfig(args):
+    stuck = 2
+    first = Experiment(11, 280, args.seed, init_basis=0, density=0.003,
+                       stuck=((TYPE_X, stuck),), regs={"HOT_THRESHOLD": 16})
+    spread_requests(first)
+
+    # A Z error on a boundary qubit of the same ancilla index at d = 3. If the old
+    # history made the ancilla hot, its time-like edges would carry the defect
+    # to the top instead of the boundary edge.
+    geom = geometry(3)
+    qubit = min(geom.boundary_qubits[TYPE_X][stuck])
+    second = Experiment(3, 24, args.seed + 1, init_basis=0, density=None, random_faults=False,
+                        faults=[("data", 7, qubit, "Z"), ("data", 15, 4, "X")],
+                        regs={"HOT_THRESHOLD": 16})
+    spread_requests(second)
+    second.run_model()
+    if (0, 7, qubit) not in second.model.corrections(TYPE_X):
+        sys.exit(f"gen: the d = 3 run does not correct qubit {qubit} in round 7 by its boundary edge")
+    return "plain", [first, second]
+
+
+def scenario_lost_top(args):
+    d = 11
+
+    # Window k ends on round kd + 2d - 1. Dropping that frame for k = 1 and 3 fuses
+    # the whole top layer to B at load, and a lone defect just below it must join B
+    # through a cluster that has passed CLUSTER_CAP.
+    tops = [1 * d + 2 * d - 1, 3 * d + 2 * d - 1]
+    faults = [("meas", tops[0] - 1, TYPE_Z, 20), ("meas", tops[1] - 1, TYPE_X, 30),
+              ("data", tops[1] - 3, 60, "Y")]
+    exp = Experiment(d, 66, args.seed, init_basis=0, density=None, random_faults=False,
+                     faults=faults, link_faults=[("drop", r) for r in tops],
+                     regs={"CLUSTER_CAP": 3})
+    spread_requests(exp)
+    exp.settings["gap_percent"] = 0
+    exp.run_model()
+    if exp.model.lost_causes:
+        sys.exit("gen: the model loses the patch under the low cluster cap")
+    return "plain", [exp]
+
+
+def scenario_dead_link(args):
+    experiments = []
+
+    # No frame at all: NO_LINK until START_TIMEOUT, then patch lost
+    exp = Experiment(5, 30, args.seed, init_basis=0, density=0.01, regs={"START_TIMEOUT": 3000})
+    exp.frames = []
+    exp.request(3, 0)
+    exp.settings.update(measure=5, start_timeout=3000)
+    experiments.append(exp)
+
+    # A link that starts late but inside START_TIMEOUT
+    rounds = 30
+    exp = Experiment(5, rounds, args.seed + 1, init_basis=1, density=0.01,
+                     link_faults=[("delay", r, 1500) for r in range(rounds + 1)],
+                     regs={"START_TIMEOUT": 3000})
+    spread_requests(exp)
+    exp.settings.update(measure=5, start_timeout=3000)
+    experiments.append(exp)
+    return "plain", experiments
+
+
+def scenario_lost_budget(args):
+    d = 11
+
+    # Window 0 must finish within 20 cycles of its launch, which a window with
+    # about 40 defects per type cannot do. No window commits, so every request is LOST.
+    exp = Experiment(d, 60, args.seed, init_basis=0, density=0.03, regs={"WINDOW_BUDGET": 20})
+    exp.request(2, 3)
+    exp.request(5, 30)
+    exp.request(1, len(exp.frames))
+    exp.lost_by_timing(LOST_BUDGET, windows=False)
+    exp.checks += [("WINDOWS", 0, 0xFFFFFFFF), ("COMMIT_ROUND", 0xFFFFFFFF, 0xFFFFFFFF)]
+    exp.settings["min_frames_ok"] = 2 * d
+
+    clean = Experiment(d, 40, args.seed + 1, init_basis=1, density=0.01)
+    spread_requests(clean)
+    return "plain", [exp, clean]
+
+
+def scenario_lost_overflow(args):
+    d = 11
+
+    # Frames back to back at 8% events arrive far faster than windows of that
+    # density decode, so the queue fills to 256 rounds. The windows committed
+    # before the loss must be a prefix of the model's.
+    exp = Experiment(d, 420, args.seed, init_basis=0, density=0.08,
+                     regs={"WINDOW_BUDGET": 0xFFFF, "STALL_TIME": 0xFFFF})
+    exp.frames = exp.experiment.frames(period=0)
+    exp.request(100000, 2)
+    exp.request(3, 40)
+    exp.request(7, len(exp.frames))
+    exp.lost_by_timing(LOST_OVERFLOW, windows=True)
+    exp.settings.update(windows_prefix=1, min_windows=1, overflow_checks=1, gap_percent=0,
+                        rsp_stall_percent=0)
+
+    clean = Experiment(d, 40, args.seed + 1, init_basis=0, density=0.01)
+    spread_requests(clean)
+    return "plain", [exp, clean]
+
+
+def scenario_buffer_loss(args):
+    experiments = []
+
+    # d = 7: window 1 buffers rounds 14 to 20. Round 16 is dropped and filled as
+    # erased, with a data error in it and a measurement error just before. A
+    # measurement error in round 13 and a data-error pair in rounds 20 and 21
+    # form clusters across the commit boundaries of windows 1 and 2.
+    d = 7
+    geom = geometry(d)
+    shared = geom.support[TYPE_Z][10]
+    faults = [("data", 16, 24, "Y"), ("meas", 15, TYPE_X, 9), ("meas", 13, TYPE_Z, 5),
+              ("data", 20, shared[0], "X"), ("data", 21, shared[1], "X")]
+    exp = Experiment(d, 40, args.seed, init_basis=0, density=0.01, faults=faults,
+                     link_faults=[("drop", 16)])
+    spread_requests(exp)
+    exp.settings["gap_percent"] = 5
+    experiments.append(exp)
+
+    # d = 11: round 15 lost in the buffer of window 0, faults on both sides of
+    # the boundaries at rounds 10/11 and 21/22
+    d = 11
+    geom = geometry(d)
+    shared = geom.support[TYPE_X][25]
+    faults = [("data", 15, 50, "Z"), ("meas", 10, TYPE_X, 33), ("meas", 21, TYPE_Z, 12),
+              ("data", 21, shared[0], "Z"), ("data", 22, shared[1], "Z")]
+    exp = Experiment(d, 50, args.seed + 1, init_basis=1, density=0.01, faults=faults,
+                     link_faults=[("drop", 15)])
+    spread_requests(exp)
+    exp.settings["gap_percent"] = 5
+    experiments.append(exp)
+
+    # Check that committed time-like corrections reach the carried defects
+    for exp in experiments:
+        exp.run_model()
+        carried = [int(vector.sum()) for t in (TYPE_X, TYPE_Z) for vector in exp.model.carried[t]]
+        if not any(carried):
+            sys.exit(f"gen: d = {exp.d}: no correction crosses a commit boundary")
+    return "plain", experiments
+
+
 SCENARIOS = {
     "clean": scenario_clean,
     "faults": scenario_faults,
@@ -496,6 +733,14 @@ SCENARIOS = {
     "registers": scenario_registers,
     "flags": scenario_flags,
     "lost": scenario_lost,
+    "history": scenario_history,
+    "disable": scenario_disable,
+    "hot_reconfig": scenario_hot_reconfig,
+    "lost_top": scenario_lost_top,
+    "dead_link": scenario_dead_link,
+    "lost_budget": scenario_lost_budget,
+    "lost_overflow": scenario_lost_overflow,
+    "buffer_loss": scenario_buffer_loss,
 }
 
 

@@ -111,6 +111,22 @@ module tb_env
   logic   polling = 1'b0;
   int     stall_reasons[8];
 
+  // Patch lost and link start
+  logic   lost_watch = 1'b0;
+  logic   link_watch = 1'b0;
+  longint lost_cycle = -1;
+  string  lost_failure = "";
+  logic   lost_read_done = 1'b0;
+  int     frames_at_loss = 0;
+  logic [31:0] frames_ok_at_loss = '0;
+  logic   enable_watch = 1'b0;
+  longint enable_cycle = -1;
+  longint first_frame_cycle = -1;
+  longint link_release_cycle = -1;
+  longint no_link_cycles = 0;
+  longint held_request_cycles = 0;
+  string  link_failure = "";
+
   tb_readout #(
     .NAME($sformatf("%sreadout", PREFIX))
   ) readout (
@@ -632,6 +648,68 @@ module tb_env
     end
   end
 
+  // Outputs while the patch is lost and before the link starts
+  always @(posedge clk) begin
+    string text;
+
+    // The stall reason leaves DISABLED once the core has taken the enable
+    if (enable_watch && enable_cycle < 0 && stall_reason !== REASON_DISABLED) enable_cycle = cycle;
+    if (measuring) begin
+      if (patch_lost === 1'b1 && lost_cycle < 0) begin
+        lost_cycle = cycle;
+        $display("[%s] cycle %0d: patch lost, %0d cycles after enable, %0d frames sent", name,
+                 cycle, cycle - origin, readout.frames_sent);
+      end
+
+      // Allow the registered outputs two cycles, and tready a few more
+      if (lost_watch && lost_cycle >= 0 && cycle > lost_cycle + 2) begin
+        text = "";
+        if (patch_lost !== 1'b1) text = {text, " patch_lost fell"};
+        if (stall !== 1'b1 || stall_reason !== REASON_LOST) begin
+          text = {text, $sformatf(" stall %0b reason %0d", stall, stall_reason)};
+        end
+        if (cycle > lost_cycle + 8 && s_tready !== 1'b1) text = {text, " tready low"};
+        if (text != "" && text != lost_failure) begin
+          error(name, $sformatf("cycle %0d, patch lost since %0d:%s, expected stall reason LOST and tready high",
+                                cycle, lost_cycle, text));
+        end
+        lost_failure = text;
+      end
+
+      if (link_watch && first_frame_cycle < 0 && readout.frames_sent > 0) first_frame_cycle = cycle;
+      if (link_watch && cycle >= origin + 4 && lost_cycle < 0 && first_frame_cycle < 0) begin
+        no_link_cycles++;
+        if (tinj_req === 1'b1) held_request_cycles++;
+        text = "";
+        if (stall !== 1'b1 || stall_reason !== REASON_NO_LINK) begin
+          text = $sformatf(" stall %0b reason %0d", stall, stall_reason);
+        end
+        if (text != "" && text != link_failure) begin
+          error(name, $sformatf("cycle %0d, no round yet:%s, expected stall reason NO_LINK", cycle,
+                                text));
+        end
+        link_failure = text;
+      end
+      if (link_watch && first_frame_cycle >= 0 && link_release_cycle < 0
+          && stall_reason !== REASON_NO_LINK) begin
+        link_release_cycle = cycle;
+      end
+    end
+  end
+
+  // Read FRAMES_OK once the patch is lost, to compare with its value at the end
+  task automatic read_at_loss();
+    while (lost_watch && lost_cycle < 0) @(posedge clk);
+    if (lost_watch) begin
+      repeat (4) @(posedge clk);
+      frames_at_loss = readout.frames_sent;
+      read_reg(REG_FRAMES_OK, frames_ok_at_loss);
+      $display("[%s] cycle %0d: FRAMES_OK %0d after the loss, %0d of %0d frames sent", name, cycle,
+               frames_ok_at_loss, frames_at_loss, readout.frame_count);
+    end
+    lost_read_done = 1'b1;
+  endtask
+
   // Poll QUEUE_DEPTH and keep the curve in a file beside the stimulus
   task automatic poll_depth(string path);
     logic [31:0] data;
@@ -785,6 +863,151 @@ module tb_env
     end
   endtask
 
+  // Window and loss checks
+
+  // Every expected window, or with windows_prefix the windows committed before a loss
+  task automatic check_windows();
+    logic prefix;
+    prefix = setting("windows_prefix", 0) != 0;
+    for (int t = 0; t < 2; t++) begin
+      int target;
+      target = prefix ? scoreboard.windows_seen[t] : scoreboard.expected_windows(t);
+      if (scoreboard.windows_seen[t] < target || scoreboard.windows_matched[t] < target
+          || scoreboard.windows_syndrome_ok[t] < target) begin
+        error(name, $sformatf("type %0d: %0d windows seen, %0d matched, %0d syndrome-checked, %0d expected",
+                              t, scoreboard.windows_seen[t], scoreboard.windows_matched[t],
+                              scoreboard.windows_syndrome_ok[t], target));
+      end
+      if (prefix && scoreboard.windows_seen[t] < setting("min_windows", 0)) begin
+        error(name, $sformatf("type %0d: %0d windows committed before the loss, at least %0d needed for the check",
+                              t, scoreboard.windows_seen[t], setting("min_windows", 0)));
+      end
+    end
+    if (prefix) begin
+      logic [31:0] last_round;
+      $display("[%s] %0d of the model's %0d windows committed before the loss", name,
+               scoreboard.windows_seen[0], scoreboard.expected_windows(0));
+      if (scoreboard.windows_seen[0] != scoreboard.windows_seen[1]) begin
+        error(name, $sformatf("%0d X windows and %0d Z windows committed", scoreboard.windows_seen[0],
+                              scoreboard.windows_seen[1]));
+      end
+      last_round = 32'hFFFF_FFFF;
+      if (scoreboard.windows_seen[0] > 0) begin
+        last_round = scoreboard.marker_first[0][$] + scoreboard.marker_count[0][$] - 1;
+      end
+      check_reg(REG_COMMIT_ROUND, last_round, 32'hFFFF_FFFF, "COMMIT_ROUND after the loss");
+    end
+  endtask
+
+  // Frames after the loss are taken and discarded, and the queue is empty
+  task automatic check_after_loss(int d);
+    logic [31:0] frames_ok;
+    logic [31:0] windows;
+    logic [31:0] depth;
+    read_reg(REG_FRAMES_OK, frames_ok);
+    read_reg(REG_WINDOWS, windows);
+    read_reg(REG_QUEUE_DEPTH, depth);
+    $display("[%s] after the loss: FRAMES_OK %0d, WINDOWS %0d, depth %0d, peak %0d, %0d frames sent after it",
+             name, frames_ok, windows, depth[8:0], depth[24:16], readout.frame_count - frames_at_loss);
+    if (readout.frame_count > 0 && frames_at_loss >= readout.frame_count) begin
+      error(name, "no frame was sent after the loss, so discarding was not exercised");
+    end
+    if (frames_ok !== frames_ok_at_loss) begin
+      error(name, $sformatf("FRAMES_OK went from %0d after the loss to %0d, frames discarded while lost must not count",
+                            frames_ok_at_loss, frames_ok));
+    end
+    if (frames_ok < setting("min_frames_ok", 0)) begin
+      error(name, $sformatf("FRAMES_OK %0d, the first window needs at least %0d", frames_ok,
+                            setting("min_frames_ok", 0)));
+    end
+    if (depth[8:0] !== 9'd0) error(name, $sformatf("QUEUE_DEPTH %0d after the loss, expected 0", depth[8:0]));
+    if (windows !== 32'(scoreboard.windows_seen[0])) begin
+      error(name, $sformatf("WINDOWS %0d, but %0d markers were seen", windows,
+                            scoreboard.windows_seen[0]));
+    end
+
+    // The overflowing frame is counted: 256 held, d released per window, and one more
+    if (setting("overflow_checks", 0) != 0) begin
+      if (depth[24:16] !== 9'd256) error(name, $sformatf("peak depth %0d, expected 256", depth[24:16]));
+      if (frames_ok !== 32'd257 + 32'(d) * windows) begin
+        error(name, $sformatf("FRAMES_OK %0d, expected 256 held + %0d released + 1 = %0d", frames_ok,
+                              32'(d) * windows, 32'd257 + 32'(d) * windows));
+      end
+    end
+  endtask
+
+  // Stall reason NO_LINK from enable until round 0, or until START_TIMEOUT
+  task automatic check_link_start();
+    longint start_timeout;
+    start_timeout = setting("start_timeout", 80000);
+    enable_watch = 1'b0;
+    $display("[%s] NO_LINK checked in %0d cycles, T request held in %0d; from the enable: first frame %0d, release %0d, patch lost %0d",
+             name, no_link_cycles, held_request_cycles, first_frame_cycle - enable_cycle,
+             link_release_cycle - enable_cycle, lost_cycle - enable_cycle);
+    if (held_request_cycles == 0) error(name, "no T-injection request was held while the link was down");
+    if (setting("expect_lost", 0) != 0) begin
+      if (enable_cycle < 0 || lost_cycle < enable_cycle + start_timeout - 4
+          || lost_cycle > enable_cycle + start_timeout + 8) begin
+        error(name, $sformatf("patch lost %0d cycles after the stall reason left DISABLED, expected START_TIMEOUT %0d",
+                              lost_cycle - enable_cycle, start_timeout));
+      end
+    end else if (first_frame_cycle < 0 || link_release_cycle < 0
+                 || link_release_cycle - first_frame_cycle > 40) begin
+      error(name, $sformatf("stall reason NO_LINK ended %0d cycles after the first frame, bound 40",
+                            link_release_cycle - first_frame_cycle));
+    end
+  endtask
+
+  // Disable with requests pending; each must be answered LOST before the next enable
+  task automatic disable_action(int experiment, longint watchdog);
+    forever begin
+      @(posedge clk);
+      if (readout.all_sent() && sequencer.issued >= sequencer.request_count
+          && scoreboard.windows_seen[0] >= scoreboard.expected_windows(0)
+          && scoreboard.windows_seen[1] >= scoreboard.expected_windows(1)) begin
+        break;
+      end
+      if (cycle - origin > watchdog) begin
+        error(name, $sformatf("watchdog after %0d cycles before the disable: %s", watchdog,
+                              end_state()));
+        break;
+      end
+    end
+    repeat (int'(setting("disable_wait", 400))) @(posedge clk);
+    sequencer.stop_injection();
+    for (int k = 0; k < 4000 && tinj_req; k++) @(posedge clk);
+    if (tinj_req) sequencer.withdraw_injection();
+
+    // State before the disable
+    check_reg(REG_COMMIT_ROUND, 32'(setting("commit_round", -1)), 32'hFFFF_FFFF,
+              "COMMIT_ROUND before the disable");
+    foreach (check_addr[k]) check_reg(check_addr[k], check_value[k], check_mask[k], check_name[k]);
+    check_reg(REG_GRANTS, 32'(sequencer.grants), 32'hFFFF_FFFF, "GRANTS");
+    check_reg(REG_FF_REQUESTS, 32'(sequencer.request_accept.size()), 32'hFFFF_FFFF, "FF_REQUESTS");
+    $display("[%s] cycle %0d: disabling with %0d feed-forward requests pending", name, cycle,
+             sequencer.outstanding());
+    if (sequencer.outstanding() == 0) error(name, "no feed-forward request was pending at the disable");
+
+    // Pending requests are answered at the disable
+    write_reg(REG_CTRL, 32'h0);
+    for (int k = 0; k < 2000 && !sequencer.all_answered(); k++) @(posedge clk);
+    if (!sequencer.all_answered()) begin
+      error(name, $sformatf("%0d of %0d responses 2000 cycles after the disable", sequencer.responses,
+                            sequencer.expect_tag.size()));
+    end
+    check_reg(REG_STATUS, 32'h0000_00A0, 32'h0000_01FD, "STATUS after the disable");
+    repeat (100) @(posedge clk);
+    measuring = 1'b0;
+    check_windows();
+    if (sequencer.responses != sequencer.expect_tag.size()) begin
+      error(name, $sformatf("%0d feed-forward responses, %0d expected", sequencer.responses,
+                            sequencer.expect_tag.size()));
+    end
+    disabled_phase = 1'b1;
+    $display("[%s] experiment %0d: disabled mid-run, %0d windows per type checked, %0d responses",
+             name, experiment, scoreboard.windows_seen[0], sequencer.responses);
+  endtask
+
   // One experiment
 
   function automatic string end_state();
@@ -820,6 +1043,7 @@ module tb_env
     case (setting("action", 0))
       1: action = "core_reset";
       2: action = "apb_reset";
+      3: action = "disable";
       default: action = "none";
     endcase
     $display("[%s] experiment %0d: d=%0d init basis %0d final basis %0d final round %0d, action %s",
@@ -862,15 +1086,33 @@ module tb_env
     poll_cycle.delete();
     poll_depth_value.delete();
     foreach (stall_reasons[k]) stall_reasons[k] = 0;
+    lost_watch = setting("lost_checks", 0) != 0;
+    link_watch = setting("measure", 0) == 5;
+    lost_cycle = -1;
+    lost_failure = "";
+    lost_read_done = !lost_watch;
+    first_frame_cycle = -1;
+    link_release_cycle = -1;
+    no_link_cycles = 0;
+    held_request_cycles = 0;
+    link_failure = "";
     disabled_phase = 1'b0;
+    enable_cycle = -1;
+    enable_watch = 1'b1;
     write_reg(REG_CTRL, 32'h1);
     origin = cycle;
+    sequencer.enabled = 1'b1;
     readout.start(origin, int'(setting("gap_percent", 10)));
     measuring = 1'b1;
     if (setting("measure", 0) == 2) begin
       polling = 1'b1;
       fork
         poll_depth({base, ".depth"});
+      join_none
+    end
+    if (lost_watch) begin
+      fork
+        read_at_loss();
       join_none
     end
 
@@ -884,7 +1126,12 @@ module tb_env
                  experiment, scoreboard.windows_seen[0]);
         return;
       end
-      apb_reset_action();
+      if (action == "apb_reset") apb_reset_action();
+    end
+
+    if (action == "disable") begin
+      disable_action(experiment, watchdog);
+      return;
     end
 
     // Wait for the end of the experiment
@@ -895,11 +1142,17 @@ module tb_env
               || (expect_lost != 0 && patch_lost === 1'b1))) begin
         break;
       end
+      if (scoreboard.final_seen[0] && scoreboard.final_seen[1]) sequencer.final_gate = 1'b1;
       if (cycle - origin > watchdog) begin
         error(name, $sformatf("watchdog after %0d cycles: %s", watchdog, end_state()));
         break;
       end
     end
+    if (lost_watch && lost_cycle < 0) begin
+      error(name, "patch lost never rose");
+      lost_watch = 1'b0;
+    end
+    wait (lost_read_done);
     sequencer.stop_injection();
     polling = 1'b0;
     for (int k = 0; k < 4000 && tinj_req; k++) @(posedge clk);
@@ -940,19 +1193,19 @@ module tb_env
              name, data[15:0], data[31:16], depth_register[24:16], sequencer.grants,
              sequencer.stall_cycles);
 
-    // Every window checked
-    for (int t = 0; t < 2; t++) begin
-      if (scoreboard.windows_seen[t] < scoreboard.expected_windows(t)
-          || scoreboard.windows_matched[t] < scoreboard.expected_windows(t)
-          || scoreboard.windows_syndrome_ok[t] < scoreboard.expected_windows(t)) begin
-        error(name, $sformatf("type %0d: %0d windows seen, %0d matched, %0d syndrome-checked, %0d expected",
-                              t, scoreboard.windows_seen[t], scoreboard.windows_matched[t],
-                              scoreboard.windows_syndrome_ok[t], scoreboard.expected_windows(t)));
-      end
-    end
+    check_windows();
     if (sequencer.responses != sequencer.expect_tag.size()) begin
       error(name, $sformatf("%0d feed-forward responses, %0d expected", sequencer.responses,
                             sequencer.expect_tag.size()));
+    end
+    if (lost_watch) check_after_loss(d);
+    lost_watch = 1'b0;
+    if (setting("no_backlog_stall", 0) != 0) begin
+      $display("[%s] stall for DEPTH in %0d cycles, for TIME in %0d", name,
+               stall_reasons[REASON_DEPTH], stall_reasons[REASON_TIME]);
+      if (stall_reasons[REASON_DEPTH] != 0 || stall_reasons[REASON_TIME] != 0) begin
+        error(name, "the run was meant to be free of backlog stalls");
+      end
     end
 
     // Scenario measurements
@@ -971,6 +1224,8 @@ module tb_env
       $display("[%s] stall for TIME in %0d cycles", name, stall_reasons[REASON_TIME]);
       if (stall_reasons[REASON_TIME] == 0) error(name, "stall reason TIME never seen");
     end
+
+    if (setting("measure", 0) == 5) check_link_start();
 
     // Disable
     write_reg(REG_CTRL, 32'h0);

@@ -53,6 +53,8 @@ module tb_sequencer
   logic        checking = 1'b0;
   logic        tinj_enable = 1'b0;
   logic        withdraw = 1'b0;
+  logic        final_gate = 1'b0;
+  logic        enabled = 1'b0;
   int          tinj_idle_max = 40;
   int          ready_stall_percent = 0;
   int          spacing[5] = '{0, 80, 160, 320, 640};
@@ -161,9 +163,17 @@ module tb_sequencer
     tinj_wait = $urandom_range(tinj_idle_max);
     last_grant = -1000000;
     withdraw = 1'b0;
+    final_gate = 1'b0;
+    enabled = 1'b0;
     running = 1'b1;
     checking = 1'b1;
   endtask
+
+  // Requests wait for the enable, and one after frame -1 for the final commit
+  function automatic logic request_due(int index);
+    if (!enabled) return 1'b0;
+    return (after_frame[index] < 0) ? final_gate : frames_sent >= after_frame[index];
+  endfunction
 
   // Stop raising T-injection requests; a raised one is held until granted
   task automatic stop_injection();
@@ -282,7 +292,7 @@ module tb_sequencer
       ff_req_basis <= 1'b0;
       ff_req_raw <= 1'b1;
       ff_req_tag <= lone_tag;
-    end else if (running && issued < request_count && frames_sent >= after_frame[issued]) begin
+    end else if (running && issued < request_count && request_due(issued)) begin
       ff_req_valid <= 1'b1;
       ff_req_round <= request_round[issued];
       ff_req_basis <= request_basis[issued];
