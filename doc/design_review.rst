@@ -111,7 +111,7 @@ Second review
      - high
      - A request whose round has left the 256-round history is answered with
        status EXPIRED. Requests are accepted and answered during stall.
-     - ``frame.expire``
+     - ``frame.expire``, ``top.history``
    * - S2
      - A request pending across disable and enable is answered from the next
        experiment, and a request beyond the FINAL round blocks every later
@@ -120,7 +120,7 @@ Second review
      - Disable answers pending requests with LOST, a request at or beyond
        the FINAL round is answered INVALID once the final window commits, and
        a core reset discards pending requests.
-     - ``frame.lost``, ``frame.basic``, ``frame.reset``
+     - ``frame.lost``, ``frame.basic``, ``frame.reset``, ``top.disable_ff``
    * - S3
      - A d = 11 run leaves a stuck ancilla's history full. After disable,
        d = 3 and enable, the healthy ancilla reads as hot, or a count
@@ -128,7 +128,7 @@ Second review
      - medium
      - Enable clears the hot counts, and history rows from before the
        experiment's round 0 count as zero.
-     - ``detect.hot_d5``, ``detect.hot_d11``
+     - ``detect.hot_d5``, ``detect.hot_d11``, ``top.hot_reconfig``
    * - S4
      - A lost top round fuses 60 nodes to B at load, and B's cluster passes
        the cap. One later defect joins it and the window raises a false
@@ -136,14 +136,14 @@ Second review
      - medium
      - The cluster containing B is never capped, and a capped cluster that
        joins it loses its flag.
-     - ``decoder.directed_d11``
+     - ``decoder.directed_d11``, ``top.lost_top``
    * - S5
      - A link that is dead from enable never starts the round timer, so no
        stall or patch lost is raised while T injections are granted.
      - medium
      - Stall with reason NO_LINK from enable until round 0 is queued, and a
        start timeout that raises patch lost.
-     - ``monitor.stall``, ``ingest.timeout``
+     - ``monitor.stall``, ``ingest.timeout``, ``top.dead_link``
    * - S6
      - An APB reset one cycle after the bridge raised a write request clears
        the address and data that the core samples a few cycles later.
