@@ -1044,11 +1044,13 @@ and the order of the reset and the access decides which:
   effect before the reset cleared the register.
 
 It never ends OKAY with other read data. After the core reset ends, the
-core's ready indication takes up to three ``i_pclk`` cycles and two ``i_clk``
-cycles to reach the APB side. An access that starts before then, including
-one in the first ``i_pclk`` cycle after the reset ends, completes with
-PSLVERR. The core ignores a request that was in flight across its reset, so
-no access is ever carried out late.
+core's ready indication reaches the APB side between one and three ``i_pclk``
+cycles plus one ``i_clk`` cycle later. An access whose setup phase the APB
+side samples before then completes with PSLVERR and read data zero, and one
+sampled after it completes normally. An access in the first ``i_pclk`` cycle
+after the reset ends can therefore take either outcome, but never OKAY with
+other read data. The core ignores a request that was in flight across its
+reset, so no access is ever carried out late.
 
 APB reset
 ~~~~~~~~~

@@ -473,12 +473,13 @@ module tb_env
                name, cycle, access_name, low_cycles);
     end else begin
       apb_access(1'b0, REG_ID, 32'd0, 4'h0, START_AFTER_CORE_RESET, data, slverr, aborted);
-      if (aborted || slverr !== 1'b1 || data !== 32'd0) begin
-        error(name, $sformatf("read in the first pclk cycle after the core reset: PSLVERR %0b data 0x%08h, expected PSLVERR 1 data 0",
+      if (aborted || !((slverr === 1'b1 && data === 32'd0)
+          || (slverr === 1'b0 && data === ID_VALUE))) begin
+        error(name, $sformatf("read in the first pclk cycle after the core reset: PSLVERR %0b data 0x%08h, expected PSLVERR 1 data 0, or OKAY with the ID",
                               slverr, data));
       end else begin
-        $display("[%s] cycle %0d: read in the first pclk cycle after the reset ended with PSLVERR",
-                 name, cycle);
+        $display("[%s] cycle %0d: read in the first pclk cycle after the reset ended with PSLVERR %0b",
+                 name, cycle, slverr);
       end
     end
 
