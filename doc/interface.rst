@@ -427,7 +427,9 @@ late.
 
 More than LINK_LIMIT consecutive erased records (inserted by gaps or
 timeouts) is a link loss and raises patch lost (cause LINK). A NORMAL record
-resets the run.
+resets the run. When the run passes LINK_LIMIT partway through a gap fill,
+the rest of the fill is dropped, and GAP_ROUNDS counts the rounds up to and
+including the one that passed the limit.
 
 From enable until round 0 is in the queue, the stall reason is NO_LINK. When
 no record has been accepted or inserted START_TIMEOUT cycles after enable,
