@@ -76,6 +76,7 @@ module amb_detect
   logic                                                          take;
 
   // Geometry
+  logic          [      DIST_W-1:0]                              distance_r;
   logic          [       ANC_W-1:0]                              anc_count;
   logic          [      DATA_W-1:0]                              data_count;
   logic          [     MAX_ANC-1:0]                              anc_mask;
@@ -84,6 +85,7 @@ module amb_detect
   logic          [    MAX_DATA-1:0]                              col0_mask;
   logic          [     GROUP_W-1:0]                              group_r;
   logic          [     GROUP_W-1:0]                              group_nxt;
+  logic          [     GROUP_W-1:0]                              lookup_group;
   logic          [         ANC_W:0]                              group_end;
   logic                                                          group_last;
   logic          [PARITY_LANES-1:0][SPACE_SLOTS-1:0]             support_valid;
@@ -130,11 +132,21 @@ module amb_detect
   logic                                                          ready_r;
   logic                                                          ready_nxt;
 
+  // Copy the distance, which changes only while disabled, so the geometry tables start at a
+  // register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      distance_r <= DIST_W'(MAX_DISTANCE);
+    end else begin
+      distance_r <= i_distance;
+    end
+  end
+
   // Ancilla count and logical supports of the configured distance
   amb_geom #(
       .TYPE(TYPE)
   ) u_geom_shape (
-      .i_distance     (i_distance),
+      .i_distance     (distance_r),
       .i_anc          ('0),
       .o_anc_count    (anc_count),
       .o_data_count   (data_count),
@@ -163,25 +175,37 @@ module amb_detect
     end
   end
 
-  // Supports of the ancillas of one group
-  for (genvar lane = 0; lane < PARITY_LANES; lane++) begin : g_lane
-    logic [ANC_W-1:0] anc;
-    logic             anc_valid;
+  // Look up the plaquettes one cycle ahead of the group, which is 0 on entry to the parity pass
+  assign lookup_group = (state_r == STATE_IDLE) ? '0 : group_r + 1'b1;
 
-    assign anc = {group_r, LANE_W'(lane)};
+  // Supports of the ancillas of one group.
+  // The geometry table gives only the plaquette, and the corners are formed from the registered
+  // plaquette, to keep the table lookup and the corner arithmetic in separate cycles.
+  for (genvar lane = 0; lane < PARITY_LANES; lane++) begin : g_lane
+    logic [      ANC_W-1:0]             anc;
+    logic                               anc_valid;
+    logic [     DIST_W-1:0]             plaq_row;
+    logic [     DIST_W-1:0]             plaq_col;
+    logic                               anc_valid_r;
+    logic [     DIST_W-1:0]             plaq_row_r;
+    logic [     DIST_W-1:0]             plaq_col_r;
+    logic [SPACE_SLOTS-1:0]             table_valid;
+    logic [SPACE_SLOTS-1:0][DATA_W-1:0] table_support;
+
+    assign anc = {lookup_group, LANE_W'(lane)};
 
     amb_geom #(
         .TYPE(TYPE)
     ) u_geom (
-        .i_distance     (i_distance),
+        .i_distance     (distance_r),
         .i_anc          (anc),
         .o_anc_count    (),
         .o_data_count   (),
         .o_anc_valid    (anc_valid),
-        .o_plaq_row     (),
-        .o_plaq_col     (),
-        .o_support_valid(support_valid[lane]),
-        .o_support      (support[lane]),
+        .o_plaq_row     (plaq_row),
+        .o_plaq_col     (plaq_col),
+        .o_support_valid(table_valid),
+        .o_support      (table_support),
         .o_slot_exists  (),
         .o_slot_anc     (),
         .o_slot_data    (),
@@ -193,14 +217,55 @@ module amb_detect
         .o_col0_mask    ()
     );
 
+    always_ff @(posedge i_clk) begin
+      anc_valid_r <= anc_valid;
+      plaq_row_r  <= plaq_row;
+      plaq_col_r  <= plaq_col;
+    end
+
+    // Form the data qubit at each corner that lies on the grid
+    always_comb begin
+      for (int slot = 0; slot < SPACE_SLOTS; slot++) begin
+        logic [DIST_W:0] row;
+        logic [DIST_W:0] column;
+        row = {1'b0, plaq_row_r} + (DIST_W + 1)'(slot / 2);
+        column = {1'b0, plaq_col_r} + (DIST_W + 1)'(slot % 2);
+        support_valid[lane][slot] = anc_valid_r && row != '0 && column != '0
+            && row <= {1'b0, distance_r} && column <= {1'b0, distance_r};
+        support[lane][slot] = DATA_W'(row - 1'b1) * DATA_W'(distance_r) + DATA_W'(column - 1'b1);
+      end
+    end
+
 `ifndef SYNTHESIS
-    logic support_known;
+    logic                               support_known;
+    logic                               support_match;
+    logic [SPACE_SLOTS-1:0]             table_valid_r;
+    logic [SPACE_SLOTS-1:0][DATA_W-1:0] table_support_r;
 
     assign support_known = !$isunknown(support[lane]);
 
+    always_ff @(posedge i_clk) begin
+      table_valid_r   <= table_valid;
+      table_support_r <= table_support;
+    end
+
+    always_comb begin
+      support_match = (support_valid[lane] == table_valid_r);
+      for (int slot = 0; slot < SPACE_SLOTS; slot++) begin
+        if (table_valid_r[slot] && support[lane][slot] != table_support_r[slot]) begin
+          support_match = 1'b0;
+        end
+      end
+    end
+
+    a_support_table :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == STATE_PARITY |-> support_match)
+    else $error("corner qubits differ from the geometry table");
+
     a_support_known :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == STATE_PARITY && anc_valid |-> support_known)
+      state_r == STATE_PARITY && anc_valid_r |-> support_known)
     else $error("ancilla support is unknown");
 `endif
   end
@@ -210,7 +275,7 @@ module amb_detect
     anc_leak  = '0;
     anc_erase = '0;
     for (int k = 0; k < DISTANCES; k++) begin
-      if (i_distance == DIST_W'(distance_of(k))) begin
+      if (distance_r == DIST_W'(distance_of(k))) begin
         for (int a = 0; a < (distance_of(k) * distance_of(k) - 1) / 2; a++) begin
           anc_leak[a]  = i_rec.leak[flag_base(distance_of(k))+a];
           anc_erase[a] = i_rec.erase[flag_base(distance_of(k))+a];

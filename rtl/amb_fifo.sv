@@ -19,9 +19,11 @@ module amb_fifo #(
 );
 
   localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
+  localparam int unsigned SLOTS = 1 << PTR_W;
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
 
   logic [  WIDTH-1:0] store_r   [DEPTH];
+  logic [  WIDTH-1:0] read_slots[SLOTS];
   logic [  PTR_W-1:0] head_r;
   logic [  PTR_W-1:0] head_nxt;
   logic [  PTR_W-1:0] tail_r;
@@ -31,9 +33,18 @@ module amb_fifo #(
   logic               push;
   logic               pop;
 
+  // Pad the entries to a power of two, so the head never reads past them
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    if (slot < DEPTH) begin : g_entry
+      assign read_slots[slot] = store_r[slot];
+    end else begin : g_pad
+      assign read_slots[slot] = '0;
+    end
+  end
+
   assign o_ready = (count_r != FULL);
   assign o_valid = (count_r != '0);
-  assign o_data  = store_r[head_r];
+  assign o_data  = read_slots[head_r];
   assign o_count = count_r;
 
   assign push    = i_valid && o_ready;

@@ -49,6 +49,9 @@ module amb_ingest
   localparam int unsigned HISTORY = QUEUE_ROUNDS;
   localparam int unsigned HISTORY_W = QUEUE_ADDR_W;
   localparam logic [ROUND_W-1:0] HISTORY_SPAN = HISTORY;
+  localparam int unsigned EXPECTED_LOW_W = 4;
+  localparam int unsigned HALF_W = ROUND_W / 2;
+  localparam int unsigned EXPECTED_HIGH_W = ROUND_W - EXPECTED_LOW_W;
 
   // Header bits that may be set
   localparam int unsigned MAGIC_W = $bits(FRAME_MAGIC);
@@ -62,6 +65,32 @@ module amb_ingest
 
   function automatic int unsigned words_of(int unsigned bits);
     return (bits + WORD_W - 1) / WORD_W;
+  endfunction
+
+  // Order of the frame's round against an expected round
+  typedef struct packed {
+    logic               equal;
+    logic               ahead;
+    logic               recent;
+    logic [ROUND_W-1:0] ahead_by;
+  } order_t;
+
+  // Subtract in two halves, selecting the upper half by the lower half's borrow
+  function automatic order_t order_of(logic [ROUND_W-1:0] round, logic [ROUND_W-1:0] expected);
+    order_t            result;
+    logic   [HALF_W:0] low;
+    logic   [HALF_W:0] high;
+    logic   [HALF_W:0] high_borrowed;
+    logic              borrow;
+    low = {1'b0, round[HALF_W-1:0]} - {1'b0, expected[HALF_W-1:0]};
+    high = {1'b0, round[ROUND_W-1:HALF_W]} - {1'b0, expected[ROUND_W-1:HALF_W]};
+    high_borrowed = {1'b0, round[ROUND_W-1:HALF_W]} + {1'b1, ~expected[ROUND_W-1:HALF_W]};
+    borrow = low[HALF_W] ? high_borrowed[HALF_W] : high[HALF_W];
+    result.ahead_by = {low[HALF_W] ? high_borrowed[HALF_W-1:0] : high[HALF_W-1:0], low[HALF_W-1:0]};
+    result.equal = (round == expected);
+    result.ahead = !borrow && !result.equal;
+    result.recent = result.equal || (&result.ahead_by[ROUND_W-1:HISTORY_W]);
+    return result;
   endfunction
 
   typedef enum logic [2:0] {
@@ -108,6 +137,8 @@ module amb_ingest
   logic                                         pend_valid_nxt;
   logic       [        ROUND_W-1:0]             expected_r;
   logic       [        ROUND_W-1:0]             expected_nxt;
+  logic       [        ROUND_W-1:0]             expected_step;
+  logic       [EXPECTED_HIGH_W-1:0]             expected_high_plus_r;
   logic                                         started_r;
   logic                                         started_nxt;
   logic                                         final_done_r;
@@ -122,17 +153,25 @@ module amb_ingest
   logic       [        TIMER_W-1:0]             frame_age_nxt;
   logic                                         timeout_due_r;
   logic                                         timeout_due_nxt;
+  logic       [        TIMER_W-1:0]             timer_step;
+  logic       [        TIMER_W-1:0]             age_step;
+  logic                                         due_hold;
+  logic                                         due_frame;
+  logic                                         due_timeout;
+  logic                                         timer_running;
   logic       [START_TIMEOUT_W-1:0]             start_timer_r;
   logic       [START_TIMEOUT_W-1:0]             start_timer_nxt;
 
   // Classification of the pending frame
-  logic       [        ROUND_W-1:0]             ahead_by;
-  logic       [        ROUND_W-1:0]             behind_by;
   logic                                         round_equal;
   logic                                         round_ahead;
   logic                                         gap_fits;
   logic                                         round_recent;
   logic                                         round_filled;
+  order_t                                       order_same_r;
+  order_t                                       order_step_r;
+  order_t                                       order;
+  logic                                         stepped_r;
 
   // Record output
   logic                                         slot_free;
@@ -246,8 +285,10 @@ module amb_ingest
     end
   end
 
-  // Fold every word before the CRC word
-  assign crc_clear = beat && field_r == FIELD_HEADER;
+  // Fold every word before the CRC word.
+  // The CRC is held at its start value while the parser waits for a header, so that the stream's
+  // valid only enables the register and stays off the XOR tree.
+  assign crc_clear = (field_r == FIELD_HEADER);
   assign crc_valid = beat && field_r != FIELD_CRC && field_r != FIELD_DRAIN;
 
   amb_crc32 u_crc32 (
@@ -342,13 +383,42 @@ module amb_ingest
     end
   end
 
-  // Compare the pending round with the expected round
-  assign ahead_by     = round_r - expected_r;
-  assign behind_by    = expected_r - round_r;
-  assign round_equal  = (round_r == expected_r);
-  assign round_ahead  = (round_r > expected_r);
-  assign gap_fits     = (ahead_by <= ROUND_W'(i_link_limit));
-  assign round_recent = (behind_by <= HISTORY_SPAN);
+  // Step the expected round without a carry chain.
+  // The high part takes a registered increment, which is current because the low part needs
+  // 2^EXPECTED_LOW_W steps to carry again, also after a clear.
+  assign expected_step = {
+    (&expected_r[EXPECTED_LOW_W-1:0]) ? expected_high_plus_r : expected_r[ROUND_W-1:EXPECTED_LOW_W],
+    expected_r[EXPECTED_LOW_W-1:0] + 1'b1
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expected_high_plus_r <= EXPECTED_HIGH_W'(1);
+    end else begin
+      expected_high_plus_r <= expected_r[ROUND_W-1:EXPECTED_LOW_W] + 1'b1;
+    end
+  end
+
+  // Order the frame's round against both possible expected rounds of the next cycle.
+  // The round word is captured at least four cycles before the CRC word, so the order is current
+  // whenever a frame is pending. A frame is never pending in the cycle after a clear.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_same_r <= '0;
+      order_step_r <= '0;
+      stepped_r    <= 1'b0;
+    end else begin
+      order_same_r <= order_of(round_r, expected_r);
+      order_step_r <= order_of(round_r, expected_step);
+      stepped_r    <= emit;
+    end
+  end
+
+  assign order        = stepped_r ? order_step_r : order_same_r;
+  assign round_equal  = order.equal;
+  assign round_ahead  = order.ahead;
+  assign round_recent = order.recent;
+  assign gap_fits     = (order.ahead_by <= ROUND_W'(i_link_limit));
   assign round_filled = erased_map_r[round_r[HISTORY_W-1:0]];
 
   assign slot_free    = !rec_valid_r || i_rec_ready;
@@ -430,7 +500,7 @@ module amb_ingest
 
     // Advance the expected round
     if (emit) begin
-      expected_nxt = expected_r + 1'b1;
+      expected_nxt = expected_step;
       started_nxt  = 1'b1;
       if (emit_final) begin
         final_done_nxt = 1'b1;
@@ -445,13 +515,12 @@ module amb_ingest
       end
     end
 
-    // Give up when round 0 never comes
-    if (!started_r && !emit) begin
-      if (start_timer_r >= i_start_timeout) begin
-        lost_start = 1'b1;
-      end else begin
-        start_timer_nxt = start_timer_r + 1'b1;
-      end
+    // Give up when round 0 never comes.
+    // The timer also steps in the cycle of round 0 and of a loss, because it is only read before
+    // round 0 and is cleared when the experiment ends.
+    if (!started_r) begin
+      lost_start      = !emit && (start_timer_r >= i_start_timeout);
+      start_timer_nxt = start_timer_r + 1'b1;
     end
 
     if (lost_link || lost_start) begin
@@ -486,22 +555,41 @@ module amb_ingest
   // Time the rounds from the last word of the last frame taken, or from the nominal time of the
   // last timeout, so that a late insertion does not push the next one back
   always_comb begin
-    logic running_nxt;
     frame_age_nxt = frame_age_r + 1'b1;
     if (frame_end) begin
       frame_age_nxt = TIMER_W'(1);
     end
-    round_timer_nxt = round_timer_r + 1'b1;
+    round_timer_nxt = timer_step;
     if (emit_timeout) begin
-      round_timer_nxt = round_timer_r + 1'b1 - TIMER_W'(i_round_timeout);
+      round_timer_nxt = timer_step - TIMER_W'(i_round_timeout);
     end else if (emit) begin
-      round_timer_nxt = frame_age_r + 1'b1;
+      round_timer_nxt = age_step;
     end
-    running_nxt = active && !i_start && started_nxt && !final_done_nxt && !lost_link && !lost_start;
-    if (!running_nxt) begin
+    if (!timer_running) begin
       round_timer_nxt = '0;
     end
-    timeout_due_nxt = running_nxt && (round_timer_nxt >= TIMER_W'(i_round_timeout));
+  end
+
+  // Decide the next timeout for each way the timer can move, then pick one.
+  // After a timeout the timer holds step - T modulo 2^TIMER_W, which reaches T again when the step
+  // is below T (it wrapped) or at least 2T.
+  assign timer_step = round_timer_r + 1'b1;
+  assign age_step = frame_age_r + 1'b1;
+  assign due_hold = (timer_step >= TIMER_W'(i_round_timeout));
+  assign due_frame = (age_step >= TIMER_W'(i_round_timeout));
+  assign due_timeout   = (timer_step < TIMER_W'(i_round_timeout))
+      || ({1'b0, timer_step} >= {1'b0, i_round_timeout, 1'b0});
+  assign timer_running = active && !i_start && started_nxt && !final_done_nxt && !lost_link
+      && !lost_start;
+
+  always_comb begin
+    timeout_due_nxt = due_hold;
+    if (emit_timeout) begin
+      timeout_due_nxt = due_timeout;
+    end else if (emit) begin
+      timeout_due_nxt = due_frame;
+    end
+    timeout_due_nxt = timeout_due_nxt && timer_running;
   end
 
   // Load the output record
@@ -642,6 +730,23 @@ module amb_ingest
       expected_r
   ) + 1'b1)
   else $error("expected round did not step by one");
+
+  a_order_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pend_valid_r |-> round_equal == (round_r == expected_r) && round_ahead == (round_r > expected_r)
+      && round_recent == (expected_r - round_r <= HISTORY_SPAN)
+      && gap_fits == (round_r - expected_r <= ROUND_W'(i_link_limit)))
+  else $error("registered round order is stale");
+
+  a_expected_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    emit |-> expected_step == expected_r + 1'b1)
+  else $error("expected round stepped by a stale carry");
+
+  a_timeout_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    timeout_due_nxt == (timer_running && round_timer_nxt >= TIMER_W'(i_round_timeout)))
+  else $error("timeout decided apart from the timer");
 
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

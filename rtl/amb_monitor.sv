@@ -60,6 +60,10 @@ module amb_monitor
   // Throttle
   logic          [THROTTLE_LEVELS-1:0] depth_ask_r;
   logic          [THROTTLE_LEVELS-1:0] depth_ask_nxt;
+  logic          [      COMPARE_W-1:0] rate_margin;
+  logic          [      COMPARE_W-1:0] elapsed_margin;
+  logic                                rate_release;
+  logic                                elapsed_release;
   logic                                rate_ask_r;
   logic                                rate_ask_nxt;
   logic                                elapsed_ask_r;
@@ -150,22 +154,24 @@ module amb_monitor
     end
   end
 
+  // Measure the headroom below the window period.
+  // The release test avg + RATE_HYST < P is taken as P - avg > RATE_HYST, so the hysteresis input
+  // meets only a comparator. The difference is signed and cannot overflow.
+  assign rate_margin = COMPARE_W'(period_r) - COMPARE_W'(avg_r);
+  assign elapsed_margin = COMPARE_W'(period_r) - COMPARE_W'(elapsed_r);
+  assign rate_release = !rate_margin[COMPARE_W-1] && (rate_margin > COMPARE_W'(i_rate_hyst));
+  assign elapsed_release = !elapsed_margin[COMPARE_W-1]
+      && (elapsed_margin > COMPARE_W'(i_rate_hyst));
+
   // Compare throttle thresholds
   always_comb begin
     for (int level = 0; level < THROTTLE_LEVELS; level++) begin
       depth_ask_nxt[level] = hysteresis(depth_ask_r[level], i_depth >= i_throttle_rise[level],
                                         i_depth < i_throttle_release[level]);
     end
-    rate_ask_nxt = hysteresis(
-      rate_ask_r,
-      COMPARE_W'(avg_r) >= COMPARE_W'(period_r),
-      COMPARE_W'(avg_r) + COMPARE_W'(i_rate_hyst) < COMPARE_W'(period_r)
-    );
-    elapsed_ask_nxt = hysteresis(
-      elapsed_ask_r,
-      COMPARE_W'(elapsed_r) >= COMPARE_W'(period_r),
-      COMPARE_W'(elapsed_r) + COMPARE_W'(i_rate_hyst) < COMPARE_W'(period_r)
-    );
+    rate_ask_nxt = hysteresis(rate_ask_r, COMPARE_W'(avg_r) >= COMPARE_W'(period_r), rate_release);
+    elapsed_ask_nxt =
+        hysteresis(elapsed_ask_r, COMPARE_W'(elapsed_r) >= COMPARE_W'(period_r), elapsed_release);
   end
 
   // Pick the highest level asked

@@ -153,6 +153,7 @@ module amb_regs
   localparam int unsigned COUNT_FF_REQUESTS = 11;
   localparam int unsigned COUNTERS = 12;
   localparam int unsigned COUNT_INDEX_W = $clog2(COUNTERS);
+  localparam int unsigned COUNT_SLOTS = 1 << COUNT_INDEX_W;
 
   // Reset values
   localparam logic [DIST_W-1:0] RESET_DISTANCE = DIST_W'(MAX_DISTANCE);
@@ -265,6 +266,7 @@ module amb_regs
   // Counters
   logic   [       COUNTERS-1:0]                count_event;
   logic   [       COUNTERS-1:0][COUNTER_W-1:0] count;
+  logic   [    COUNT_SLOTS-1:0][COUNTER_W-1:0] count_slots;
 
   function automatic logic distance_valid(input logic [DIST_W-1:0] distance);
     return distance >= DIST_W'(MIN_DISTANCE) && distance <= DIST_W'(MAX_DISTANCE) && distance[0];
@@ -284,6 +286,9 @@ module amb_regs
   );
 
   assign access = req_sync && !req_seen_r;
+
+  // Pad the counters to a power of two, so the read index never runs past them
+  assign count_slots = (COUNT_SLOTS * COUNTER_W)'(count);
 
   // Decode the address
   // Address, data and strobes are read straight from the bridge registers without a
@@ -403,10 +408,8 @@ module amb_regs
       end
       default: begin
         mapped = counter_hit;
-        for (int index = 0; index < COUNTERS; index++) begin
-          if (counter_hit && counter_index == COUNT_INDEX_W'(index)) begin
-            read_value = count[index];
-          end
+        if (counter_hit) begin
+          read_value = count_slots[counter_index];
         end
         for (int level = 0; level < THROTTLE_LEVELS; level++) begin
           if (offset == ADDR_THROTTLE_1 + APB_ADDR_W'(level * REG_STRIDE)) begin

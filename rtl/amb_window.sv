@@ -70,6 +70,8 @@ module amb_window
   } send_state_e;
 
   localparam int unsigned ELAPSED_W = CYCLE_W + 1;
+  localparam int unsigned LOW_W = LAYER_W + 1;
+  localparam int unsigned HIGH_W = ROUND_W - LOW_W;
 
   window_state_e                 state_r;
   window_state_e                 state_nxt;
@@ -77,11 +79,14 @@ module amb_window
   send_state_e                   send_nxt;
 
   logic                          clear;
+  logic          [   DIST_W-1:0] distance_r;
+  basis_e                        init_basis_r;
   logic          [  LAYER_W-1:0] commit_layers;
   logic          [  LAYER_W-1:0] window_layers;
 
   logic          [  ROUND_W-1:0] head_round_r;
   logic          [  ROUND_W-1:0] head_round_nxt;
+  logic          [   HIGH_W-1:0] head_high_plus_r;
   logic                          first_window_r;
   logic                          first_window_nxt;
   logic          [  MAX_ANC-1:0] carry_x_r;
@@ -150,9 +155,21 @@ module amb_window
   logic                          idle_x;
   logic                          idle_z;
 
+  // Copy the configuration, which changes only while disabled, so the round arithmetic and the
+  // layer outputs start at registers. A window reads it two cycles after the start at the earliest.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      distance_r   <= DIST_W'(MAX_DISTANCE);
+      init_basis_r <= BASIS_Z;
+    end else begin
+      distance_r   <= i_distance;
+      init_basis_r <= i_init_basis;
+    end
+  end
+
   assign clear         = !i_run || i_start;
-  assign commit_layers = LAYER_W'(i_distance);
-  assign window_layers = {i_distance, 1'b0};
+  assign commit_layers = LAYER_W'(distance_r);
+  assign window_layers = {distance_r, 1'b0};
 
   // Layers from the queue
   amb_window_load u_load (
@@ -160,8 +177,8 @@ module amb_window
       .i_rst_n       (i_rst_n),
       .i_clear       (clear || state_r == WIN_OPEN),
       .i_enable      (state_r == WIN_LOAD),
-      .i_distance    (i_distance),
-      .i_init_basis  (i_init_basis),
+      .i_distance    (distance_r),
+      .i_init_basis  (init_basis_r),
       .i_first_window(first_window_r),
       .i_carry_x     (carry_x_r),
       .i_carry_z     (carry_z_r),
@@ -188,7 +205,7 @@ module amb_window
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (clear),
-      .i_distance    (i_distance),
+      .i_distance    (distance_r),
       .i_launch      (launch_r),
       .i_final_window(final_window),
       .i_collect     (state_r == WIN_DECODE && !done_x_r),
@@ -209,7 +226,7 @@ module amb_window
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_clear       (clear),
-      .i_distance    (i_distance),
+      .i_distance    (distance_r),
       .i_launch      (launch_r),
       .i_final_window(final_window),
       .i_collect     (state_r == WIN_DECODE && !done_z_r),
@@ -233,6 +250,24 @@ module amb_window
   assign commit = (state_r == WIN_DECODE) && done_x_r && done_z_r && !capped_r && !over_budget
       && (send_r == SEND_IDLE) && !clear;
   assign commit_count = final_window ? final_layer + 1'b1 : commit_layers;
+
+  // Add a layer count to the head round without a carry chain.
+  // The high part takes a registered increment, which is current because the head round changes
+  // only at a commit or a start, several cycles before the next commit.
+  function automatic logic [ROUND_W-1:0] head_plus(
+      logic [ROUND_W-1:0] head, logic [HIGH_W-1:0] head_high_plus, logic [LAYER_W-1:0] layers);
+    logic [LOW_W:0] low;
+    low = {1'b0, head[LOW_W-1:0]} + (LOW_W + 1)'(layers);
+    return {low[LOW_W] ? head_high_plus : head[ROUND_W-1:LOW_W], low[LOW_W-1:0]};
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_high_plus_r <= HIGH_W'(1);
+    end else begin
+      head_high_plus_r <= head_round_r[ROUND_W-1:LOW_W] + 1'b1;
+    end
+  end
 
   // Shape of each type's window
   function automatic window_shape_t shape_of(
@@ -287,7 +322,7 @@ module amb_window
           shape_x_nxt = shape_of(
             TYPE_X,
             first_window_r,
-            i_init_basis,
+            init_basis_r,
             final_window,
             final_layer,
             final_basis,
@@ -296,7 +331,7 @@ module amb_window
           shape_z_nxt = shape_of(
             TYPE_Z,
             first_window_r,
-            i_init_basis,
+            init_basis_r,
             final_window,
             final_layer,
             final_basis,
@@ -333,9 +368,9 @@ module amb_window
           release_nxt       = 1'b1;
           release_count_nxt = commit_count;
           window_commit_nxt = 1'b1;
-          commit_round_nxt  = head_round_r + ROUND_W'(commit_count) - 1'b1;
+          commit_round_nxt  = head_plus(head_round_r, head_high_plus_r, commit_count - 1'b1);
           commit_any_nxt    = 1'b1;
-          head_round_nxt    = head_round_r + ROUND_W'(commit_layers);
+          head_round_nxt    = head_plus(head_round_r, head_high_plus_r, commit_layers);
           first_window_nxt  = 1'b0;
           carry_x_nxt       = toggles_x;
           carry_z_nxt       = toggles_z;
@@ -433,7 +468,7 @@ module amb_window
           send_first_nxt  = head_round_r;
           send_count_nxt  = commit_count;
           send_final_nxt  = final_window;
-          final_round_nxt = head_round_r + ROUND_W'(final_layer);
+          final_round_nxt = head_plus(head_round_r, head_high_plus_r, final_layer);
           final_basis_nxt = final_basis;
           final_raw_nxt   = final_raw;
         end
@@ -538,6 +573,11 @@ module amb_window
   a_final_before_markers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) marker && send_final_r |-> final_valid_r)
   else $error("final record not sent ahead of the markers");
+
+  a_head_carry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    commit |-> head_high_plus_r == head_round_r[ROUND_W-1:LOW_W] + 1'b1)
+  else $error("head round carry is stale at the commit");
 
   a_release_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
