@@ -485,6 +485,53 @@ Backlog monitor
      - 
      - status registers
 
+Storage
+-------
+
+Every RAM is an amb_ram_1p or amb_ram_2p. Arrays of more than 4,096 bits are
+built from the kit's SRAM macros, and smaller ones from flops. Each decoder
+splits its per-node RAMs into four banks by the low two bits of the ancilla
+index, so that four lanes can reach four nodes in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Unit
+     - Contents
+     - Words x bits
+   * - Syndrome queue
+     - amb_synq
+     - queue records
+     - 256 x 606
+   * - Hot history
+     - amb_detect, each
+     - detection events of the last 256 rounds
+     - 256 x 60
+   * - Node store
+     - amb_graph, each
+     - window tag, defect, growth counts, weights and fused flags per slot
+     - 4 banks of 352
+   * - Root table
+     - amb_root, each
+     - window tag, parent, size, parity, capped flag
+     - 4 banks of 352, and B in flops
+   * - Forest
+     - amb_peel, each
+     - window tag, tree degree, XOR of tree slots, residual defect
+     - 4 banks of 352
+   * - Leaf queues
+     - amb_peel_lane, four per decoder
+     - leaves of one bank
+     - 352 x 15
+   * - Correction buffer
+     - amb_window_ring, each type
+     - corrections held until the window commits
+     - 1,408 x 14
+
+The window tags, the carried defects, the frontier bitmaps and the Pauli frame
+are flops.
+
 Registers and crossing
 ----------------------
 
