@@ -515,7 +515,7 @@ index, so that four lanes can reach four nodes in one cycle.
    * - Root table
      - amb_root, each
      - window tag, parent, size, parity, capped flag
-     - 4 banks of 352, and B in flops
+     - 4 banks of 352 (B is always a root and is not stored)
    * - Forest
      - amb_peel, each
      - window tag, tree degree, XOR of tree slots, residual defect
