@@ -2,6 +2,11 @@
 amb_graph.sv
 amb_grow_iter.sv
 amb_grow.sv
+amb_root_query.sv
+amb_root_resolve.sv
 amb_root.sv
+amb_peel_lane.sv
+amb_peel_corr.sv
+amb_peel_scan.sv
 amb_peel.sv
 amb_decoder.sv

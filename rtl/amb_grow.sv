@@ -58,23 +58,11 @@ module amb_grow
   localparam int unsigned READS = SLOT_COUNT + 1;
   localparam int unsigned OWN = SLOT_COUNT;
   localparam int unsigned REPORTS = LANES * SLOT_COUNT;
+  localparam int unsigned REQS = LANES * (READS + 1);
   localparam int unsigned GROUP_COUNT_W = 16;
   localparam int unsigned BANK_W = 2;
   localparam int unsigned FUSED_LSB = 0;
   localparam int unsigned COUNT_LSB = SLOT_COUNT;
-
-  // Count one more use of a bank port
-  function automatic logic [BANKS-1:0][1:0] count_use(logic [BANKS-1:0][1:0] used,
-                                                      logic [BANK_W-1:0] bank);
-    logic [BANKS-1:0][1:0] result;
-    result = used;
-    for (int b = 0; b < BANKS; b++) begin
-      if (BANK_W'(b) == bank) begin
-        result[b] = used[b] + 1'b1;
-      end
-    end
-    return result;
-  endfunction
 
   typedef enum logic [2:0] {
     PHASE_IDLE  = 3'd0,
@@ -109,6 +97,13 @@ module amb_grow
   logic          [   MAX_LAYERS-1:0][      ANC_SLOTS-1:0]              anchor_r;
   logic          [   MAX_LAYERS-1:0][      ANC_SLOTS-1:0]              scan_rows;
   logic          [    ANC_SLOTS-1:0]                                   anc_mask;
+  logic          [    ANC_SLOTS-1:0]                                   front_same;
+  logic          [    ANC_SLOTS-1:0]                                   front_down;
+  logic          [    ANC_SLOTS-1:0]                                   front_up;
+  logic          [    ANC_SLOTS-1:0]                                   cand_set_same;
+  logic          [    ANC_SLOTS-1:0]                                   cand_clear_same;
+  logic          [    ANC_SLOTS-1:0]                                   cand_set_down;
+  logic          [    ANC_SLOTS-1:0]                                   cand_set_up;
   logic          [        ANC_W-1:0]                                   anc_count;
 
   // Scan output
@@ -149,6 +144,12 @@ module amb_grow
   logic          [        LANES-1:0][          READS-1:0]              read_grant;
   logic          [        LANES-1:0][          READS-1:0][ BANK_W-1:0] read_grant_bank;
   logic          [        LANES-1:0][          READS-1:0]              read_grant_port;
+  logic          [         REQS-1:0]                                   alloc_req;
+  logic          [         REQS-1:0][         BANK_W-1:0]              alloc_bank;
+  logic          [         REQS-1:0][    BANK_ADDR_W-1:0]              alloc_word;
+  logic          [         REQS-1:0][                1:0]              alloc_rank;
+  logic          [         REQS-1:0]                                   alloc_grant;
+  logic          [         REQS-1:0]                                   alloc_port;
   logic                                                                read_complete;
   logic                                                                read_advance;
   logic                                                                read_load;
@@ -258,6 +259,24 @@ module amb_grow
   end
 
   // Far end of every slot of the scanned nodes
+  // Select the frontier rows around the scanned row
+  always_comb begin
+    front_same = '0;
+    front_down = '0;
+    front_up   = '0;
+    for (int r = 0; r < MAX_LAYERS; r++) begin
+      if (int'(scan_row) == r) begin
+        front_same = front_r[r];
+      end
+      if (int'(scan_row) == r + 1) begin
+        front_down = front_r[r];
+      end
+      if (int'(scan_row) + 1 == r) begin
+        front_up = front_r[r];
+      end
+    end
+  end
+
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic [ANC_W-1:0] a;
@@ -266,7 +285,7 @@ module amb_grow
         slot_exists[lane][s]   = geom_exists[lane][s];
         slot_boundary[lane][s] = 1'b0;
         slot_node[lane][s]     = {scan_row, geom_anc[lane][s]};
-        slot_front[lane][s]    = front_r[scan_row][geom_anc[lane][s]];
+        slot_front[lane][s]    = front_same[geom_anc[lane][s]];
         slot_below[lane][s]    = geom_anc[lane][s] < a;
       end
       slot_exists[lane][SLOT_BOUND]   = geom_bound[lane];
@@ -281,7 +300,7 @@ module amb_grow
       if (scan_row > first_layer) begin
         slot_exists[lane][SLOT_DOWN]   = 1'b1;
         slot_boundary[lane][SLOT_DOWN] = 1'b0;
-        slot_front[lane][SLOT_DOWN]    = front_r[scan_row-LAYER_W'(1)][a];
+        slot_front[lane][SLOT_DOWN]    = front_down[a];
       end else begin
         slot_exists[lane][SLOT_DOWN]   = shape_r.bottom_open;
         slot_boundary[lane][SLOT_DOWN] = 1'b1;
@@ -294,7 +313,7 @@ module amb_grow
       if (scan_row < top_layer) begin
         slot_exists[lane][SLOT_UP]   = 1'b1;
         slot_boundary[lane][SLOT_UP] = 1'b0;
-        slot_front[lane][SLOT_UP]    = front_r[scan_row+LAYER_W'(1)][a];
+        slot_front[lane][SLOT_UP]    = front_up[a];
       end else begin
         slot_exists[lane][SLOT_UP]   = shape_r.top_open;
         slot_boundary[lane][SLOT_UP] = 1'b1;
@@ -316,42 +335,92 @@ module amb_grow
       : (phase_r == PHASE_ZERO || phase_r == PHASE_GROW) && (!read_valid_r || read_advance));
   assign read_load = scan_take && (phase_r != PHASE_QUERY);
 
-  // Allocate the bank ports: own writes first, then reads in lane and slot order
-  always_comb begin
-    logic [ BANKS-1:0][1:0] used;
-    logic [BANK_W-1:0]      bank;
-    o_acc_en        = '0;
-    o_acc_we        = '0;
-    o_acc_word      = '0;
-    o_acc_wdata     = '0;
-    write_grant     = '0;
-    read_grant      = '0;
-    read_grant_bank = '0;
-    read_grant_port = '0;
-    used            = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      bank = post_node_r[lane][BANK_W-1:0];
-      if (post_valid_r && post_write_r[lane] && used[bank] < 2'(PORTS)) begin
-        o_acc_en[bank][used[bank][0]]    = 1'b1;
-        o_acc_we[bank][used[bank][0]]    = 1'b1;
-        o_acc_word[bank][used[bank][0]]  = BANK_ADDR_W'(post_node_r[lane] >> BANK_W);
-        o_acc_wdata[bank][used[bank][0]] = post_entry_r[lane];
-        write_grant[lane]                = 1'b1;
-        used                             = count_use(used, bank);
+  // Rank each request among the earlier ones on its bank, saturated at two
+  // A prefix scan keeps the port allocation a few gates deep for any number of requests.
+  function automatic logic [REQS-1:0][1:0] bank_rank(logic [REQS-1:0] req,
+                                                     logic [REQS-1:0][BANK_W-1:0] bank);
+    logic [REQS-1:0][1:0] rank;
+    logic [REQS-1:0][1:0] scan;
+    logic [REQS-1:0][1:0] step;
+    rank = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < REQS; i++) begin
+        scan[i] = {1'b0, req[i] && bank[i] == BANK_W'(b)};
       end
+      for (int span = 1; span < REQS; span = 2 * span) begin
+        step = scan;
+        for (int i = span; i < REQS; i++) begin
+          step[i][0] = scan[i][0] | scan[i-span][0];
+          step[i][1] = scan[i][1] | scan[i-span][1] | (scan[i][0] & scan[i-span][0]);
+        end
+        scan = step;
+      end
+      for (int i = 1; i < REQS; i++) begin
+        if (bank[i] == BANK_W'(b)) begin
+          rank[i] = scan[i-1];
+        end
+      end
+    end
+    return rank;
+  endfunction
+
+  // Collect the requests: own writes first, then reads in lane and slot order
+  always_comb begin
+    alloc_req  = '0;
+    alloc_bank = '0;
+    alloc_word = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      alloc_req[lane]  = post_valid_r && post_write_r[lane];
+      alloc_bank[lane] = post_node_r[lane][BANK_W-1:0];
+      alloc_word[lane] = BANK_ADDR_W'(post_node_r[lane] >> BANK_W);
     end
     for (int lane = 0; lane < LANES; lane++) begin
       for (int k = 0; k < READS; k++) begin
         logic [NODE_W-1:0] node;
-        node = (k == OWN) ? read_node_r[lane] : read_other_r[lane][k];
-        bank = node[BANK_W-1:0];
-        if (read_valid_r && read_need_r[lane][k] && used[bank] < 2'(PORTS)) begin
-          o_acc_en[bank][used[bank][0]]   = 1'b1;
-          o_acc_word[bank][used[bank][0]] = BANK_ADDR_W'(node >> BANK_W);
-          read_grant[lane][k]             = 1'b1;
-          read_grant_bank[lane][k]        = bank;
-          read_grant_port[lane][k]        = used[bank][0];
-          used                            = count_use(used, bank);
+        node                           = (k == OWN) ? read_node_r[lane] : read_other_r[lane][k];
+        alloc_req[LANES+lane*READS+k]  = read_valid_r && read_need_r[lane][k];
+        alloc_bank[LANES+lane*READS+k] = node[BANK_W-1:0];
+        alloc_word[LANES+lane*READS+k] = BANK_ADDR_W'(node >> BANK_W);
+      end
+    end
+  end
+
+  assign alloc_rank = bank_rank(alloc_req, alloc_bank);
+
+  always_comb begin
+    for (int i = 0; i < REQS; i++) begin
+      alloc_grant[i] = alloc_req[i] && !alloc_rank[i][1];
+      alloc_port[i]  = alloc_rank[i][0];
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      write_grant[lane] = alloc_grant[lane];
+      for (int k = 0; k < READS; k++) begin
+        read_grant[lane][k]      = alloc_grant[LANES+lane*READS+k];
+        read_grant_bank[lane][k] = alloc_bank[LANES+lane*READS+k];
+        read_grant_port[lane][k] = alloc_port[LANES+lane*READS+k];
+      end
+    end
+  end
+
+  // Drive the node store ports
+  always_comb begin
+    o_acc_en    = '0;
+    o_acc_we    = '0;
+    o_acc_word  = '0;
+    o_acc_wdata = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int i = 0; i < REQS; i++) begin
+          if (alloc_grant[i] && alloc_bank[i] == BANK_W'(b) && alloc_port[i] == p[0]) begin
+            o_acc_en[b][p]   = 1'b1;
+            o_acc_word[b][p] = o_acc_word[b][p] | alloc_word[i];
+          end
+        end
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (write_grant[lane] && alloc_bank[lane] == BANK_W'(b) && alloc_port[lane] == p[0]) begin
+            o_acc_we[b][p]    = 1'b1;
+            o_acc_wdata[b][p] = o_acc_wdata[b][p] | post_entry_r[lane];
+          end
         end
       end
     end
@@ -601,6 +670,46 @@ module amb_grow
     end
   end
 
+  // Collect the candidate changes of a finished group by row
+  // A settled node is cleared unless a later lane of the group fuses an edge to it, which keeps
+  // the order of the lane-by-lane updates.
+  always_comb begin
+    logic [ANC_SLOTS-1:0] own;
+    logic [ANC_SLOTS-1:0] lane_set;
+    logic [ANC_SLOTS-1:0] set_later;
+    cand_set_same   = '0;
+    cand_clear_same = '0;
+    cand_set_down   = '0;
+    cand_set_up     = '0;
+    set_later       = '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      own                               = '0;
+      own[read_node_r[lane][ANC_W-1:0]] = 1'b1;
+      lane_set                          = '0;
+      if (read_lane_r[lane]) begin
+        if (read_zero_r && new_report[lane] != '0) begin
+          cand_set_same = cand_set_same | own;
+        end
+        if (!read_zero_r && new_settled[lane]) begin
+          cand_clear_same = cand_clear_same | (own & ~set_later);
+        end
+        for (int s = 0; s < SPACE_SLOTS; s++) begin
+          if (new_report[lane][s] && !read_boundary_r[lane][s]) begin
+            lane_set[read_other_r[lane][s][ANC_W-1:0]] = 1'b1;
+          end
+        end
+        if (new_report[lane][SLOT_DOWN] && !read_boundary_r[lane][SLOT_DOWN]) begin
+          cand_set_down[read_node_r[lane][ANC_W-1:0]] = 1'b1;
+        end
+        if (new_report[lane][SLOT_UP] && !read_boundary_r[lane][SLOT_UP]) begin
+          cand_set_up[read_node_r[lane][ANC_W-1:0]] = 1'b1;
+        end
+      end
+      cand_set_same = cand_set_same | lane_set;
+      set_later     = set_later | lane_set;
+    end
+  end
+
   // Bitmaps
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -610,9 +719,6 @@ module amb_grow
       anchor_r <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
-        if (i_node_valid[b] && i_node_defect[b]) begin
-          cand_r[i_node_addr[b][NODE_W-1:ANC_W]][i_node_addr[b][ANC_W-1:0]] <= 1'b1;
-        end
         if (i_node_valid[b] && i_node_zero[b]) begin
           zero_r[i_node_addr[b][NODE_W-1:ANC_W]][i_node_addr[b][ANC_W-1:0]] <= 1'b1;
         end
@@ -631,30 +737,35 @@ module amb_grow
           end
         end
       end
-      // A node in the cluster of B never grows again
-      if (i_res_fire && phase_r == PHASE_QUERY) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (i_res_lane[lane] && i_res_query[lane] && i_res_root[lane] == BOUNDARY_NODE) begin
-            cand_r[i_res_node[lane][NODE_W-1:ANC_W]][i_res_node[lane][ANC_W-1:0]] <= 1'b0;
+      // Update the candidates row by row
+      for (int r = 0; r < MAX_LAYERS; r++) begin
+        logic [ANC_SLOTS-1:0] row;
+        row = cand_r[r];
+        for (int b = 0; b < BANKS; b++) begin
+          if (i_node_valid[b] && i_node_defect[b]
+              && i_node_addr[b][NODE_W-1:ANC_W] == LAYER_W'(r)) begin
+            row[i_node_addr[b][ANC_W-1:0]] = 1'b1;
           end
         end
-      end
-      if (read_advance) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (read_lane_r[lane]) begin
-            if (read_zero_r && new_report[lane] != '0) begin
-              cand_r[read_row_r][read_node_r[lane][ANC_W-1:0]] <= 1'b1;
-            end
-            if (!read_zero_r && new_settled[lane]) begin
-              cand_r[read_row_r][read_node_r[lane][ANC_W-1:0]] <= 1'b0;
-            end
-            for (int s = 0; s < SLOT_COUNT; s++) begin
-              if (new_report[lane][s] && !read_boundary_r[lane][s]) begin
-                cand_r[read_other_r[lane][s][NODE_W-1:ANC_W]][read_other_r[lane][s][ANC_W-1:0]] <= 1'b1;
-              end
+        // A node in the cluster of B never grows again
+        if (i_res_fire && phase_r == PHASE_QUERY) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (i_res_lane[lane] && i_res_query[lane] && i_res_root[lane] == BOUNDARY_NODE
+                && i_res_node[lane][NODE_W-1:ANC_W] == LAYER_W'(r)) begin
+              row[i_res_node[lane][ANC_W-1:0]] = 1'b0;
             end
           end
         end
+        if (read_advance && int'(read_row_r) == r) begin
+          row = (row | cand_set_same) & ~cand_clear_same;
+        end
+        if (read_advance && int'(read_row_r) == r + 1) begin
+          row = row | cand_set_down;
+        end
+        if (read_advance && int'(read_row_r) + 1 == r) begin
+          row = row | cand_set_up;
+        end
+        cand_r[r] <= row;
       end
     end
   end

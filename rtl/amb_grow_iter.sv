@@ -3,7 +3,8 @@
 module amb_grow_iter
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::LAYER_W, amb_pkg::ANC_W;
 #(
-    parameter int unsigned LANES = amb_pkg::LANES
+    parameter  int unsigned LANES  = amb_pkg::LANES,
+    localparam int unsigned RANK_W = $clog2(LANES + 1)
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -18,14 +19,15 @@ module amb_grow_iter
     output logic                                 o_busy
 );
 
-  logic                  starting_r;
-  logic                  active_r;
-  logic [   LAYER_W-1:0] row_r;
-  logic [ ANC_SLOTS-1:0] mask_r;
-  logic [ ANC_SLOTS-1:0] mask_left;
-  logic [MAX_LAYERS-1:0] row_busy;
-  logic [   LAYER_W-1:0] next_row;
-  logic                  next_found;
+  logic                              starting_r;
+  logic                              active_r;
+  logic [   LAYER_W-1:0]             row_r;
+  logic [ ANC_SLOTS-1:0]             mask_r;
+  logic [ ANC_SLOTS-1:0]             mask_left;
+  logic [ ANC_SLOTS-1:0][RANK_W-1:0] rank_below;
+  logic [MAX_LAYERS-1:0]             row_busy;
+  logic [   LAYER_W-1:0]             next_row;
+  logic                              next_found;
 
   // Rows with work after the current one
   always_comb begin
@@ -40,22 +42,43 @@ module amb_grow_iter
     end
   end
 
+  // Count the set bits below each slot, saturated at LANES
+  // A prefix count replaces LANES chained find-lowest-bit steps over the row.
+  always_comb begin
+    logic [ANC_SLOTS-1:0][RANK_W-1:0] count;
+    logic [ANC_SLOTS-1:0][RANK_W-1:0] step;
+    logic [     RANK_W:0]             sum;
+    for (int a = 0; a < ANC_SLOTS; a++) begin
+      count[a] = RANK_W'(mask_r[a]);
+    end
+    for (int span = 1; span < ANC_SLOTS; span = 2 * span) begin
+      step = count;
+      for (int a = span; a < ANC_SLOTS; a++) begin
+        sum     = {1'b0, count[a]} + {1'b0, count[a-span]};
+        step[a] = (sum > (RANK_W + 1)'(LANES)) ? RANK_W'(LANES) : sum[RANK_W-1:0];
+      end
+      count = step;
+    end
+    rank_below[0] = '0;
+    for (int a = 1; a < ANC_SLOTS; a++) begin
+      rank_below[a] = count[a-1];
+    end
+  end
+
   // Take the lowest set bits of the current row, one per lane
   always_comb begin
-    logic [ANC_SLOTS-1:0] mask;
-    mask   = mask_r;
-    o_lane = '0;
-    o_anc  = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int a = ANC_SLOTS - 1; a >= 0; a--) begin
-        if (mask[a]) begin
-          o_anc[lane] = ANC_W'(a);
+    o_lane    = '0;
+    o_anc     = '0;
+    mask_left = '0;
+    for (int a = 0; a < ANC_SLOTS; a++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (mask_r[a] && rank_below[a] == RANK_W'(lane)) begin
+          o_lane[lane] = 1'b1;
+          o_anc[lane]  = o_anc[lane] | ANC_W'(a);
         end
       end
-      o_lane[lane] = (mask != '0);
-      mask         = mask & (mask - 1'b1);
+      mask_left[a] = mask_r[a] && rank_below[a] == RANK_W'(LANES);
     end
-    mask_left = mask;
   end
 
   assign o_valid = active_r && (mask_r != '0);

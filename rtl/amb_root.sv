@@ -53,19 +53,9 @@ module amb_root
   localparam logic [ADDR_W-1:0] BOUNDARY = ADDR_W'(BOUNDARY_INDEX);
   localparam int unsigned ENDS = 2 * LANES;
   localparam int unsigned WRITES = 2 * LANES;
-
-  // Count one more use of a bank port
-  function automatic logic [BANKS-1:0][1:0] count_use(logic [BANKS-1:0][1:0] used,
-                                                      logic [BANK_W-1:0] bank);
-    logic [BANKS-1:0][1:0] result;
-    result = used;
-    for (int b = 0; b < BANKS; b++) begin
-      if (BANK_W'(b) == bank) begin
-        result[b] = used[b] + 1'b1;
-      end
-    end
-    return result;
-  endfunction
+  localparam int unsigned REQS = WRITES + 2 * ENDS;
+  localparam int unsigned READ_BASE = WRITES;
+  localparam int unsigned COMPRESS_BASE = WRITES + ENDS;
 
   typedef struct packed {
     logic [EPOCH_W-1:0] epoch;
@@ -83,13 +73,6 @@ module amb_root
     logic              parity;
     logic              capped;
   } root_t;
-
-  // One applied union, kept for the next two groups
-  typedef struct packed {
-    logic              valid;
-    logic [ADDR_W-1:0] loser;
-    root_t             winner;
-  } link_t;
 
   typedef struct packed {
     logic              valid;
@@ -124,107 +107,141 @@ module amb_root
     return entry;
   endfunction
 
-  // Move a root through one applied union
-  function automatic root_t follow(root_t root, link_t link);
-    root_t result;
-    result = root;
-    if (link.valid && root.addr == link.loser) begin
-      result = link.winner;
-    end else if (link.valid && root.addr == link.winner.addr) begin
-      result = link.winner;
-    end
-    return result;
-  endfunction
-
   // RAM ports
-  logic       [      BANKS-1:0][  PORTS-1:0]                  ram_en;
-  logic       [      BANKS-1:0][  PORTS-1:0]                  ram_we;
-  logic       [      BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] ram_addr;
-  logic       [      BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] ram_wdata;
-  logic       [      BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] ram_rdata;
+  logic       [      BANKS-1:0][      PORTS-1:0]                  ram_en;
+  logic       [      BANKS-1:0][      PORTS-1:0]                  ram_we;
+  logic       [      BANKS-1:0][      PORTS-1:0][BANK_ADDR_W-1:0] ram_addr;
+  logic       [      BANKS-1:0][      PORTS-1:0][    ENTRY_W-1:0] ram_wdata;
+  logic       [      BANKS-1:0][      PORTS-1:0][    ENTRY_W-1:0] ram_rdata;
 
   // Find stage
-  logic                                                       find_valid_r;
-  logic       [      LANES-1:0]                               find_lane_r;
-  logic       [      LANES-1:0]                               find_query_r;
-  logic       [      LANES-1:0][ ADDR_W-1:0]                  find_node_r;
-  logic       [      LANES-1:0][ ADDR_W-1:0]                  find_other_r;
-  logic       [      LANES-1:0][ SLOT_W-1:0]                  find_slot_r;
-  end_state_e [       ENDS-1:0]                               end_state_r;
-  end_state_e [       ENDS-1:0]                               end_state_nxt;
-  logic       [       ENDS-1:0][ ADDR_W-1:0]                  end_ptr_r;
-  logic       [       ENDS-1:0][ ADDR_W-1:0]                  end_ptr_nxt;
-  logic       [       ENDS-1:0][ ADDR_W-1:0]                  end_start_r;
-  logic       [       ENDS-1:0]                               end_hop_r;
-  logic       [       ENDS-1:0]                               end_hop_nxt;
-  logic       [       ENDS-1:0]                               end_deep_r;
-  logic       [       ENDS-1:0]                               end_deep_nxt;
-  logic       [       ENDS-1:0][ BANK_W-1:0]                  end_bank_r;
-  logic       [       ENDS-1:0]                               end_port_r;
-  logic       [       ENDS-1:0][ BANK_W-1:0]                  end_bank_nxt;
-  logic       [       ENDS-1:0]                               end_port_nxt;
-  logic       [       ENDS-1:0][ENTRY_W-1:0]                  end_data_r;
-  root_t      [       ENDS-1:0]                               end_root_r;
-  root_t      [       ENDS-1:0]                               end_root_nxt;
-  root_t      [       ENDS-1:0]                               end_root_final;
-  entry_t     [       ENDS-1:0]                               end_entry;
-  logic       [       ENDS-1:0]                               end_found;
-  logic       [       ENDS-1:0]                               end_done;
-  logic       [       ENDS-1:0]                               end_wants_read;
-  logic       [       ENDS-1:0][ ADDR_W-1:0]                  end_read_addr;
-  logic       [       ENDS-1:0]                               end_read_grant;
-  logic       [       ENDS-1:0][ BANK_W-1:0]                  end_grant_bank;
-  logic       [       ENDS-1:0]                               end_grant_port;
-  logic       [       ENDS-1:0]                               compress_want;
-  logic                                                       find_complete;
-  logic                                                       find_handoff;
-  logic                                                       find_load;
+  logic                                                           find_valid_r;
+  logic       [      LANES-1:0]                                   find_lane_r;
+  logic       [      LANES-1:0]                                   find_query_r;
+  logic       [      LANES-1:0][     ADDR_W-1:0]                  find_node_r;
+  logic       [      LANES-1:0][     ADDR_W-1:0]                  find_other_r;
+  logic       [      LANES-1:0][     SLOT_W-1:0]                  find_slot_r;
+  end_state_e [       ENDS-1:0]                                   end_state_r;
+  end_state_e [       ENDS-1:0]                                   end_state_nxt;
+  logic       [       ENDS-1:0][     ADDR_W-1:0]                  end_ptr_r;
+  logic       [       ENDS-1:0][     ADDR_W-1:0]                  end_ptr_nxt;
+  logic       [       ENDS-1:0][     ADDR_W-1:0]                  end_start_r;
+  logic       [       ENDS-1:0]                                   end_hop_r;
+  logic       [       ENDS-1:0]                                   end_hop_nxt;
+  logic       [       ENDS-1:0]                                   end_deep_r;
+  logic       [       ENDS-1:0]                                   end_deep_nxt;
+  logic       [       ENDS-1:0][     BANK_W-1:0]                  end_bank_r;
+  logic       [       ENDS-1:0]                                   end_port_r;
+  logic       [       ENDS-1:0][     BANK_W-1:0]                  end_bank_nxt;
+  logic       [       ENDS-1:0]                                   end_port_nxt;
+  logic       [       ENDS-1:0][    ENTRY_W-1:0]                  end_data_r;
+  root_t      [       ENDS-1:0]                                   end_root_r;
+  root_t      [       ENDS-1:0]                                   end_root_nxt;
+  root_t      [       ENDS-1:0]                                   end_root_final;
+  entry_t     [       ENDS-1:0]                                   end_entry;
+  logic       [       ENDS-1:0]                                   end_found;
+  logic       [       ENDS-1:0]                                   end_done;
+  logic       [       ENDS-1:0]                                   end_wants_read;
+  logic       [       ENDS-1:0][     ADDR_W-1:0]                  end_read_addr;
+  logic       [       ENDS-1:0]                                   end_read_grant;
+  logic       [       ENDS-1:0][     BANK_W-1:0]                  end_grant_bank;
+  logic       [       ENDS-1:0]                                   end_grant_port;
+  logic       [       ENDS-1:0]                                   compress_want;
+  logic                                                           find_complete;
+  logic                                                           find_handoff;
+  logic                                                           find_load;
 
   // Resolve stage
-  logic                                                       resolve_valid_r;
-  logic       [      LANES-1:0]                               resolve_lane_r;
-  logic       [      LANES-1:0]                               resolve_query_r;
-  logic       [      LANES-1:0][ ADDR_W-1:0]                  resolve_node_r;
-  logic       [      LANES-1:0][ ADDR_W-1:0]                  resolve_other_r;
-  logic       [      LANES-1:0][ SLOT_W-1:0]                  resolve_slot_r;
-  root_t      [       ENDS-1:0]                               resolve_root_r;
-  logic                                                       resolve_fire;
-  link_t      [      LANES-1:0]                               link_new;
-  link_t      [      LANES-1:0]                               link_last_r;
-  link_t      [      LANES-1:0]                               link_older_r;
-  logic       [      LANES-1:0]                               lane_tree;
-  logic       [      LANES-1:0]                               lane_active;
-  logic       [      LANES-1:0]                               lane_capped_odd;
-  logic       [      LANES-1:0][ ADDR_W-1:0]                  lane_root;
-  write_t     [     WRITES-1:0]                               write_new;
+  logic                                                           resolve_valid_r;
+  logic       [      LANES-1:0]                                   resolve_lane_r;
+  logic       [      LANES-1:0]                                   resolve_query_r;
+  logic       [      LANES-1:0][     ADDR_W-1:0]                  resolve_node_r;
+  logic       [      LANES-1:0][     ADDR_W-1:0]                  resolve_other_r;
+  logic       [      LANES-1:0][     SLOT_W-1:0]                  resolve_slot_r;
+  root_t      [       ENDS-1:0]                                   resolve_root_r;
+  logic                                                           resolve_half_r;
+  logic                                                           resolve_first;
+  logic                                                           resolve_fire;
+  logic       [       ENDS-1:0][     ADDR_W-1:0]                  resolve_root_addr;
+  logic       [       ENDS-1:0][     ADDR_W-1:0]                  resolve_root_size;
+  logic       [       ENDS-1:0]                                   resolve_root_parity;
+  logic       [       ENDS-1:0]                                   resolve_root_capped;
+  logic       [     WRITES-1:0]                                   new_write_valid;
+  logic       [     WRITES-1:0][     ADDR_W-1:0]                  new_write_addr;
+  logic       [     WRITES-1:0][     ADDR_W-1:0]                  new_write_parent;
+  logic       [     WRITES-1:0][     ADDR_W-1:0]                  new_write_size;
+  logic       [     WRITES-1:0]                                   new_write_parity;
+  logic       [     WRITES-1:0]                                   new_write_capped;
+  logic       [      LANES-1:0]                                   lane_tree;
+  logic       [      LANES-1:0]                                   lane_active;
+  logic       [      LANES-1:0]                                   lane_capped_odd;
+  logic       [      LANES-1:0][     ADDR_W-1:0]                  lane_root;
+  write_t     [     WRITES-1:0]                                   write_new;
+
+  // Port allocation
+  logic       [       REQS-1:0]                                   alloc_req;
+  logic       [       REQS-1:0][     BANK_W-1:0]                  alloc_bank;
+  logic       [       REQS-1:0][BANK_ADDR_W-1:0]                  alloc_word;
+  logic       [       REQS-1:0][    ENTRY_W-1:0]                  alloc_data;
+  logic       [       REQS-1:0][            1:0]                  alloc_rank;
+  logic       [       REQS-1:0]                                   alloc_grant;
+  logic       [       REQS-1:0]                                   alloc_port;
+  logic       [       ENDS-1:0]                                   read_blocked;
+  logic       [       ENDS-1:0]                                   compress_blocked;
+  logic       [       ENDS-1:0]                                   compress_valid_r;
+  logic       [       ENDS-1:0][     ADDR_W-1:0]                  compress_addr_r;
+  logic       [       ENDS-1:0][     ADDR_W-1:0]                  compress_root_r;
 
   // Write buffer
-  write_t     [     WRITES-1:0]                               write_r;
-  logic       [     WRITES-1:0]                               write_grant;
-  logic                                                       write_empty;
+  write_t     [     WRITES-1:0]                                   write_r;
+  logic       [     WRITES-1:0]                                   write_grant;
+  logic                                                           write_empty;
+
+  // Query finds
+  logic                                                           req_query_group;
+  logic                                                           union_idle;
+  logic                                                           query_valid;
+  logic                                                           query_ready;
+  logic                                                           query_empty;
+  logic                                                           query_take;
+  entry_t     [      BANKS-1:0][      PORTS-1:0]                  ram_entry;
+  logic       [      BANKS-1:0][      PORTS-1:0]                  query_ram_en;
+  logic       [      BANKS-1:0][      PORTS-1:0][BANK_ADDR_W-1:0] query_ram_word;
+  logic       [      BANKS-1:0][      PORTS-1:0][    EPOCH_W-1:0] query_ram_epoch;
+  logic       [      BANKS-1:0][      PORTS-1:0][     ADDR_W-1:0] query_ram_parent;
+  logic       [      BANKS-1:0][      PORTS-1:0]                  query_ram_parity;
+  logic       [      BANKS-1:0][      PORTS-1:0]                  query_ram_capped;
+  logic                                                           query_res_valid;
+  logic       [      LANES-1:0]                                   query_res_lane;
+  logic       [      LANES-1:0][     ADDR_W-1:0]                  query_res_node;
+  logic       [      LANES-1:0][     ADDR_W-1:0]                  query_res_other;
+  logic       [      LANES-1:0][     SLOT_W-1:0]                  query_res_slot;
+  logic       [      LANES-1:0]                                   query_res_active;
+  logic       [      LANES-1:0]                                   query_res_capped_odd;
+  logic       [      LANES-1:0][     ADDR_W-1:0]                  query_res_root;
 
   // Result register
-  logic                                                       res_valid_r;
-  logic       [      LANES-1:0]                               res_lane_r;
-  logic       [      LANES-1:0]                               res_query_r;
-  logic       [      LANES-1:0]                               res_tree_r;
-  logic       [      LANES-1:0][ ADDR_W-1:0]                  res_node_r;
-  logic       [      LANES-1:0][ ADDR_W-1:0]                  res_other_r;
-  logic       [      LANES-1:0][ SLOT_W-1:0]                  res_slot_r;
-  logic       [      LANES-1:0]                               res_active_r;
-  logic       [      LANES-1:0]                               res_capped_odd_r;
-  logic       [      LANES-1:0][ ADDR_W-1:0]                  res_root_r;
+  logic                                                           res_valid_r;
+  logic       [      LANES-1:0]                                   res_lane_r;
+  logic       [      LANES-1:0]                                   res_query_r;
+  logic       [      LANES-1:0]                                   res_tree_r;
+  logic       [      LANES-1:0][     ADDR_W-1:0]                  res_node_r;
+  logic       [      LANES-1:0][     ADDR_W-1:0]                  res_other_r;
+  logic       [      LANES-1:0][     SLOT_W-1:0]                  res_slot_r;
+  logic       [      LANES-1:0]                                   res_active_r;
+  logic       [      LANES-1:0]                                   res_capped_odd_r;
+  logic       [      LANES-1:0][     ADDR_W-1:0]                  res_root_r;
 
   // Scrub pipeline
-  logic                                                       scrub_read_r;
-  logic                                                       scrub_check_r;
-  logic       [BANK_ADDR_W-1:0]                               scrub_word_read_r;
-  logic       [BANK_ADDR_W-1:0]                               scrub_word_check_r;
-  logic       [    EPOCH_W-1:0]                               scrub_epoch_read_r;
-  logic       [    EPOCH_W-1:0]                               scrub_epoch_check_r;
-  logic       [      BANKS-1:0][ENTRY_W-1:0]                  scrub_data_r;
-  entry_t     [      BANKS-1:0]                               scrub_entry;
-  logic                                                       maintenance;
+  logic                                                           scrub_read_r;
+  logic                                                           scrub_check_r;
+  logic       [BANK_ADDR_W-1:0]                                   scrub_word_read_r;
+  logic       [BANK_ADDR_W-1:0]                                   scrub_word_check_r;
+  logic       [    EPOCH_W-1:0]                                   scrub_epoch_read_r;
+  logic       [    EPOCH_W-1:0]                                   scrub_epoch_check_r;
+  logic       [      BANKS-1:0][    ENTRY_W-1:0]                  scrub_data_r;
+  entry_t     [      BANKS-1:0]                                   scrub_entry;
+  logic                                                           maintenance;
 
   // Banks
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
@@ -277,32 +294,119 @@ module amb_root
   end
 
   assign find_complete = find_valid_r && (&end_done);
-  assign find_handoff  = find_complete && (!resolve_valid_r || resolve_fire);
-  assign o_req_ready   = !find_valid_r || find_handoff;
-  assign find_load     = i_req_valid && o_req_ready;
+  assign find_handoff = find_complete && (!resolve_valid_r || resolve_fire);
 
-  // Allocate the bank ports: buffered writes, then reads, then compression
+  // Send groups of queries alone to the query finds, and only while no union is in flight
+  assign req_query_group = (i_req_lane & ~i_req_query) == '0;
+  assign union_idle = !find_valid_r && !resolve_valid_r && write_empty && compress_valid_r == '0;
+  assign query_valid = i_req_valid && req_query_group && union_idle;
+  assign o_req_ready = req_query_group ? (union_idle && query_ready)
+      : (query_empty && (!find_valid_r || find_handoff));
+  assign find_load = i_req_valid && o_req_ready && !req_query_group;
+
+  // Rank each request among the earlier ones on its bank, saturated at two
+  // A prefix scan keeps the port allocation a few gates deep for any number of requests.
+  function automatic logic [REQS-1:0][1:0] bank_rank(logic [REQS-1:0] req,
+                                                     logic [REQS-1:0][BANK_W-1:0] bank);
+    logic [REQS-1:0][1:0] rank;
+    logic [REQS-1:0][1:0] scan;
+    logic [REQS-1:0][1:0] step;
+    rank = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < REQS; i++) begin
+        scan[i] = {1'b0, req[i] && bank[i] == BANK_W'(b)};
+      end
+      for (int span = 1; span < REQS; span = 2 * span) begin
+        step = scan;
+        for (int i = span; i < REQS; i++) begin
+          step[i][0] = scan[i][0] | scan[i-span][0];
+          step[i][1] = scan[i][1] | scan[i-span][1] | (scan[i][0] & scan[i-span][0]);
+        end
+        scan = step;
+      end
+      for (int i = 1; i < REQS; i++) begin
+        if (bank[i] == BANK_W'(b)) begin
+          rank[i] = scan[i-1];
+        end
+      end
+    end
+    return rank;
+  endfunction
+
+  // Collect the requests: buffered writes, then reads, then compression
+  // A read or compression of a word with a buffered write waits, because a read and a write of
+  // one word in one cycle return unknown data and two writes are illegal.
   always_comb begin
-    logic [      BANKS-1:0][1:0] used;
-    logic [     BANK_W-1:0]      bank;
-    logic [BANK_ADDR_W-1:0]      word;
-    logic                        clash;
+    alloc_req  = '0;
+    alloc_bank = '0;
+    alloc_word = '0;
+    alloc_data = '0;
+    for (int w = 0; w < WRITES; w++) begin
+      alloc_req[w]  = write_r[w].valid;
+      alloc_bank[w] = write_r[w].addr[BANK_W-1:0];
+      alloc_word[w] = word_of(write_r[w].addr);
+      alloc_data[w] = write_r[w].data;
+    end
 
-    bank           = '0;
-    word           = '0;
-    clash          = 1'b0;
-    ram_en         = '0;
-    ram_we         = '0;
-    ram_addr       = '0;
-    ram_wdata      = '0;
-    write_grant    = '0;
-    end_read_grant = '0;
-    end_grant_bank = '0;
-    end_grant_port = '0;
-    used           = '0;
+    for (int e = 0; e < ENDS; e++) begin
+      read_blocked[e] = 1'b0;
+      for (int w = 0; w < WRITES; w++) begin
+        if (write_r[w].valid && write_r[w].addr == end_read_addr[e]) begin
+          read_blocked[e] = 1'b1;
+        end
+      end
+      alloc_req[READ_BASE+e]  = find_valid_r && end_wants_read[e] && !read_blocked[e];
+      alloc_bank[READ_BASE+e] = end_read_addr[e][BANK_W-1:0];
+      alloc_word[READ_BASE+e] = word_of(end_read_addr[e]);
+    end
+
+    for (int e = 0; e < ENDS; e++) begin
+      compress_blocked[e] = 1'b0;
+      for (int w = 0; w < WRITES; w++) begin
+        if (write_r[w].valid && write_r[w].addr == compress_addr_r[e]) begin
+          compress_blocked[e] = 1'b1;
+        end
+      end
+      for (int j = 0; j < ENDS; j++) begin
+        if (find_valid_r && end_wants_read[j] && end_read_addr[j] == compress_addr_r[e]) begin
+          compress_blocked[e] = 1'b1;
+        end
+        if (j < e && compress_valid_r[j] && compress_addr_r[j] == compress_addr_r[e]) begin
+          compress_blocked[e] = 1'b1;
+        end
+      end
+      alloc_req[COMPRESS_BASE+e]  = compress_valid_r[e] && !compress_blocked[e] && !i_flush;
+      alloc_bank[COMPRESS_BASE+e] = compress_addr_r[e][BANK_W-1:0];
+      alloc_word[COMPRESS_BASE+e] = word_of(compress_addr_r[e]);
+      alloc_data[COMPRESS_BASE+e] = default_entry(compress_root_r[e], i_epoch, 1'b0);
+    end
+  end
+
+  assign alloc_rank = bank_rank(alloc_req, alloc_bank);
+
+  always_comb begin
+    for (int i = 0; i < REQS; i++) begin
+      alloc_grant[i] = alloc_req[i] && !alloc_rank[i][1];
+      alloc_port[i]  = alloc_rank[i][0];
+    end
+    for (int w = 0; w < WRITES; w++) begin
+      write_grant[w] = alloc_grant[w] && !maintenance;
+    end
+    for (int e = 0; e < ENDS; e++) begin
+      end_read_grant[e] = alloc_grant[READ_BASE+e] && !maintenance;
+      end_grant_bank[e] = alloc_bank[READ_BASE+e];
+      end_grant_port[e] = alloc_port[READ_BASE+e];
+    end
+  end
+
+  // Drive the bank ports, maintenance alone while idle
+  always_comb begin
+    ram_en    = '0;
+    ram_we    = '0;
+    ram_addr  = '0;
+    ram_wdata = '0;
 
     if (maintenance) begin
-      // Clear pass, scrub and defect writes own the ports while idle
       for (int b = 0; b < BANKS; b++) begin
         if (i_clear_valid) begin
           ram_en[b] = '1;
@@ -331,54 +435,18 @@ module amb_root
         end
       end
     end else begin
-      for (int w = 0; w < WRITES; w++) begin
-        bank = write_r[w].addr[BANK_W-1:0];
-        if (write_r[w].valid && used[bank] < 2'(PORTS)) begin
-          ram_en[bank][used[bank][0]]    = 1'b1;
-          ram_we[bank][used[bank][0]]    = 1'b1;
-          ram_addr[bank][used[bank][0]]  = word_of(write_r[w].addr);
-          ram_wdata[bank][used[bank][0]] = write_r[w].data;
-          write_grant[w]                 = 1'b1;
-          used                           = count_use(used, bank);
-        end
-      end
-
-      // A read of a word written in the same cycle returns unknown data, so it waits
-      for (int e = 0; e < ENDS; e++) begin
-        bank  = end_read_addr[e][BANK_W-1:0];
-        word  = word_of(end_read_addr[e]);
-        clash = 1'b0;
+      for (int b = 0; b < BANKS; b++) begin
         for (int p = 0; p < PORTS; p++) begin
-          if (ram_en[bank][p] && ram_we[bank][p] && ram_addr[bank][p] == word) begin
-            clash = 1'b1;
+          ram_en[b][p]   = query_ram_en[b][p];
+          ram_addr[b][p] = query_ram_word[b][p];
+          for (int i = 0; i < REQS; i++) begin
+            if (alloc_grant[i] && alloc_bank[i] == BANK_W'(b) && alloc_port[i] == p[0]) begin
+              ram_en[b][p]    = 1'b1;
+              ram_we[b][p]    = ram_we[b][p] | (i < READ_BASE || i >= COMPRESS_BASE);
+              ram_addr[b][p]  = ram_addr[b][p] | alloc_word[i];
+              ram_wdata[b][p] = ram_wdata[b][p] | alloc_data[i];
+            end
           end
-        end
-        if (find_valid_r && end_wants_read[e] && !clash && used[bank] < 2'(PORTS)) begin
-          ram_en[bank][used[bank][0]]   = 1'b1;
-          ram_addr[bank][used[bank][0]] = word;
-          end_read_grant[e]             = 1'b1;
-          end_grant_bank[e]             = bank;
-          end_grant_port[e]             = used[bank][0];
-          used                          = count_use(used, bank);
-        end
-      end
-
-      // Compress the start of a deep path when a port is left over
-      for (int e = 0; e < ENDS; e++) begin
-        bank  = end_start_r[e][BANK_W-1:0];
-        word  = word_of(end_start_r[e]);
-        clash = 1'b0;
-        for (int p = 0; p < PORTS; p++) begin
-          if (ram_en[bank][p] && ram_addr[bank][p] == word) begin
-            clash = 1'b1;
-          end
-        end
-        if (find_valid_r && compress_want[e] && !clash && used[bank] < 2'(PORTS)) begin
-          ram_en[bank][used[bank][0]]    = 1'b1;
-          ram_we[bank][used[bank][0]]    = 1'b1;
-          ram_addr[bank][used[bank][0]]  = word;
-          ram_wdata[bank][used[bank][0]] = default_entry(end_root_final[e].addr, i_epoch, 1'b0);
-          used                           = count_use(used, bank);
         end
       end
     end
@@ -446,7 +514,8 @@ module amb_root
   // Find stage registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      find_valid_r <= 1'b0;
+      find_valid_r     <= 1'b0;
+      compress_valid_r <= '0;
       for (int e = 0; e < ENDS; e++) begin
         end_state_r[e] <= END_DONE;
       end
@@ -456,7 +525,18 @@ module amb_root
       end else if (find_handoff) begin
         find_valid_r <= 1'b0;
       end
-      end_state_r <= end_state_nxt;
+      end_state_r      <= end_state_nxt;
+      compress_valid_r <= compress_want & ~{ENDS{maintenance}};
+    end
+  end
+
+  // Compress a deep path in the next cycle, when the ports are free
+  // The root written may lose a union in the meantime, which only leaves the path one step
+  // longer, because the start node is no longer a root and no union writes it.
+  always_ff @(posedge i_clk) begin
+    compress_addr_r <= end_start_r;
+    for (int e = 0; e < ENDS; e++) begin
+      compress_root_r[e] <= end_root_final[e].addr;
     end
   end
 
@@ -485,113 +565,105 @@ module amb_root
     end
   end
 
-  // Resolve the group in lane order, after the unions of the two groups before it
-  always_comb begin
-    root_t              root_u;
-    root_t              root_v;
-    root_t              winner;
-    logic  [ADDR_W-1:0] loser;
-    logic  [ADDR_W-1:0] loser_size;
-    logic               loser_parity;
-    logic  [  ADDR_W:0] merged_size;
-    winner          = '0;
-    loser           = '0;
-    loser_size      = '0;
-    loser_parity    = 1'b0;
-    merged_size     = '0;
-    link_new        = '0;
-    lane_tree       = '0;
-    lane_active     = '0;
-    lane_capped_odd = '0;
-    lane_root       = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      root_u = resolve_root_r[2*lane];
-      root_v = resolve_root_r[2*lane+1];
-      for (int j = 0; j < LANES; j++) begin
-        root_u = follow(root_u, link_older_r[j]);
-        root_v = follow(root_v, link_older_r[j]);
-      end
-      for (int j = 0; j < LANES; j++) begin
-        root_u = follow(root_u, link_last_r[j]);
-        root_v = follow(root_v, link_last_r[j]);
-      end
-      for (int j = 0; j < LANES; j++) begin
-        if (j < lane) begin
-          root_u = follow(root_u, link_new[j]);
-          root_v = follow(root_v, link_new[j]);
-        end
-      end
+  // Query finds
+  assign ram_entry = ram_rdata;
 
-      lane_root[lane] = root_u.addr;
-      if (resolve_lane_r[lane] && resolve_query_r[lane]) begin
-        lane_active[lane]     = root_u.parity && !root_u.capped && (root_u.addr != BOUNDARY);
-        lane_capped_odd[lane] = root_u.parity && root_u.capped && (root_u.addr != BOUNDARY);
-      end else if (resolve_lane_r[lane] && root_u.addr != root_v.addr) begin
-        // B always wins, then the larger cluster, then the lower root address
-        if (root_v.addr == BOUNDARY || (root_u.addr != BOUNDARY
-            && (root_v.size > root_u.size
-                || (root_v.size == root_u.size && root_v.addr < root_u.addr)))) begin
-          winner       = root_v;
-          loser        = root_u.addr;
-          loser_size   = root_u.size;
-          loser_parity = root_u.parity;
-        end else begin
-          winner       = root_u;
-          loser        = root_v.addr;
-          loser_size   = root_v.size;
-          loser_parity = root_v.parity;
-        end
-        merged_size     = {1'b0, winner.size} + {1'b0, loser_size};
-        winner.size     = merged_size[ADDR_W] ? '1 : merged_size[ADDR_W-1:0];
-        winner.parity   = winner.parity ^ loser_parity;
-        winner.capped   = (winner.addr != BOUNDARY) && (winner.size > i_cluster_cap);
-        link_new[lane]  = '{valid: 1'b1, loser: loser, winner: winner};
-        lane_root[lane] = winner.addr;
-        lane_tree[lane] = 1'b1;
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        query_ram_epoch[b][p]  = ram_entry[b][p].epoch;
+        query_ram_parent[b][p] = ram_entry[b][p].parent;
+        query_ram_parity[b][p] = ram_entry[b][p].parity;
+        query_ram_capped[b][p] = ram_entry[b][p].capped;
       end
     end
   end
 
-  // Write each changed root once, the last lane that touches it wins
+  assign query_take = query_res_valid && !resolve_valid_r && (!res_valid_r || i_res_ready);
+
+  amb_root_query #(
+      .LANES      (LANES),
+      .ADDR_W     (ADDR_W),
+      .BOUNDARY   (BOUNDARY),
+      .BANK_ADDR_W(BANK_ADDR_W)
+  ) u_query (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush),
+      .i_epoch         (i_epoch),
+      .i_forget        (find_load || maintenance),
+      .i_req_valid     (query_valid),
+      .o_req_ready     (query_ready),
+      .i_req_lane      (i_req_lane),
+      .i_req_u         (i_req_u),
+      .i_req_v         (i_req_v),
+      .i_req_slot      (i_req_slot),
+      .o_ram_en        (query_ram_en),
+      .o_ram_word      (query_ram_word),
+      .i_ram_epoch     (query_ram_epoch),
+      .i_ram_parent    (query_ram_parent),
+      .i_ram_parity    (query_ram_parity),
+      .i_ram_capped    (query_ram_capped),
+      .o_res_valid     (query_res_valid),
+      .i_res_take      (query_take),
+      .o_res_lane      (query_res_lane),
+      .o_res_node      (query_res_node),
+      .o_res_other     (query_res_other),
+      .o_res_slot      (query_res_slot),
+      .o_res_active    (query_res_active),
+      .o_res_capped_odd(query_res_capped_odd),
+      .o_res_root      (query_res_root),
+      .o_empty         (query_empty)
+  );
+
+  amb_root_resolve #(
+      .LANES   (LANES),
+      .ADDR_W  (ADDR_W),
+      .BOUNDARY(BOUNDARY)
+  ) u_resolve (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_cluster_cap (i_cluster_cap),
+      .i_first       (resolve_first),
+      .i_fire        (resolve_fire),
+      .i_lane        (resolve_lane_r),
+      .i_query       (resolve_query_r),
+      .i_root_addr   (resolve_root_addr),
+      .i_root_size   (resolve_root_size),
+      .i_root_parity (resolve_root_parity),
+      .i_root_capped (resolve_root_capped),
+      .o_tree        (lane_tree),
+      .o_active      (lane_active),
+      .o_capped_odd  (lane_capped_odd),
+      .o_root        (lane_root),
+      .o_write_valid (new_write_valid),
+      .o_write_addr  (new_write_addr),
+      .o_write_parent(new_write_parent),
+      .o_write_size  (new_write_size),
+      .o_write_parity(new_write_parity),
+      .o_write_capped(new_write_capped)
+  );
+
   always_comb begin
-    write_new = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic later;
-      later = 1'b0;
-      if (link_new[lane].valid) begin
-        write_new[2*lane] = '{
-            valid: 1'b1,
-            addr: link_new[lane].loser,
-            data: '{
-                epoch: i_epoch,
-                parent: link_new[lane].winner.addr,
-                size: ADDR_W'(1),
-                parity: 1'b0,
-                capped: 1'b0
-            }
-        };
-        later = 1'b0;
-        for (int j = 0; j < LANES; j++) begin
-          if (j > lane && link_new[j].valid
-              && (link_new[j].winner.addr == link_new[lane].winner.addr
-                  || link_new[j].loser == link_new[lane].winner.addr)) begin
-            later = 1'b1;
-          end
-        end
-        if (!later && link_new[lane].winner.addr != BOUNDARY) begin
-          write_new[2*lane+1] = '{
-              valid: 1'b1,
-              addr: link_new[lane].winner.addr,
-              data: '{
-                  epoch: i_epoch,
-                  parent: link_new[lane].winner.addr,
-                  size: link_new[lane].winner.size,
-                  parity: link_new[lane].winner.parity,
-                  capped: link_new[lane].winner.capped
-              }
-          };
-        end
-      end
+    for (int e = 0; e < ENDS; e++) begin
+      resolve_root_addr[e]   = resolve_root_r[e].addr;
+      resolve_root_size[e]   = resolve_root_r[e].size;
+      resolve_root_parity[e] = resolve_root_r[e].parity;
+      resolve_root_capped[e] = resolve_root_r[e].capped;
+    end
+    for (int w = 0; w < WRITES; w++) begin
+      write_new[w] = '{
+          valid: new_write_valid[w],
+          addr: new_write_addr[w],
+          data: '{
+              epoch: i_epoch,
+              parent: new_write_parent[w],
+              size: new_write_size[w],
+              parity: new_write_parity[w],
+              capped: new_write_capped[w]
+          }
+      };
     end
   end
 
@@ -603,14 +675,15 @@ module amb_root
       end
     end
   end
-  assign resolve_fire = resolve_valid_r && write_empty && (!res_valid_r || i_res_ready);
+  assign resolve_first = resolve_valid_r && !resolve_half_r;
+  assign resolve_fire = resolve_valid_r && resolve_half_r && write_empty
+      && (!res_valid_r || i_res_ready);
 
   // Resolve, write buffer and result registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       resolve_valid_r <= 1'b0;
-      link_last_r     <= '0;
-      link_older_r    <= '0;
+      resolve_half_r  <= 1'b0;
       write_r         <= '0;
       res_valid_r     <= 1'b0;
     end else begin
@@ -620,10 +693,15 @@ module amb_root
         resolve_valid_r <= 1'b0;
       end
       if (resolve_fire) begin
-        link_last_r  <= link_new;
-        link_older_r <= link_last_r;
-        write_r      <= write_new;
-        res_valid_r  <= 1'b1;
+        resolve_half_r <= 1'b0;
+      end else if (resolve_first) begin
+        resolve_half_r <= 1'b1;
+      end
+      if (resolve_fire) begin
+        write_r     <= write_new;
+        res_valid_r <= 1'b1;
+      end else if (query_take) begin
+        res_valid_r <= 1'b1;
       end else begin
         for (int w = 0; w < WRITES; w++) begin
           if (write_grant[w]) begin
@@ -656,6 +734,16 @@ module amb_root
       res_active_r     <= lane_active;
       res_capped_odd_r <= lane_capped_odd;
       res_root_r       <= lane_root;
+    end else if (query_take) begin
+      res_lane_r       <= query_res_lane;
+      res_query_r      <= query_res_lane;
+      res_tree_r       <= '0;
+      res_node_r       <= query_res_node;
+      res_other_r      <= query_res_other;
+      res_slot_r       <= query_res_slot;
+      res_active_r     <= query_res_active;
+      res_capped_odd_r <= query_res_capped_odd;
+      res_root_r       <= query_res_root;
     end
   end
 
@@ -699,8 +787,8 @@ module amb_root
     end
   end
 
-  assign o_idle = !find_valid_r && !resolve_valid_r && write_empty && !res_valid_r
-      && !scrub_read_r && !scrub_check_r;
+  assign o_idle = !find_valid_r && !resolve_valid_r && write_empty && !res_valid_r && query_empty
+      && compress_valid_r == '0 && !scrub_read_r && !scrub_check_r;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -27,7 +27,7 @@ module amb_root_harness
 );
 
   localparam int unsigned ENTRIES = NODES + 1;
-  localparam int unsigned QUEUE = 4;
+  localparam int unsigned QUEUE = 8;
   localparam int unsigned SETUP_CYCLES = 2 + BANK_WORDS / 2;
   localparam int unsigned AGE_W = 6;
   localparam int unsigned PATIENCE = 24;
