@@ -2,11 +2,10 @@
 
 module amb_peel
   import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
-  import amb_pkg::DATA_W, amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_BOUND;
-  import amb_pkg::SLOT_DOWN, amb_pkg::SLOT_UP, amb_pkg::EPOCH_W, amb_pkg::MAX_LAYERS;
-  import amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT, amb_pkg::BOUNDARY_NODE;
-  import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t, amb_pkg::correction_t;
-  import amb_pkg::CORR_SPACE, amb_pkg::CORR_TIME;
+  import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_UP, amb_pkg::SLOT_DOWN;
+  import amb_pkg::EPOCH_W, amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT;
+  import amb_pkg::BOUNDARY_NODE, amb_pkg::stab_type_e, amb_pkg::TYPE_X;
+  import amb_pkg::window_shape_t, amb_pkg::correction_t;
 #(
     parameter  stab_type_e  TYPE        = TYPE_X,
     parameter  int unsigned LANES       = amb_pkg::LANES,
@@ -49,13 +48,12 @@ module amb_peel
 
   localparam int unsigned PORTS = 2;
   localparam int unsigned DEGREE_W = 3;
-  localparam int unsigned SCAN_LANES = 2;
-  localparam int unsigned QUEUE_WORDS = NODE_COUNT;
-  localparam int unsigned QUEUE_ADDR_W = $clog2(QUEUE_WORDS);
   localparam int unsigned TREE_FIFO_DEPTH = 4;
   localparam int unsigned CORR_FIFO_DEPTH = 4;
   localparam int unsigned BANK_W = 2;
   localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int unsigned READ_PORT = 1;
+  localparam int unsigned WRITE_PORT = 0;
 
   // Count one more use of a bank port
   function automatic logic [BANKS-1:0][1:0] count_use(logic [BANKS-1:0][1:0] used,
@@ -77,13 +75,6 @@ module amb_peel
     logic                defect;
   } forest_t;
   localparam int unsigned FOREST_W = $bits(forest_t);
-
-  typedef struct packed {
-    logic [NODE_W-1:0] node;
-    logic [SLOT_W-1:0] slot;
-    logic              defect;
-  } leaf_t;
-  localparam int unsigned LEAF_W = $bits(leaf_t);
 
   typedef struct packed {
     logic [NODE_W-1:0] node;
@@ -133,119 +124,114 @@ module amb_peel
     return result;
   endfunction
 
-  // Forest RAM ports
-  logic        [       BANKS-1:0][       PORTS-1:0]                  ram_en;
-  logic        [       BANKS-1:0][       PORTS-1:0]                  ram_we;
-  logic        [       BANKS-1:0][       PORTS-1:0][BANK_ADDR_W-1:0] ram_addr;
-  logic        [       BANKS-1:0][       PORTS-1:0][   FOREST_W-1:0] ram_wdata;
-  logic        [       BANKS-1:0][       PORTS-1:0][   FOREST_W-1:0] ram_rdata;
-  forest_t     [       BANKS-1:0][       PORTS-1:0]                  ram_entry;
+  function automatic logic [NODE_W-1:0] node_of(logic [LAYER_W-1:0] layer, logic [ANC_W-1:0] a);
+    return {layer, a};
+  endfunction
 
-  peel_phase_e                                                       phase_r;
-  logic                                                              leaf_fresh_r;
-  leaf_t                                                             leaf_hold_r;
-  logic        [     LAYER_W-1:0]                                    first_layer;
-  logic        [     LAYER_W-1:0]                                    top_layer;
-  logic        [  MAX_LAYERS-1:0][   ANC_SLOTS-1:0]                  member_r;
-  logic        [  MAX_LAYERS-1:0][   ANC_SLOTS-1:0]                  peeled_r;
+  // Forest RAM ports
+  logic        [      BANKS-1:0][    PORTS-1:0]                  ram_en;
+  logic        [      BANKS-1:0][    PORTS-1:0]                  ram_we;
+  logic        [      BANKS-1:0][    PORTS-1:0][BANK_ADDR_W-1:0] ram_addr;
+  logic        [      BANKS-1:0][    PORTS-1:0][   FOREST_W-1:0] ram_wdata;
+  logic        [      BANKS-1:0][    PORTS-1:0][   FOREST_W-1:0] ram_rdata;
+  forest_t     [      BANKS-1:0][    PORTS-1:0]                  ram_entry;
+
+  peel_phase_e                                                   phase_r;
+  logic        [    LAYER_W-1:0]                                 first_layer;
+  logic        [    LAYER_W-1:0]                                 top_layer;
+  logic                                                          top_open_r;
+  logic        [ MAX_LAYERS-1:0][ANC_SLOTS-1:0]                  leaf_map_r;
+  logic        [ MAX_LAYERS-1:0][ANC_SLOTS-1:0]                  peeled_r;
 
   // Tree edge FIFO and build pipeline
-  logic                                                              tree_fifo_valid;
-  logic                                                              tree_fifo_take;
-  logic        [       LANES-1:0]                                    tree_fifo_lane;
-  edge_t       [       LANES-1:0]                                    tree_fifo_edge;
-  edge_t       [       LANES-1:0]                                    tree_in;
-  logic        [       LANES-1:0]                                    tree_done_r;
-  logic        [       LANES-1:0]                                    tree_left;
-  logic        [      LANE_W-1:0]                                    tree_pick;
-  logic                                                              tree_pick_valid;
-  edge_t                                                             tree_picked;
-  logic        [             1:0]                                    build_grant_port;
-  logic                                                              peel_read;
-  logic                                                              peel_grant_port;
-  logic                                                              build_read;
-  logic                                                              build_wait_r;
-  logic                                                              build_modify_r;
-  edge_t                                                             build_edge_wait_r;
-  edge_t                                                             build_edge_modify_r;
-  logic        [             1:0][      BANK_W-1:0]                  build_bank_r;
-  logic        [             1:0]                                    build_port_r;
-  forest_t     [             1:0]                                    build_data_r;
-  update_t     [             1:0]                                    write_now;
-  update_t     [             1:0]                                    write_last_r;
-  update_t     [             1:0]                                    write_older_r;
-  update_t     [             3:0]                                    recent;
+  logic                                                          tree_fifo_valid;
+  logic                                                          tree_fifo_take;
+  logic        [      LANES-1:0]                                 tree_fifo_lane;
+  edge_t       [      LANES-1:0]                                 tree_fifo_edge;
+  edge_t       [      LANES-1:0]                                 tree_in;
+  logic        [      LANES-1:0]                                 tree_done_r;
+  logic        [      LANES-1:0]                                 tree_left;
+  logic        [     LANE_W-1:0]                                 tree_pick;
+  logic                                                          tree_pick_valid;
+  edge_t                                                         tree_picked;
+  logic        [            1:0]                                 build_grant_port;
+  logic                                                          build_read;
+  logic                                                          build_wait_r;
+  logic                                                          build_modify_r;
+  edge_t                                                         build_edge_wait_r;
+  edge_t                                                         build_edge_modify_r;
+  logic        [            1:0][   BANK_W-1:0]                  build_bank_r;
+  logic        [            1:0]                                 build_port_r;
+  forest_t     [            1:0]                                 build_data_r;
+  update_t     [            1:0]                                 build_write;
+  update_t     [            1:0]                                 build_last_r;
+  update_t     [            1:0]                                 build_older_r;
 
   // Scan
-  logic                                                              scan_start;
-  logic                                                              scan_valid;
-  logic        [     LAYER_W-1:0]                                    scan_row;
-  logic        [  SCAN_LANES-1:0]                                    scan_lane;
-  logic        [  SCAN_LANES-1:0][       ANC_W-1:0]                  scan_anc;
-  logic                                                              scan_busy;
-  logic                                                              scan_take;
-  logic                                                              scan_wait_r;
-  logic                                                              scan_check_r;
-  logic        [  SCAN_LANES-1:0]                                    scan_lane_wait_r;
-  logic        [  SCAN_LANES-1:0]                                    scan_lane_check_r;
-  logic        [  SCAN_LANES-1:0][      NODE_W-1:0]                  scan_node_wait_r;
-  logic        [  SCAN_LANES-1:0][      NODE_W-1:0]                  scan_node_check_r;
-  forest_t     [  SCAN_LANES-1:0]                                    scan_data_r;
+  logic                                                          scan_start;
+  logic        [      BANKS-1:0]                                 scan_busy;
+  logic        [      BANKS-1:0][    PORTS-1:0]                  scan_read_en;
+  logic        [      BANKS-1:0][    PORTS-1:0][BANK_ADDR_W-1:0] scan_read_word;
+  logic        [      BANKS-1:0][    PORTS-1:0]                  scan_read_leaf;
+  logic        [      BANKS-1:0][    PORTS-1:0][     SLOT_W-1:0] scan_read_slot;
+  logic        [      BANKS-1:0][    PORTS-1:0]                  scan_read_defect;
+  logic        [      BANKS-1:0][    PORTS-1:0]                  scan_push_valid;
+  logic        [      BANKS-1:0][    PORTS-1:0][     NODE_W-1:0] scan_push_node;
+  logic        [      BANKS-1:0][    PORTS-1:0][     SLOT_W-1:0] scan_push_slot;
+  logic        [      BANKS-1:0][    PORTS-1:0]                  scan_push_defect;
 
-  // Leaf queue
-  logic        [QUEUE_ADDR_W-1:0]                                    queue_head_r;
-  logic        [QUEUE_ADDR_W-1:0]                                    queue_tail_r;
-  logic        [  QUEUE_ADDR_W:0]                                    queue_count_r;
-  logic        [  SCAN_LANES-1:0]                                    push_valid;
-  leaf_t       [  SCAN_LANES-1:0]                                    push_leaf;
-  logic                                                              pop;
-  logic        [      LEAF_W-1:0]                                    queue_rdata;
-  logic        [       PORTS-1:0]                                    queue_en;
-  logic        [       PORTS-1:0]                                    queue_we;
-  logic        [       PORTS-1:0][QUEUE_ADDR_W-1:0]                  queue_addr;
-  logic        [       PORTS-1:0][      LEAF_W-1:0]                  queue_wdata;
+  // Leaf lanes, one per bank of the leaf
+  logic        [      BANKS-1:0][          1:0]                  push_valid;
+  logic        [      BANKS-1:0][          1:0][     NODE_W-1:0] push_node;
+  logic        [      BANKS-1:0][          1:0][     SLOT_W-1:0] push_slot;
+  logic        [      BANKS-1:0][          1:0]                  push_defect;
+  logic                                                          pop_enable;
+  logic        [      BANKS-1:0]                                 req_valid;
+  logic        [      BANKS-1:0]                                 req_take;
+  logic        [      BANKS-1:0][   NODE_W-1:0]                  req_node;
+  logic        [      BANKS-1:0][   SLOT_W-1:0]                  req_slot;
+  logic        [      BANKS-1:0]                                 req_defect;
+  logic        [      BANKS-1:0][   NODE_W-1:0]                  req_other;
+  correction_t [      BANKS-1:0]                                 req_corr;
+  logic        [      BANKS-1:0]                                 req_anchor;
+  logic        [      BANKS-1:0]                                 lane_empty;
 
-  // Peel pipeline
-  logic                                                              leaf_valid_r;
-  leaf_t                                                             leaf;
-  logic                                                              leaf_live;
-  logic                                                              leaf_blocked;
-  logic                                                              leaf_take;
-  logic        [      NODE_W-1:0]                                    leaf_other;
-  logic                                                              leaf_to_boundary;
-  correction_t                                                       leaf_corr;
-  logic                                                              peel_wait_r;
-  logic                                                              peel_modify_r;
-  logic        [      SLOT_W-1:0]                                    peel_slot_wait_r;
-  logic                                                              peel_defect_wait_r;
-  logic                                                              top_open_r;
-  logic        [      SLOT_W-1:0]                                    peel_slot_modify_r;
-  logic                                                              peel_defect_modify_r;
-  logic        [      NODE_W-1:0]                                    peel_other_wait_r;
-  logic        [      NODE_W-1:0]                                    peel_other_modify_r;
-  logic        [      BANK_W-1:0]                                    peel_bank_r;
-  logic                                                              peel_port_r;
-  forest_t                                                           peel_data_r;
-  forest_t                                                           peel_new;
+  // Peel arbitration
+  logic        [      BANKS-1:0]                                 req_live;
+  logic        [      BANKS-1:0]                                 req_blocked;
+  logic        [      BANKS-1:0]                                 req_boundary;
+  logic        [      BANKS-1:0]                                 read_found;
+  logic        [      BANKS-1:0][   BANK_W-1:0]                  read_lane;
+  logic        [      BANKS-1:0]                                 read_grant;
 
-  // Geometry of the leaf
-  logic        [ SPACE_SLOTS-1:0][       ANC_W-1:0]                  geom_anc;
-  logic        [ SPACE_SLOTS-1:0][      DATA_W-1:0]                  geom_data;
-  logic        [      DATA_W-1:0]                                    geom_canon;
+  // Peel pipeline, one per bank of the far end
+  logic        [      BANKS-1:0]                                 wait_valid_r;
+  logic        [      BANKS-1:0][   NODE_W-1:0]                  wait_other_r;
+  logic        [      BANKS-1:0][   SLOT_W-1:0]                  wait_slot_r;
+  logic        [      BANKS-1:0]                                 wait_defect_r;
+  logic        [      BANKS-1:0]                                 modify_valid_r;
+  logic        [      BANKS-1:0][   NODE_W-1:0]                  modify_other_r;
+  logic        [      BANKS-1:0][   SLOT_W-1:0]                  modify_slot_r;
+  logic        [      BANKS-1:0]                                 modify_defect_r;
+  forest_t     [      BANKS-1:0]                                 modify_data_r;
+  forest_t     [      BANKS-1:0]                                 peel_new;
+  update_t     [      BANKS-1:0]                                 peel_write;
+  update_t     [      BANKS-1:0]                                 peel_last_r;
+  update_t     [      BANKS-1:0]                                 peel_older_r;
 
   // Scrub pipeline
-  logic                                                              scrub_read_r;
-  logic                                                              scrub_check_r;
-  logic        [ BANK_ADDR_W-1:0]                                    scrub_word_read_r;
-  logic        [ BANK_ADDR_W-1:0]                                    scrub_word_check_r;
-  logic        [     EPOCH_W-1:0]                                    scrub_epoch_read_r;
-  logic        [     EPOCH_W-1:0]                                    scrub_epoch_check_r;
-  forest_t     [       BANKS-1:0]                                    scrub_entry_r;
+  logic                                                          scrub_read_r;
+  logic                                                          scrub_check_r;
+  logic        [BANK_ADDR_W-1:0]                                 scrub_word_read_r;
+  logic        [BANK_ADDR_W-1:0]                                 scrub_word_check_r;
+  logic        [    EPOCH_W-1:0]                                 scrub_epoch_read_r;
+  logic        [    EPOCH_W-1:0]                                 scrub_epoch_check_r;
+  forest_t     [      BANKS-1:0]                                 scrub_entry_r;
 
   // Corrections
-  logic                                                              corr_push;
-  logic                                                              corr_ready;
-  logic                                                              corr_fifo_valid;
+  logic        [      BANKS-1:0]                                 corr_push;
+  logic        [      BANKS-1:0]                                 corr_ready;
+  logic                                                          corr_busy;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     amb_ram_2p #(
@@ -266,49 +252,54 @@ module amb_peel
         .i_b_wmask({FOREST_W{1'b1}}),
         .o_b_rdata(ram_rdata[bank][1])
     );
+
+    amb_peel_lane #(
+        .TYPE(TYPE)
+    ) u_lane (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_flush      (i_flush),
+        .i_distance   (i_distance),
+        .i_first_layer(first_layer),
+        .i_top_layer  (top_layer),
+        .i_anchor     (i_anchor),
+        .i_push_valid (push_valid[bank]),
+        .i_push_node  (push_node[bank]),
+        .i_push_slot  (push_slot[bank]),
+        .i_push_defect(push_defect[bank]),
+        .i_pop_enable (pop_enable),
+        .o_req_valid  (req_valid[bank]),
+        .i_req_take   (req_take[bank]),
+        .o_req_node   (req_node[bank]),
+        .o_req_slot   (req_slot[bank]),
+        .o_req_defect (req_defect[bank]),
+        .o_req_other  (req_other[bank]),
+        .o_req_corr   (req_corr[bank]),
+        .o_req_anchor (req_anchor[bank]),
+        .o_empty      (lane_empty[bank])
+    );
+
+    amb_peel_scan #(
+        .BANK(bank)
+    ) u_scan (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_flush      (i_flush),
+        .i_start      (scan_start),
+        .i_enable     (phase_r == PEEL_SCAN),
+        .i_leaves     (leaf_map_r),
+        .o_read_en    (scan_read_en[bank]),
+        .o_read_word  (scan_read_word[bank]),
+        .i_read_leaf  (scan_read_leaf[bank]),
+        .i_read_slot  (scan_read_slot[bank]),
+        .i_read_defect(scan_read_defect[bank]),
+        .o_push_valid (scan_push_valid[bank]),
+        .o_push_node  (scan_push_node[bank]),
+        .o_push_slot  (scan_push_slot[bank]),
+        .o_push_defect(scan_push_defect[bank]),
+        .o_busy       (scan_busy[bank])
+    );
   end
-
-  amb_ram_2p #(
-      .WORDS(QUEUE_WORDS),
-      .WIDTH(LEAF_W)
-  ) u_queue (
-      .i_clk    (i_clk),
-      .i_a_en   (queue_en[0]),
-      .i_a_we   (queue_we[0]),
-      .i_a_addr (queue_addr[0]),
-      .i_a_wdata(queue_wdata[0]),
-      .i_a_wmask({LEAF_W{1'b1}}),
-      .o_a_rdata(),
-      .i_b_en   (queue_en[1]),
-      .i_b_we   (queue_we[1]),
-      .i_b_addr (queue_addr[1]),
-      .i_b_wdata(queue_wdata[1]),
-      .i_b_wmask({LEAF_W{1'b1}}),
-      .o_b_rdata(queue_rdata)
-  );
-
-  amb_geom #(
-      .TYPE(TYPE)
-  ) u_geom (
-      .i_distance     (i_distance),
-      .i_anc          (leaf.node[ANC_W-1:0]),
-      .o_anc_count    (),
-      .o_data_count   (),
-      .o_anc_valid    (),
-      .o_plaq_row     (),
-      .o_plaq_col     (),
-      .o_support_valid(),
-      .o_support      (),
-      .o_slot_exists  (),
-      .o_slot_anc     (geom_anc),
-      .o_slot_data    (geom_data),
-      .o_bound_valid  (),
-      .o_bound_data   (),
-      .o_bound_exists (),
-      .o_bound_canon  (geom_canon),
-      .o_row0_mask    (),
-      .o_col0_mask    ()
-  );
 
   amb_fifo #(
       .WIDTH(LANES * (1 + $bits(edge_t))),
@@ -325,22 +316,21 @@ module amb_peel
       .o_count()
   );
 
-  amb_fifo #(
-      .WIDTH($bits(correction_t)),
+  amb_peel_corr #(
+      .LANES(BANKS),
       .DEPTH(CORR_FIFO_DEPTH)
-  ) u_corr_fifo (
+  ) u_corr (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n && !i_flush),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
       .i_valid(corr_push),
       .o_ready(corr_ready),
-      .i_data (leaf_corr),
-      .o_valid(corr_fifo_valid),
+      .i_corr (req_corr),
+      .o_valid(o_corr_valid),
       .i_ready(i_corr_ready),
-      .o_data (o_corr),
-      .o_count()
+      .o_corr (o_corr),
+      .o_busy (corr_busy)
   );
-
-  assign o_corr_valid = corr_fifo_valid;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -359,6 +349,9 @@ module amb_peel
         if (ram_entry[b][p].epoch != i_epoch) begin
           ram_entry[b][p] = default_forest(i_epoch, 1'b0);
         end
+        scan_read_leaf[b][p]   = (ram_entry[b][p].degree == DEGREE_W'(1));
+        scan_read_slot[b][p]   = ram_entry[b][p].slots;
+        scan_read_defect[b][p] = ram_entry[b][p].defect;
       end
     end
   end
@@ -378,16 +371,101 @@ module amb_peel
     end
   end
 
-  // Writes of the two cycles before a modify stage were not seen by its read
-  assign recent = {write_older_r, write_last_r};
+  // Pick the read of each bank from the requests alone, so that the address does not wait for
+  // the leaf checks. A candidate that then loses its checks leaves the port idle for a cycle.
+  always_comb begin
+    read_found = '0;
+    read_lane  = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int lane = BANKS - 1; lane >= 0; lane--) begin
+        if (req_valid[lane] && !req_boundary[lane] && req_other[lane][BANK_W-1:0] == BANK_W'(b)) begin
+          read_found[b] = 1'b1;
+          read_lane[b]  = BANK_W'(lane);
+        end
+      end
+    end
+  end
 
-  // Forest port use: build or peel writes, then reads
+  always_comb begin
+    for (int lane = 0; lane < BANKS; lane++) begin
+      req_boundary[lane] = (req_other[lane] == BOUNDARY_NODE);
+    end
+  end
+
+  // Check each leaf request
+  always_comb begin
+    for (int lane = 0; lane < BANKS; lane++) begin
+      logic [LAYER_W-1:0] layer;
+      logic [  ANC_W-1:0] a;
+      logic               granted;
+      layer = req_node[lane][NODE_W-1:ANC_W];
+      a = req_node[lane][ANC_W-1:0];
+      // The root of an odd capped cluster stays, as B does, so the cut side is the one without it
+      req_live[lane] = !peeled_r[layer][a] && !req_anchor[lane];
+
+      // A leaf whose own entry is still being updated by an earlier peel waits for that write
+      req_blocked[lane]  = (wait_valid_r[lane] && wait_other_r[lane] == req_node[lane])
+          || (modify_valid_r[lane] && modify_other_r[lane] == req_node[lane]);
+
+      // The two ends of a lone edge must not both peel it in one cycle
+      for (int other = 0; other < lane; other++) begin
+        if (req_valid[other] && req_other[other] == req_node[lane]) begin
+          req_blocked[lane] = 1'b1;
+        end
+      end
+
+      granted = req_boundary[lane] || (read_found[req_other[lane][BANK_W-1:0]]
+          && read_lane[req_other[lane][BANK_W-1:0]] == BANK_W'(lane));
+      req_take[lane] = req_valid[lane] && (!req_live[lane]
+          || (!req_blocked[lane] && (!req_defect[lane] || corr_ready[lane]) && granted));
+      corr_push[lane] = req_take[lane] && req_live[lane] && req_defect[lane];
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      read_grant[b] = read_found[b] && req_take[read_lane[b]] && req_live[read_lane[b]];
+    end
+  end
+
+  // Modify stage of a peel: the far end loses the edge and takes the defect
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      update_t [3:0] recent;
+      recent             = '0;
+      recent[1]          = peel_older_r[b];
+      recent[0]          = peel_last_r[b];
+      peel_new[b]        = newest(modify_other_r[b], modify_data_r[b], recent);
+      peel_new[b].epoch  = i_epoch;
+      peel_new[b].degree = peel_new[b].degree - 1'b1;
+      peel_new[b].slots  = peel_new[b].slots ^ opposite(modify_slot_r[b]);
+      peel_new[b].defect = peel_new[b].defect ^ modify_defect_r[b];
+      peel_write[b]      = '{valid: modify_valid_r[b], node: modify_other_r[b], data: peel_new[b]};
+    end
+  end
+
+  // Leaf pushes: the scan on both ports, peels on the first
+  always_comb begin
+    push_valid  = scan_push_valid;
+    push_node   = scan_push_node;
+    push_slot   = scan_push_slot;
+    push_defect = scan_push_defect;
+    for (int b = 0; b < BANKS; b++) begin
+      if (modify_valid_r[b] && peel_new[b].degree == DEGREE_W'(1)) begin
+        push_valid[b][0]  = 1'b1;
+        push_node[b][0]   = modify_other_r[b];
+        push_slot[b][0]   = peel_new[b].slots;
+        push_defect[b][0] = peel_new[b].defect;
+      end
+    end
+  end
+
+  assign pop_enable = (phase_r == PEEL_LEAVES);
+
+  // Forest port use: maintenance, build, scan, then peel on fixed ports
   always_comb begin
     logic    [ BANKS-1:0][1:0] used;
     logic    [BANK_W-1:0]      bank;
+    logic    [BANK_W-1:0]      other_bank;
     forest_t                   node_data;
     forest_t                   other_data;
-    logic    [BANK_W-1:0]      other_bank;
     bank             = '0;
     other_bank       = '0;
     node_data        = '0;
@@ -396,16 +474,9 @@ module amb_peel
     ram_we           = '0;
     ram_addr         = '0;
     ram_wdata        = '0;
-    write_now        = '0;
+    build_write      = '0;
     build_read       = 1'b0;
-    leaf_take        = 1'b0;
-    corr_push        = 1'b0;
-    push_valid       = '0;
-    push_leaf        = '0;
-    peel_new         = '0;
     build_grant_port = '0;
-    peel_read        = 1'b0;
-    peel_grant_port  = 1'b0;
     used             = '0;
 
     if (i_clear_valid) begin
@@ -435,48 +506,45 @@ module amb_peel
           ram_addr[b][1] = i_scrub_word;
         end
       end
+    end else if (phase_r == PEEL_LEAVES) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (peel_write[b].valid) begin
+          ram_en[b][WRITE_PORT]    = 1'b1;
+          ram_we[b][WRITE_PORT]    = 1'b1;
+          ram_addr[b][WRITE_PORT]  = BANK_ADDR_W'(peel_write[b].node >> BANK_W);
+          ram_wdata[b][WRITE_PORT] = peel_write[b].data;
+        end
+        if (read_found[b]) begin
+          ram_en[b][READ_PORT]   = 1'b1;
+          ram_addr[b][READ_PORT] = BANK_ADDR_W'(req_other[read_lane[b]] >> BANK_W);
+        end
+      end
     end else begin
       // Modify stage of a tree edge: both ends gain the edge
       if (build_modify_r) begin
-        node_data        = newest(build_edge_modify_r.node, build_data_r[0], recent);
-        node_data.epoch  = i_epoch;
+        node_data =
+            newest(build_edge_modify_r.node, build_data_r[0], {build_older_r, build_last_r});
+        node_data.epoch = i_epoch;
         node_data.degree = node_data.degree + 1'b1;
-        node_data.slots  = node_data.slots ^ build_edge_modify_r.slot;
-        write_now[0]     = '{valid: 1'b1, node: build_edge_modify_r.node, data: node_data};
+        node_data.slots = node_data.slots ^ build_edge_modify_r.slot;
+        build_write[0] = '{valid: 1'b1, node: build_edge_modify_r.node, data: node_data};
         if (build_edge_modify_r.other != BOUNDARY_NODE) begin
-          other_data        = newest(build_edge_modify_r.other, build_data_r[1], recent);
-          other_data.epoch  = i_epoch;
+          other_data =
+              newest(build_edge_modify_r.other, build_data_r[1], {build_older_r, build_last_r});
+          other_data.epoch = i_epoch;
           other_data.degree = other_data.degree + 1'b1;
-          other_data.slots  = other_data.slots ^ opposite(build_edge_modify_r.slot);
-          write_now[1]      = '{valid: 1'b1, node: build_edge_modify_r.other, data: other_data};
-        end
-      end
-
-      // Modify stage of a peel: the far end loses the edge and takes the defect
-      if (peel_modify_r && peel_other_modify_r != BOUNDARY_NODE) begin
-        peel_new        = newest(peel_other_modify_r, peel_data_r, recent);
-        peel_new.epoch  = i_epoch;
-        peel_new.degree = peel_new.degree - 1'b1;
-        peel_new.slots  = peel_new.slots ^ opposite(peel_slot_modify_r);
-        peel_new.defect = peel_new.defect ^ peel_defect_modify_r;
-        write_now[0]    = '{valid: 1'b1, node: peel_other_modify_r, data: peel_new};
-        if (peel_new.degree == DEGREE_W'(1)) begin
-          push_valid[0] = 1'b1;
-          push_leaf[0] = '{
-              node: peel_other_modify_r,
-              slot: peel_new.slots,
-              defect: peel_new.defect
-          };
+          other_data.slots = other_data.slots ^ opposite(build_edge_modify_r.slot);
+          build_write[1] = '{valid: 1'b1, node: build_edge_modify_r.other, data: other_data};
         end
       end
 
       for (int k = 0; k < 2; k++) begin
-        bank = write_now[k].node[BANK_W-1:0];
-        if (write_now[k].valid) begin
+        bank = build_write[k].node[BANK_W-1:0];
+        if (build_write[k].valid) begin
           ram_en[bank][used[bank][0]]    = 1'b1;
           ram_we[bank][used[bank][0]]    = 1'b1;
-          ram_addr[bank][used[bank][0]]  = BANK_ADDR_W'(write_now[k].node >> BANK_W);
-          ram_wdata[bank][used[bank][0]] = write_now[k].data;
+          ram_addr[bank][used[bank][0]]  = BANK_ADDR_W'(build_write[k].node >> BANK_W);
+          ram_wdata[bank][used[bank][0]] = build_write[k].data;
           used                           = count_use(used, bank);
         end
       end
@@ -507,63 +575,24 @@ module amb_peel
         end
       end
 
-      // Scan reads, two lanes always fit the two ports of a bank
-      if (phase_r == PEEL_SCAN && scan_valid) begin
-        for (int lane = 0; lane < SCAN_LANES; lane++) begin
-          bank = scan_anc[lane][BANK_W-1:0];
-          if (scan_lane[lane]) begin
-            ram_en[bank][used[bank][0]]   = 1'b1;
-            ram_addr[bank][used[bank][0]] = BANK_ADDR_W'({scan_row, scan_anc[lane]} >> BANK_W);
-            used                          = count_use(used, bank);
-          end
-        end
-      end
-
-      // Leaves found by the scan
-      if (scan_check_r) begin
-        for (int lane = 0; lane < SCAN_LANES; lane++) begin
-          if (scan_lane_check_r[lane] && scan_data_r[lane].degree == DEGREE_W'(1)) begin
-            push_valid[lane] = 1'b1;
-            push_leaf[lane] = '{
-                node: scan_node_check_r[lane],
-                slot: scan_data_r[lane].slots,
-                defect: scan_data_r[lane].defect
-            };
-          end
-        end
-      end
-
-      // Peel the leaf: emit its correction and read the far end
-      if (leaf_valid_r && !leaf_blocked) begin
-        bank = leaf_other[BANK_W-1:0];
-        if (!leaf_live) begin
-          leaf_take = 1'b1;
-        end else if ((!leaf.defect || corr_ready)
-                     && (leaf_to_boundary || used[bank] < 2'(PORTS))) begin
-          leaf_take = 1'b1;
-          corr_push = leaf.defect;
-          if (!leaf_to_boundary) begin
-            ram_en[bank][used[bank][0]]   = 1'b1;
-            ram_addr[bank][used[bank][0]] = BANK_ADDR_W'(leaf_other >> BANK_W);
-            peel_read                     = 1'b1;
-            peel_grant_port               = used[bank][0];
-            used                          = count_use(used, bank);
+      // Scan reads on both ports of each bank
+      for (int b = 0; b < BANKS; b++) begin
+        for (int p = 0; p < PORTS; p++) begin
+          if (scan_read_en[b][p]) begin
+            ram_en[b][p]   = 1'b1;
+            ram_addr[b][p] = scan_read_word[b][p];
           end
         end
       end
     end
   end
 
-  // Port of each read, for the data capture
+  // Port of each build read, for the data capture
   always_ff @(posedge i_clk) begin
     if (build_read) begin
       build_bank_r[0] <= tree_picked.node[BANK_W-1:0];
       build_bank_r[1] <= tree_picked.other[BANK_W-1:0];
       build_port_r    <= build_grant_port;
-    end
-    if (peel_read) begin
-      peel_bank_r <= leaf_other[BANK_W-1:0];
-      peel_port_r <= peel_grant_port;
     end
   end
 
@@ -573,13 +602,13 @@ module amb_peel
       build_wait_r   <= 1'b0;
       build_modify_r <= 1'b0;
       tree_done_r    <= '0;
-      write_last_r   <= '0;
-      write_older_r  <= '0;
+      build_last_r   <= '0;
+      build_older_r  <= '0;
     end else begin
       build_wait_r   <= build_read;
       build_modify_r <= build_wait_r;
-      write_last_r   <= write_now;
-      write_older_r  <= write_last_r;
+      build_last_r   <= build_write;
+      build_older_r  <= build_last_r;
       if (tree_fifo_take) begin
         tree_done_r <= '0;
       end else if (build_read) begin
@@ -602,205 +631,59 @@ module amb_peel
     end
   end
 
-  // Members of the forest
+  // Track the leaves of the forest and the peeled nodes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      member_r <= '0;
-      peeled_r <= '0;
+      leaf_map_r <= '0;
+      peeled_r   <= '0;
     end else begin
-      if (build_read) begin
-        member_r[tree_picked.node[NODE_W-1:ANC_W]][tree_picked.node[ANC_W-1:0]] <= 1'b1;
-        if (tree_picked.other != BOUNDARY_NODE) begin
-          member_r[tree_picked.other[NODE_W-1:ANC_W]][tree_picked.other[ANC_W-1:0]] <= 1'b1;
+      for (int k = 0; k < 2; k++) begin
+        if (build_write[k].valid) begin
+          leaf_map_r[build_write[k].node[NODE_W-1:ANC_W]][build_write[k].node[ANC_W-1:0]] <=
+              (build_write[k].data.degree == DEGREE_W'(1));
         end
       end
-      if (leaf_take && leaf_live) begin
-        peeled_r[leaf.node[NODE_W-1:ANC_W]][leaf.node[ANC_W-1:0]] <= 1'b1;
+      for (int lane = 0; lane < BANKS; lane++) begin
+        if (req_take[lane] && req_live[lane]) begin
+          peeled_r[req_node[lane][NODE_W-1:ANC_W]][req_node[lane][ANC_W-1:0]] <= 1'b1;
+        end
       end
-      if (write_now[0].valid && peel_modify_r && peel_new.degree == '0) begin
-        peeled_r[peel_other_modify_r[NODE_W-1:ANC_W]][peel_other_modify_r[ANC_W-1:0]] <= 1'b1;
-      end
-    end
-  end
-
-  // Scan the forest members for leaves
-  amb_grow_iter #(
-      .LANES(SCAN_LANES)
-  ) u_scan (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(scan_start),
-      .i_stop (i_flush),
-      .i_rows (member_r),
-      .i_take (scan_take),
-      .o_valid(scan_valid),
-      .o_row  (scan_row),
-      .o_lane (scan_lane),
-      .o_anc  (scan_anc),
-      .o_busy (scan_busy)
-  );
-
-  assign scan_take = (phase_r == PEEL_SCAN) && scan_valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      scan_wait_r  <= 1'b0;
-      scan_check_r <= 1'b0;
-    end else begin
-      scan_wait_r  <= scan_take;
-      scan_check_r <= scan_wait_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic [1:0] seen[BANKS];
-    if (scan_take) begin
-      scan_lane_wait_r <= scan_lane;
-      for (int lane = 0; lane < SCAN_LANES; lane++) begin
-        scan_node_wait_r[lane] <= {scan_row, scan_anc[lane]};
-      end
-    end
-    scan_lane_check_r <= scan_lane_wait_r;
-    scan_node_check_r <= scan_node_wait_r;
-    if (scan_wait_r) begin
-      // Scan reads took the ports in lane order, so a second read of a bank is on port B
       for (int b = 0; b < BANKS; b++) begin
-        seen[b] = '0;
-      end
-      for (int lane = 0; lane < SCAN_LANES; lane++) begin
-        logic [BANK_W-1:0] bank;
-        bank = scan_node_wait_r[lane][BANK_W-1:0];
-        scan_data_r[lane] <= ram_entry[bank][seen[bank][0]];
-        seen[bank] = seen[bank] + 1'b1;
-      end
-    end
-  end
-
-  // Leaf queue in RAM: pushes on port A, pops on port B
-  always_comb begin
-    logic [QUEUE_ADDR_W-1:0] tail;
-    queue_en    = '0;
-    queue_we    = '0;
-    queue_addr  = '0;
-    queue_wdata = '0;
-    tail        = queue_tail_r;
-    for (int k = 0; k < SCAN_LANES; k++) begin
-      if (push_valid[k]) begin
-        queue_en[k]    = 1'b1;
-        queue_we[k]    = 1'b1;
-        queue_addr[k]  = tail;
-        queue_wdata[k] = push_leaf[k];
-        tail           = (tail == QUEUE_ADDR_W'(QUEUE_WORDS - 1)) ? '0 : tail + 1'b1;
-      end
-    end
-    pop = (phase_r == PEEL_LEAVES) && (queue_count_r != '0) && !push_valid[1]
-        && (!leaf_valid_r || leaf_take);
-    if (pop) begin
-      queue_en[1]   = 1'b1;
-      queue_addr[1] = queue_head_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic [  QUEUE_ADDR_W:0] count;
-    logic [QUEUE_ADDR_W-1:0] tail;
-    if (!i_rst_n || i_flush) begin
-      queue_head_r  <= '0;
-      queue_tail_r  <= '0;
-      queue_count_r <= '0;
-      leaf_valid_r  <= 1'b0;
-    end else begin
-      count = queue_count_r;
-      tail  = queue_tail_r;
-      for (int k = 0; k < SCAN_LANES; k++) begin
-        if (push_valid[k]) begin
-          count = count + 1'b1;
-          tail  = (tail == QUEUE_ADDR_W'(QUEUE_WORDS - 1)) ? '0 : tail + 1'b1;
+        if (modify_valid_r[b] && peel_new[b].degree == '0) begin
+          peeled_r[modify_other_r[b][NODE_W-1:ANC_W]][modify_other_r[b][ANC_W-1:0]] <= 1'b1;
         end
       end
-      if (pop) begin
-        count = count - 1'b1;
-        queue_head_r <= (queue_head_r == QUEUE_ADDR_W'(QUEUE_WORDS - 1)) ? '0 : queue_head_r + 1'b1;
-      end
-      queue_count_r <= count;
-      queue_tail_r  <= tail;
-      if (pop) begin
-        leaf_valid_r <= 1'b1;
-      end else if (leaf_take) begin
-        leaf_valid_r <= 1'b0;
-      end
     end
   end
-
-  // Hold the popped leaf until it is taken
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      leaf_fresh_r <= 1'b0;
-    end else begin
-      leaf_fresh_r <= pop;
-    end
-    if (leaf_fresh_r) begin
-      leaf_hold_r <= queue_rdata;
-    end
-  end
-
-  assign leaf = leaf_fresh_r ? leaf_t'(queue_rdata) : leaf_hold_r;
-  // The root of an odd capped cluster stays, as B does, so the cut side is the one without it
-  assign leaf_live = !peeled_r[leaf.node[NODE_W-1:ANC_W]][leaf.node[ANC_W-1:0]]
-      && !i_anchor[leaf.node[NODE_W-1:ANC_W]][leaf.node[ANC_W-1:0]];
-
-  // A leaf whose own entry is still being updated by an earlier peel waits for that write
-  assign leaf_blocked = (peel_wait_r && peel_other_wait_r == leaf.node)
-      || (peel_modify_r && peel_other_modify_r == leaf.node);
-
-  // Far end and correction of the leaf edge
-  always_comb begin
-    logic [LAYER_W-1:0] layer;
-    logic [  ANC_W-1:0] a;
-    layer      = leaf.node[NODE_W-1:ANC_W];
-    a          = leaf.node[ANC_W-1:0];
-    leaf_other = BOUNDARY_NODE;
-    leaf_corr  = '{kind: CORR_SPACE, layer: layer, index: '0};
-    if (leaf.slot < SLOT_W'(SPACE_SLOTS)) begin
-      leaf_other      = {layer, geom_anc[leaf.slot[1:0]]};
-      leaf_corr.index = geom_data[leaf.slot[1:0]];
-    end else if (leaf.slot == SLOT_BOUND) begin
-      leaf_corr.index = geom_canon;
-    end else if (leaf.slot == SLOT_DOWN) begin
-      leaf_corr = '{kind: CORR_TIME, layer: layer - LAYER_W'(1), index: DATA_W'(a)};
-      if (layer > first_layer) begin
-        leaf_other = {layer - LAYER_W'(1), a};
-      end
-    end else begin
-      leaf_corr = '{kind: CORR_TIME, layer: layer, index: DATA_W'(a)};
-      if (layer < top_layer) begin
-        leaf_other = {layer + LAYER_W'(1), a};
-      end
-    end
-  end
-
-  assign leaf_to_boundary = (leaf_other == BOUNDARY_NODE);
 
   // Peel pipeline registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      peel_wait_r   <= 1'b0;
-      peel_modify_r <= 1'b0;
+      wait_valid_r   <= '0;
+      modify_valid_r <= '0;
+      peel_last_r    <= '0;
+      peel_older_r   <= '0;
     end else begin
-      peel_wait_r   <= peel_read;
-      peel_modify_r <= peel_wait_r;
+      wait_valid_r   <= read_grant;
+      modify_valid_r <= wait_valid_r;
+      peel_last_r    <= peel_write;
+      peel_older_r   <= peel_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    peel_slot_wait_r     <= leaf.slot;
-    peel_defect_wait_r   <= leaf.defect;
-    peel_other_wait_r    <= leaf_other;
-    peel_slot_modify_r   <= peel_slot_wait_r;
-    peel_defect_modify_r <= peel_defect_wait_r;
-    peel_other_modify_r  <= peel_other_wait_r;
-    if (peel_wait_r) begin
-      peel_data_r <= ram_entry[peel_bank_r][peel_port_r];
+    for (int b = 0; b < BANKS; b++) begin
+      if (read_grant[b]) begin
+        wait_other_r[b]  <= req_other[read_lane[b]];
+        wait_slot_r[b]   <= req_slot[read_lane[b]];
+        wait_defect_r[b] <= req_defect[read_lane[b]];
+      end
+      modify_other_r[b]  <= wait_other_r[b];
+      modify_slot_r[b]   <= wait_slot_r[b];
+      modify_defect_r[b] <= wait_defect_r[b];
+      if (wait_valid_r[b]) begin
+        modify_data_r[b] <= ram_entry[b][READ_PORT];
+      end
     end
   end
 
@@ -851,17 +734,17 @@ module amb_peel
           end
         end
         PEEL_SCAN: begin
-          if (!scan_start && !scan_busy && !scan_wait_r && !scan_check_r) begin
+          if (!scan_start && scan_busy == '0) begin
             phase_r <= PEEL_LEAVES;
           end
         end
         PEEL_LEAVES: begin
-          if (queue_count_r == '0 && !leaf_valid_r && !peel_wait_r && !peel_modify_r) begin
+          if ((&lane_empty) && wait_valid_r == '0 && modify_valid_r == '0) begin
             phase_r <= PEEL_FLUSH;
           end
         end
         default: begin
-          if (!corr_fifo_valid) begin
+          if (!corr_busy) begin
             phase_r <= PEEL_IDLE;
             o_done  <= 1'b1;
           end
@@ -888,27 +771,45 @@ module amb_peel
       i_start |-> phase_r == PEEL_BUILD && o_build_idle)
   else $error("peeling started with tree edges still arriving");
 
-  a_queue_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queue_count_r <= (QUEUE_ADDR_W + 1)'(QUEUE_WORDS))
-  else $error("leaf queue overflow");
-
   a_degree_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_now[0].valid |-> !$isunknown(
-      write_now[0].data
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) build_write[0].valid |-> !$isunknown(
+      build_write[0].data
   ))
   else $error("forest write of unknown data");
 
-  a_top_edge_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      leaf_take && leaf_live && leaf.slot == SLOT_UP && leaf.node[NODE_W-1:ANC_W] == top_layer
-      |-> top_open_r)
-  else $error("tree edge above a closed top layer");
-
   a_leaf_degree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_now[0].valid && build_modify_r |-> write_now[0].data.degree != '0)
+      build_write[0].valid |-> build_write[0].data.degree != '0)
   else $error("forest degree wrapped");
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_checks
+    a_peel_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) peel_write[bank].valid |-> !$isunknown(
+        peel_write[bank].data
+    ))
+    else $error("forest write of unknown data");
+
+    a_peel_degree :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        peel_write[bank].valid |-> peel_write[bank].data.degree != '1)
+    else $error("forest degree wrapped");
+
+    a_lane_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_valid[bank] |-> req_node[bank][BANK_W-1:0] == BANK_W'(bank))
+    else $error("leaf queued in the lane of another bank");
+
+    a_far_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wait_valid_r[bank] |-> wait_other_r[bank][BANK_W-1:0] == BANK_W'(bank))
+    else $error("peel read on the wrong bank");
+
+    a_top_edge_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        req_take[bank] && req_live[bank] && req_slot[bank] == SLOT_UP
+        && req_node[bank][NODE_W-1:ANC_W] == top_layer |-> top_open_r)
+    else $error("tree edge above a closed top layer");
+  end
 `endif
 
 endmodule
