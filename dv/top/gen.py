@@ -436,12 +436,15 @@ def scenario_burst(args):
     start = 4 * d
     rounds = start + args.burst + args.after
     exp = burst_experiment(d, start, args.burst, rounds, args.density, args.seed,
-                           init_basis=args.basis, regs={"ROUND_PERIOD": 2000})
+                           init_basis=args.basis,
+                           regs={"ROUND_PERIOD": 2000, "THROTTLE_1": (24 << 16) | 32})
     spread_requests(exp)
-    # The ports show a frame's last word, not its queue write: allow the ingest budget
-    # (CRC 3, detection 10, queue 2 cycles) on top of the monitor's 8 cycles
-    exp.settings.update(measure=2, burst_end_round=start + args.burst - 1, throttle_rise=64,
-                        throttle_release=48, target_peak=192, target_reaction=8,
+    # Set level 1 low enough that the burst crosses it, because the peak alone may stay
+    # below the reset threshold. The ports show a frame's last word, not its queue write,
+    # so allow the ingest budget (CRC 3, detection 10, queue 2 cycles) on top of the
+    # monitor's 8 cycles.
+    exp.settings.update(measure=2, burst_end_round=start + args.burst - 1, throttle_rise=32,
+                        throttle_release=24, target_peak=192, target_reaction=8,
                         ingest_allowance=15, target_release=400, gap_percent=5,
                         rsp_stall_percent=0)
     return "plain", [exp]
