@@ -42,7 +42,7 @@ VERILATOR_COV    ?= verilator_coverage
 VLT_LINT_FLAGS   := --lint-only -Wall --quiet-stats --timescale 1ns/1ps
 VLT_BUILD        := $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user \
                     --x-assign unique --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint \
-                    -Wno-style -j {jobs} --top-module {top} -Mdir {dir}
+                    -Wno-style -j {jobs} --top-module {top} -Mdir {dir} -MAKEFLAGS OPT_FAST=-O1
 VLT_FILELIST     := -F {file}
 VLT_DEFINE       := -D{define}
 VLT_BINARY       := {dir}/V{top}
