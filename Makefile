@@ -61,6 +61,8 @@ PNR_CONFIG     ?= syn/config.mk
 PNR_DIR         = $(BUILD)/pnr
 EQUIV_CLOCKS   ?= i_clk i_pclk
 MUTANTS_SCRIPT ?= mutants/run_mutants.py
+MUTANTS_TABLE  ?= mutants/table.tsv
+MUTANTS_ROWS   ?=
 FORMAL_DIR     ?= formal
 
 SV_FILES = $(shell find rtl dv \( -name '*.sv' -o -name '*.svh' \) -not -path 'dv/tests/fixtures/*' 2>/dev/null | sort)
@@ -128,21 +130,24 @@ coverage:
 	$(VERILATOR_COV) --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
 	  $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/annotate.log || exit 1; \
 	awk -F "'" -v root=$(ROOT)/ -v min=$(COV_MIN) -v points="$(COVER_POINTS)" \
-	  '/^C / { file = ""; type = ""; name = ""; \
+	  '/^C / { file = ""; type = ""; name = ""; line = ""; column = ""; \
 	    fields = split($$2, pairs, "\001"); \
 	    for (i = 2; i <= fields; i++) { split(pairs[i], pair, "\002"); \
 	      if (pair[1] == "f") file = pair[2]; else if (pair[1] == "t") type = pair[2]; \
-	      else if (pair[1] == "o") name = pair[2] } \
-	    hit = ($$3 + 0 > 0); \
+	      else if (pair[1] == "o") name = pair[2]; else if (pair[1] == "l") line = pair[2]; \
+	      else if (pair[1] == "n") column = pair[2] } \
 	    if (index(file, root) == 1) file = substr(file, length(root) + 1); \
 	    if (type == "user" && file == "dv/top/tb_cover.sv") { sub("^cover_", "", name); cover[name] += $$3; next } \
 	    if (file !~ /^rtl\// || (type != "line" && type != "branch")) next; \
-	    unit = file; sub("^rtl/", "", unit); sub("\\.sv$$", "", unit); units[unit] = 1; \
-	    total[unit, type]++; covered[unit, type] += hit; total["", type]++; covered["", type] += hit } \
+	    key = file ":" line ":" column ":" type ":" name; kind[key] = type; \
+	    unit = file; sub("^rtl/", "", unit); sub("\\.sv$$", "", unit); owner[key] = unit; units[unit] = 1; \
+	    if ($$3 + 0 > 0) hit[key] = 1; else if (!(key in hit)) hit[key] = 0 } \
 	  function figure(unit, type) { \
 	    return total[unit, type] ? sprintf("%5.1f%% %5d/%-5d", 100 * covered[unit, type] / total[unit, type], \
 	      covered[unit, type], total[unit, type]) : "    no points    " } \
-	  END { printf "coverage: %-20s %-19s %s\n", "unit", "line", "branch"; \
+	  END { for (key in kind) { total[owner[key], kind[key]]++; covered[owner[key], kind[key]] += hit[key]; \
+	      total["", kind[key]]++; covered["", kind[key]] += hit[key] } \
+	    printf "coverage: %-20s %-19s %s\n", "unit", "line", "branch"; \
 	    count = 0; for (u in units) { k = ++count; \
 	      while (k > 1 && sorted[k - 1] > u) { sorted[k] = sorted[k - 1]; k-- } sorted[k] = u } \
 	    for (k = 1; k <= count; k++) { u = sorted[k]; low = ""; \
@@ -158,7 +163,7 @@ coverage:
 	    wanted = split(points, names, " "); \
 	    for (k = 1; k <= wanted; k++) { n = names[k]; \
 	      if (!(n in cover)) { print "coverage: cover point " n " is missing"; fail = 1 } \
-	      else { printf "coverage: cover point %-24s %s\n", n, cover[n] > 0 ? "hit " cover[n] " times" : "NOT HIT"; \
+	      else { printf "coverage: cover point %-24s %s\n", n, (cover[n] > 0 ? "hit " cover[n] " times" : "NOT HIT"); \
 	        if (cover[n] == 0) fail = 1 } } \
 	    exit fail }' $(BUILD)/coverage/merged.dat | tee $(BUILD)/coverage/summary.txt || status=1; \
 	echo "coverage: annotated sources in $(BUILD)/coverage/annotated/"; \
@@ -172,22 +177,47 @@ formal:
 	test -n "$$jobs" || { echo "formal: no job in $(FORMAL_DIR)/"; exit 1; }; \
 	mkdir -p $(BUILD)/formal; status=0; \
 	for job in $$jobs; do \
-	  name=$$(basename $$job .sby); \
+	  name=$$(basename $$job .sby); log=$(BUILD)/formal/$$name.log; \
 	  echo "formal: $$name"; \
+	  rm -rf $(BUILD)/formal/$$name $(BUILD)/formal/$${name}_*; \
 	  if (cd $$(dirname $$job) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby) \
-	    > $(BUILD)/formal/$$name.log 2>&1; then \
-	    grep -h "DONE (" $(BUILD)/formal/$$name.log | sed 's/^SBY [0-9:]* /formal:   /'; \
-	    echo "formal: $$name PASS"; \
+	    > $$log 2>&1; then \
+	    tasks=0; failed=0; \
+	    for config in $(BUILD)/formal/$$name/config.sby $(BUILD)/formal/$${name}_*/config.sby; do \
+	      [ -f $$config ] || continue; task=$$(basename $$(dirname $$config)); tasks=$$((tasks + 1)); \
+	      result=$$(cut -d ' ' -f 1 $$(dirname $$config)/status 2>/dev/null); \
+	      mode=$$(awk '$$1 == "mode" { print $$2 }' $$config); \
+	      depth=$$(awk '$$1 == "depth" { print $$2 }' $$config); \
+	      case $$mode in \
+	        prove) scope="unbounded proof" ;; \
+	        bmc) scope="bounded proof to depth $${depth:-20}" ;; \
+	        cover) scope="cover reached within depth $${depth:-20}" ;; \
+	        *) scope="mode $$mode" ;; \
+	      esac; \
+	      echo "formal:   $$task: $$scope, $${result:-no status}" | tee -a $$log; \
+	      [ "$$result" = PASS ] || failed=1; \
+	    done; \
+	    if [ $$tasks -eq 0 ]; then echo "formal: $$name left no task result"; status=1; \
+	    elif [ $$failed -ne 0 ]; then echo "formal: $$name FAIL, see $$log"; status=1; \
+	    else echo "formal: $$name PASS"; fi; \
 	  else \
-	    echo "formal: $$name FAIL, see $(BUILD)/formal/$$name.log"; tail -n 20 $(BUILD)/formal/$$name.log; status=1; \
+	    echo "formal: $$name FAIL, see $$log"; tail -n 20 $$log; status=1; \
 	  fi; \
 	done; \
-	exit $$status
+	if [ $$status -ne 0 ]; then echo "formal: FAIL"; exit 1; fi; \
+	echo "formal: PASS"
 
 # Mutation
 
 mutants:
 	@test -f $(MUTANTS_SCRIPT) || { echo "mutants: $(MUTANTS_SCRIPT) is missing"; exit 1; }
+	@test -f $(MUTANTS_TABLE) || { echo "mutants: $(MUTANTS_TABLE) is missing"; exit 1; }
+	@if [ -z "$(MUTANTS_ROWS)" ]; then \
+	  rows=$$(awk -F '\t' '/^#/ { next } $$1 == "id" { for (i = 1; i <= NF; i++) if ($$i == "ci") column = i; next } \
+	    column && $$column == "yes" { count++ } END { print count + 0 }' $(MUTANTS_TABLE)); \
+	  echo "mutants: $$rows rows of $(MUTANTS_TABLE) are marked ci=yes"; \
+	  if [ $$rows -eq 0 ]; then echo "mutants: FAIL, no row is marked for CI, so nothing was run"; exit 1; fi; \
+	fi
 	MUTANTS_BUILD=$(or $(MUTANTS_BUILD),$(BUILD)/mutants) JOBS=$(JOBS) $(PYTHON) $(MUTANTS_SCRIPT)
 
 # Implementation

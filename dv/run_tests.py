@@ -268,6 +268,21 @@ def tail(path, count=LOG_TAIL_LINES):
         return []
 
 
+def source_size(test):
+    files = list(test.sources)
+    for filelist in test.filelists:
+        folder = os.path.dirname(filelist)
+        try:
+            with open(filelist, encoding="utf-8") as handle:
+                for line in handle:
+                    entry = line.split("//", 1)[0].split("#", 1)[0].strip()
+                    if entry and not entry.startswith(("-", "+")):
+                        files.append(os.path.join(folder, entry))
+        except OSError:
+            continue
+    return sum(os.path.getsize(path) for path in files if os.path.isfile(path))
+
+
 # Test steps
 
 
@@ -637,12 +652,17 @@ def main():
         builds = {}
         for test in tests:
             builds.setdefault(runner.build_key(test), test)
-        workers = min(jobs, len(builds))
-        print(f"coverage: {len(builds)} Verilator builds, {workers} at a time", flush=True)
+        # Start the largest builds first, with several compile jobs each, because
+        # one compile job per build leaves the top-level builds on the critical path
+        order = sorted(builds, key=lambda key: -source_size(builds[key]))
+        workers = min(len(builds), max(2, jobs // 2))
+        build_jobs = max(1, jobs // 2)
+        print(f"coverage: {len(builds)} Verilator builds, {workers} at a time with "
+              f"{build_jobs} compile jobs each", flush=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
             futures = {
-                key: pool.submit(runner.build_verilator, test, key, max(1, jobs // workers))
-                for key, test in builds.items()
+                key: pool.submit(runner.build_verilator, builds[key], key, build_jobs)
+                for key in order
             }
         binaries = {key: future.result() for key, future in futures.items()}
         os.makedirs(os.path.join(options.build, "coverage", "dat"), exist_ok=True)

@@ -4,3 +4,4 @@ tb_readout.sv
 tb_sequencer.sv
 tb_scoreboard.sv
 tb_env.sv
+tb_cover.sv
