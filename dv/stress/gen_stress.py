@@ -16,41 +16,9 @@ from ambmodel.instance import (COUNTERS, DEFAULT_REGS, FF_OK, IRQ_DONE, IRQ_FRAM
 
 DISTANCES = (3, 5, 7, 9, 11)
 
-REGISTERS = {
-    "ROUND_PERIOD": 0x020,
-    "ROUND_TIMEOUT": 0x024,
-    "START_TIMEOUT": 0x028,
-    "LINK_LIMIT": 0x02C,
-    "WINDOW_BUDGET": 0x030,
-    "CLUSTER_CAP": 0x034,
-    "HOT_THRESHOLD": 0x038,
-    "STALL_DEPTH": 0x03C,
-    "STALL_TIME": 0x040,
-    "THROTTLE_1": 0x044,
-    "THROTTLE_2": 0x048,
-    "THROTTLE_3": 0x04C,
-    "THROTTLE_4": 0x050,
-    "GRANT_SPACING_1": 0x054,
-    "GRANT_SPACING_2": 0x058,
-    "GRANT_SPACING_3": 0x05C,
-    "GRANT_SPACING_4": 0x060,
-    "RATE": 0x064,
-    "IRQ_ENABLE": 0x0C4,
-    "FRAMES_OK": 0x080,
-    "CRC_ERRORS": 0x084,
-    "LENGTH_ERRORS": 0x088,
-    "HEADER_ERRORS": 0x08C,
-    "DUPLICATES": 0x090,
-    "LATE_FRAMES": 0x094,
-    "GAP_ROUNDS": 0x098,
-    "TIMEOUT_ROUNDS": 0x09C,
-    "WINDOWS": 0x0A0,
-    "FF_REQUESTS": 0x0AC,
-    "IRQ_STATUS": 0x0C0,
-}
-
-# Interrupt bits that do not depend on decode timing
-IRQ_KNOWN = (1 << IRQ_LOST) | (1 << IRQ_DONE) | (1 << IRQ_FRAME_ERROR) | (1 << IRQ_HOT)
+# Share the register map and request conventions of the top-level generator
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "top"))
+from gen import IRQ_KNOWN, REGISTERS  # noqa: E402
 
 # Requests issued once the final window has committed
 AFTER_FINAL = -1
