@@ -4,7 +4,7 @@ module amb_grow_iter
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::LAYER_W, amb_pkg::ANC_W;
 #(
     parameter  int unsigned LANES  = amb_pkg::LANES,
-    localparam int unsigned RANK_W = $clog2(LANES + 1)
+    localparam int unsigned LEVELS = LANES + 1
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -19,15 +19,23 @@ module amb_grow_iter
     output logic                                 o_busy
 );
 
-  logic                              starting_r;
-  logic                              active_r;
-  logic [   LAYER_W-1:0]             row_r;
-  logic [ ANC_SLOTS-1:0]             mask_r;
-  logic [ ANC_SLOTS-1:0]             mask_left;
-  logic [ ANC_SLOTS-1:0][RANK_W-1:0] rank_below;
-  logic [MAX_LAYERS-1:0]             row_busy;
-  logic [   LAYER_W-1:0]             next_row;
-  logic                              next_found;
+  logic                             starting_r;
+  logic                             active_r;
+  logic [   LAYER_W-1:0]            row_r;
+  logic [ ANC_SLOTS-1:0]            mask_r;
+  logic [ ANC_SLOTS-1:0]            mask_left;
+  logic [ ANC_SLOTS-1:0][ LEVELS:0] below;
+  logic [      LEVELS:0]            row_total;
+  logic [MAX_LAYERS-1:0]            row_busy;
+  logic [   LAYER_W-1:0]            next_row;
+  logic                             next_found;
+  logic [     LANES-1:0]            group_lane;
+  logic [     LANES-1:0][ANC_W-1:0] group_anc;
+  logic                             group_load;
+  logic                             out_valid_r;
+  logic [   LAYER_W-1:0]            out_row_r;
+  logic [     LANES-1:0]            out_lane_r;
+  logic [     LANES-1:0][ANC_W-1:0] out_anc_r;
 
   // Rows with work after the current one
   always_comb begin
@@ -42,48 +50,63 @@ module amb_grow_iter
     end
   end
 
-  // Count the set bits below each slot, saturated at LANES
-  // A prefix count replaces LANES chained find-lowest-bit steps over the row.
+  // Count the set bits below each slot, saturated past LANES
+  // The counts are thermometer codes (bit k set for at least k bits), which merge in two gate
+  // levels where a binary count needs an adder. The extra level tells a last group apart.
   always_comb begin
-    logic [ANC_SLOTS-1:0][RANK_W-1:0] count;
-    logic [ANC_SLOTS-1:0][RANK_W-1:0] step;
-    logic [     RANK_W:0]             sum;
+    logic [ANC_SLOTS-1:0][LEVELS:0] count;
+    logic [ANC_SLOTS-1:0][LEVELS:0] step;
     for (int a = 0; a < ANC_SLOTS; a++) begin
-      count[a] = RANK_W'(mask_r[a]);
+      count[a]    = '0;
+      count[a][0] = 1'b1;
+      count[a][1] = mask_r[a];
     end
     for (int span = 1; span < ANC_SLOTS; span = 2 * span) begin
       step = count;
       for (int a = span; a < ANC_SLOTS; a++) begin
-        sum     = {1'b0, count[a]} + {1'b0, count[a-span]};
-        step[a] = (sum > (RANK_W + 1)'(LANES)) ? RANK_W'(LANES) : sum[RANK_W-1:0];
+        for (int k = 1; k <= LEVELS; k++) begin
+          step[a][k] = 1'b0;
+          for (int i = 0; i <= k; i++) begin
+            step[a][k] = step[a][k] | (count[a][i] & count[a-span][k-i]);
+          end
+        end
       end
       count = step;
     end
-    rank_below[0] = '0;
+    below[0]    = '0;
+    below[0][0] = 1'b1;
     for (int a = 1; a < ANC_SLOTS; a++) begin
-      rank_below[a] = count[a-1];
+      below[a] = count[a-1];
     end
+    row_total = count[ANC_SLOTS-1];
   end
 
   // Take the lowest set bits of the current row, one per lane
   always_comb begin
-    o_lane    = '0;
-    o_anc     = '0;
-    mask_left = '0;
+    group_lane = '0;
+    group_anc  = '0;
+    mask_left  = '0;
     for (int a = 0; a < ANC_SLOTS; a++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (mask_r[a] && rank_below[a] == RANK_W'(lane)) begin
-          o_lane[lane] = 1'b1;
-          o_anc[lane]  = o_anc[lane] | ANC_W'(a);
+        if (mask_r[a] && below[a][lane] && !below[a][lane+1]) begin
+          group_lane[lane] = 1'b1;
+          group_anc[lane]  = group_anc[lane] | ANC_W'(a);
         end
       end
-      mask_left[a] = mask_r[a] && rank_below[a] == RANK_W'(LANES);
+      mask_left[a] = mask_r[a] && below[a][LANES];
     end
   end
 
-  assign o_valid = active_r && (mask_r != '0);
-  assign o_row   = row_r;
-  assign o_busy  = starting_r || active_r;
+  // Hold the group in its own register so that the geometry lookup starts from a flop.
+  // The next row is read a cycle before its first group is taken. That is safe because during
+  // a scan only bits of nodes already taken can change.
+  assign group_load = active_r && (!out_valid_r || i_take);
+
+  assign o_valid    = out_valid_r;
+  assign o_row      = out_row_r;
+  assign o_lane     = out_lane_r;
+  assign o_anc      = out_anc_r;
+  assign o_busy     = starting_r || active_r || out_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_stop) begin
@@ -92,18 +115,37 @@ module amb_grow_iter
     end else if (i_start) begin
       starting_r <= 1'b1;
       active_r   <= 1'b0;
-    end else if (starting_r || (active_r && i_take && mask_left == '0)) begin
+    end else if (starting_r || (group_load && !row_total[LEVELS])) begin
       starting_r <= 1'b0;
       active_r   <= next_found;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (starting_r || (active_r && i_take && mask_left == '0)) begin
+    if (starting_r || (group_load && !row_total[LEVELS])) begin
       row_r  <= next_row;
       mask_r <= i_rows[next_row];
-    end else if (active_r && i_take) begin
+    end else if (group_load) begin
       mask_r <= mask_left;
+    end
+  end
+
+  // Output group
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_stop || i_start) begin
+      out_valid_r <= 1'b0;
+    end else if (group_load) begin
+      out_valid_r <= 1'b1;
+    end else if (i_take) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (group_load) begin
+      out_row_r  <= row_r;
+      out_lane_r <= group_lane;
+      out_anc_r  <= group_anc;
     end
   end
 
@@ -112,6 +154,17 @@ module amb_grow_iter
   a_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid)
   else $error("bitmap scan taken with no group");
+
+  a_last_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r |-> row_total[LEVELS] == (
+      mask_left != '0))
+  else $error("bitmap scan miscounted the bits left in its row");
+
+  a_group_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+      {o_row, o_lane, o_anc}
+  ))
+  else $error("bitmap scan offered an unknown group");
 
   a_row_ascends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) active_r && $past(

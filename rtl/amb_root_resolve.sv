@@ -58,6 +58,25 @@ module amb_root_resolve #(
     return result;
   endfunction
 
+  // Whether a union of two found roots moves a root that no earlier union of its half moved
+  function automatic logic meets(logic [ADDR_W-1:0] addr, logic valid, logic [ADDR_W-1:0] found_u,
+                                 logic [ADDR_W-1:0] found_v);
+    return valid && (addr == found_u || addr == found_v);
+  endfunction
+
+  // Move a root through one union by the two roots that it joined
+  // The joined roots are known before the size compare picks the winner, so only the winner
+  // itself waits for it.
+  function automatic root_t pass(root_t root, logic valid, root_t winner, logic [ADDR_W-1:0] end_u,
+                                 logic [ADDR_W-1:0] end_v);
+    root_t result;
+    result = root;
+    if (valid && (root.addr == end_u || root.addr == end_v)) begin
+      result = winner;
+    end
+    return result;
+  endfunction
+
   typedef struct packed {
     link_t             link;
     logic              tree;
@@ -106,15 +125,18 @@ module amb_root_resolve #(
     return result;
   endfunction
 
-  link_t        [LANES-1:0] link_new;
-  link_t        [LANES-1:0] first_link;
-  lane_result_t [LANES-1:0] first_result;
-  lane_result_t [LANES-1:0] second_result;
-  root_t        [ ENDS-1:0] second_start;
-  link_t        [LANES-1:0] half_link_r;
-  root_t        [ ENDS-1:0] half_root_r;
-  lane_result_t [LANES-1:0] half_result_r;
-  link_t        [LANES-1:0] link_last_r;
+  link_t        [LANES-1:0]                  link_new;
+  link_t        [LANES-1:0]                  first_link;
+  lane_result_t [LANES-1:0]                  first_result;
+  lane_result_t [LANES-1:0]                  second_result;
+  root_t        [ ENDS-1:0]                  second_start;
+  link_t        [LANES-1:0]                  half_link_r;
+  root_t        [ ENDS-1:0]                  half_root_r;
+  lane_result_t [LANES-1:0]                  half_result_r;
+  link_t        [LANES-1:0]                  link_last_r;
+  root_t        [LANES-1:0]                  closed_new;
+  logic         [LANES-1:0][1:0][ADDR_W-1:0] lane_ends;
+  root_t        [LANES-1:0]                  closed_last_r;
 
   // Resolve in lane order, after the unions of the last group
   // The lanes resolve in two halves on consecutive cycles to keep the chain of unions short.
@@ -123,10 +145,12 @@ module amb_root_resolve #(
     root_t [ENDS-1:0] root;
     root_t            root_u;
     root_t            root_v;
+    root_t            carried;
     first_link    = '0;
     first_result  = '0;
     second_result = '0;
     second_start  = '0;
+    lane_ends     = '0;
     for (int e = 0; e < ENDS; e++) begin
       root[e] = '{
           addr: i_root_addr[e],
@@ -134,28 +158,56 @@ module amb_root_resolve #(
           parity: i_root_parity[e],
           capped: i_root_capped[e]
       };
-      for (int j = 0; j < LANES; j++) begin
-        root[e] = follow(root[e], link_last_r[j]);
+      for (int j = LANES - 1; j >= 0; j--) begin
+        if (link_last_r[j].valid && (i_root_addr[e] == link_last_r[j].loser
+            || i_root_addr[e] == link_last_r[j].winner.addr)) begin
+          root[e] = closed_last_r[j];
+        end
       end
     end
 
+    // Match the roots that a union of this half meets on the addresses found, not followed.
+    // A root not met by an earlier union can only meet a later one on its found address, so the
+    // compares leave the union chain and only the carried winners stay on it.
     for (int lane = 0; lane < HALF; lane++) begin
       root_u = root[2*lane];
       root_v = root[2*lane+1];
-      for (int j = 0; j < HALF; j++) begin
+      for (int j = HALF - 1; j >= 0; j--) begin
         if (j < lane) begin
-          root_u = follow(root_u, first_link[j]);
-          root_v = follow(root_v, first_link[j]);
+          carried = first_link[j].winner;
+          for (int k = 0; k < HALF; k++) begin
+            if (k > j && k < lane) begin
+              carried = pass(carried, first_link[k].valid, first_link[k].winner, lane_ends[k][0],
+                             lane_ends[k][1]);
+            end
+          end
+          if (meets(root[2*lane].addr, first_link[j].valid, root[2*j].addr, root[2*j+1].addr)) begin
+            root_u = carried;
+          end
+          if (meets(
+                  root[2*lane+1].addr, first_link[j].valid, root[2*j].addr, root[2*j+1].addr
+              )) begin
+            root_v = carried;
+          end
         end
       end
+      lane_ends[lane] = {root_v.addr, root_u.addr};
       first_result[lane] = resolve_lane(i_lane[lane], i_query[lane], root_u, root_v, i_cluster_cap);
       first_link[lane] = first_result[lane].link;
     end
+
     for (int e = 2 * HALF; e < ENDS; e++) begin
-      for (int j = 0; j < HALF; j++) begin
-        root[e] = follow(root[e], first_link[j]);
-      end
       second_start[e] = root[e];
+      for (int j = HALF - 1; j >= 0; j--) begin
+        carried = first_link[j].winner;
+        for (int k = j + 1; k < HALF; k++) begin
+          carried = pass(carried, first_link[k].valid, first_link[k].winner, lane_ends[k][0],
+                         lane_ends[k][1]);
+        end
+        if (meets(root[e].addr, first_link[j].valid, root[2*j].addr, root[2*j+1].addr)) begin
+          second_start[e] = carried;
+        end
+      end
     end
 
     link_new = '0;
@@ -165,12 +217,34 @@ module amb_root_resolve #(
     for (int lane = HALF; lane < LANES; lane++) begin
       root_u = half_root_r[2*lane];
       root_v = half_root_r[2*lane+1];
-      for (int j = HALF; j < LANES; j++) begin
+      for (int j = LANES - 1; j >= HALF; j--) begin
         if (j < lane) begin
-          root_u = follow(root_u, link_new[j]);
-          root_v = follow(root_v, link_new[j]);
+          carried = link_new[j].winner;
+          for (int k = HALF; k < LANES; k++) begin
+            if (k > j && k < lane) begin
+              carried = pass(carried, link_new[k].valid, link_new[k].winner, lane_ends[k][0],
+                             lane_ends[k][1]);
+            end
+          end
+          if (meets(
+                  half_root_r[2*lane].addr,
+                  link_new[j].valid,
+                  half_root_r[2*j].addr,
+                  half_root_r[2*j+1].addr
+              )) begin
+            root_u = carried;
+          end
+          if (meets(
+                  half_root_r[2*lane+1].addr,
+                  link_new[j].valid,
+                  half_root_r[2*j].addr,
+                  half_root_r[2*j+1].addr
+              )) begin
+            root_v = carried;
+          end
         end
       end
+      lane_ends[lane] = {root_v.addr, root_u.addr};
       second_result[lane] =
           resolve_lane(i_lane[lane], i_query[lane], root_u, root_v, i_cluster_cap);
       link_new[lane] = second_result[lane].link;
@@ -237,6 +311,23 @@ module amb_root_resolve #(
     end
   end
 
+  // Carry each winner through the later unions of its group
+  // A root that meets a union of the last group ends at that union's carried winner, so the next
+  // group replaces LANES chained follows with one compare and select.
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      closed_new[j] = link_new[j].winner;
+      for (int k = j + 1; k < LANES; k++) begin
+        if (k < HALF) begin
+          closed_new[j] = follow(closed_new[j], link_new[k]);
+        end else begin
+          closed_new[j] = pass(closed_new[j], link_new[k].valid, link_new[k].winner,
+                               lane_ends[k][0], lane_ends[k][1]);
+        end
+      end
+    end
+  end
+
   // Keep the unions of the last group
   // A find reads no word with a write waiting in the buffer, so its roots can only miss the
   // unions of the group resolved last.
@@ -245,6 +336,12 @@ module amb_root_resolve #(
       link_last_r <= '0;
     end else if (i_fire) begin
       link_last_r <= link_new;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fire) begin
+      closed_last_r <= closed_new;
     end
   end
 
