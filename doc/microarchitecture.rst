@@ -328,6 +328,19 @@ fused-edge reports to amb_root in canonical order, up to LANES a cycle.
 amb_root applies them in lane order, and sends each tree edge (node and slot)
 to amb_peel.
 
+amb_root finds the roots of a group's ends in its four banks and resolves the
+group in two cycles, two lanes each (amb_root_resolve), so that a merge into
+a root that an earlier lane of the same group has just changed sees that
+change. Groups that only ask for activity take separate find slots
+(amb_root_query) while no union is in flight, and a small cache of roots found
+since the last union saves repeated reads. A read of a word whose write is
+still buffered waits for the write.
+
+amb_peel builds the forest from the tree edges, queues each leaf by the bank
+of its node (amb_peel_lane), and peels up to four leaves a cycle, one far-end
+read per bank. Corrections leave through one FIFO per lane and a round-robin
+merge (amb_peel_corr).
+
 .. list-table:: amb_window
    :header-rows: 1
 
