@@ -38,12 +38,6 @@ module amb_ingest
     output logic                             o_count_gap
 );
 
-  // Frame layout by distance
-  localparam int unsigned DISTANCES = (MAX_DISTANCE - MIN_DISTANCE) / 2 + 1;
-  localparam int unsigned INDEX_W = $clog2(FLAG_WORDS_MAX);
-  localparam int unsigned SYND_INDEX_W = $clog2(SYND_WORDS_MAX);
-  localparam int unsigned SYND_FIELD_W = SYND_WORDS_MAX * WORD_W;
-  localparam int unsigned FLAG_FIELD_W = FLAG_WORDS_MAX * WORD_W;
   localparam int unsigned RUN_W = LINK_LIMIT_W + 1;
   localparam int unsigned TIMER_W = ROUND_TIMEOUT_W + 1;
   localparam int unsigned HISTORY = QUEUE_ROUNDS;
@@ -52,20 +46,6 @@ module amb_ingest
   localparam int unsigned EXPECTED_LOW_W = 4;
   localparam int unsigned HALF_W = ROUND_W / 2;
   localparam int unsigned EXPECTED_HIGH_W = ROUND_W - EXPECTED_LOW_W;
-
-  // Header bits that may be set
-  localparam int unsigned MAGIC_W = $bits(FRAME_MAGIC);
-  localparam logic [WORD_W-1:0] HEADER_USED = WORD_W'({HDR_TYPE_W{1'b1}}) << HDR_TYPE_LSB
-      | WORD_W'({DIST_W{1'b1}}) << HDR_DIST_LSB | WORD_W'(1'b1) << HDR_BASIS_BIT
-      | WORD_W'({MAGIC_W{1'b1}}) << HDR_MAGIC_LSB;
-
-  function automatic int unsigned distance_of(int unsigned k);
-    return MIN_DISTANCE + 2 * k;
-  endfunction
-
-  function automatic int unsigned words_of(int unsigned bits);
-    return (bits + WORD_W - 1) / WORD_W;
-  endfunction
 
   // Order of the frame's round against an expected round
   typedef struct packed {
@@ -93,285 +73,141 @@ module amb_ingest
     return result;
   endfunction
 
-  typedef enum logic [2:0] {
-    FIELD_HEADER,
-    FIELD_ROUND,
-    FIELD_SYND,
-    FIELD_LEAK,
-    FIELD_ERASE,
-    FIELD_CRC,
-    FIELD_DRAIN
-  } field_e;
-
-  // Parser
-  field_e                                       field_r;
-  field_e                                       field_nxt;
-  logic       [        INDEX_W-1:0]             index_r;
-  logic       [        INDEX_W-1:0]             index_nxt;
-  logic       [        INDEX_W-1:0]             synd_last;
-  logic       [        INDEX_W-1:0]             flag_last;
-  logic                                         beat;
-  logic                                         frame_end;
-  logic                                         header_good;
-  logic                                         header_good_r;
-  logic                                         header_final_r;
-  basis_e                                       header_basis_r;
-  logic       [        ROUND_W-1:0]             round_r;
-  logic       [ SYND_WORDS_MAX-1:0][WORD_W-1:0] synd_field_r;
-  logic       [ FLAG_WORDS_MAX-1:0][WORD_W-1:0] leak_field_r;
-  logic       [ FLAG_WORDS_MAX-1:0][WORD_W-1:0] erase_field_r;
-  logic                                         crc_clear;
-  logic                                         crc_valid;
-  logic       [         WORD_W-1:0]             crc;
-  logic                                         crc_good;
-  logic                                         length_bad;
-  logic                                         crc_bad;
-  logic                                         header_bad;
-  logic                                         frame_good;
+  // Frame from the parser
+  logic                             frame_end;
+  logic                             frame_good;
+  logic                             length_bad;
+  logic                             crc_bad;
+  logic                             header_bad;
+  logic       [        ROUND_W-1:0] round_r;
+  logic                             frame_final;
+  basis_e                           frame_basis;
 
   // Sequencing
-  logic                                         active;
-  logic                                         halted_r;
-  logic                                         halted_nxt;
-  logic                                         pend_valid_r;
-  logic                                         pend_valid_nxt;
-  logic       [        ROUND_W-1:0]             expected_r;
-  logic       [        ROUND_W-1:0]             expected_nxt;
-  logic       [        ROUND_W-1:0]             expected_step;
-  logic       [EXPECTED_HIGH_W-1:0]             expected_high_plus_r;
-  logic                                         started_r;
-  logic                                         started_nxt;
-  logic                                         final_done_r;
-  logic                                         final_done_nxt;
-  logic       [        HISTORY-1:0]             erased_map_r;
-  logic       [        HISTORY-1:0]             erased_map_nxt;
-  logic       [          RUN_W-1:0]             erased_run_r;
-  logic       [          RUN_W-1:0]             erased_run_nxt;
-  logic       [        TIMER_W-1:0]             round_timer_r;
-  logic       [        TIMER_W-1:0]             round_timer_nxt;
-  logic       [        TIMER_W-1:0]             frame_age_r;
-  logic       [        TIMER_W-1:0]             frame_age_nxt;
-  logic                                         timeout_due_r;
-  logic                                         timeout_due_nxt;
-  logic       [        TIMER_W-1:0]             timer_step;
-  logic       [        TIMER_W-1:0]             age_step;
-  logic                                         due_hold;
-  logic                                         due_frame;
-  logic                                         due_timeout;
-  logic                                         timer_running;
-  logic       [START_TIMEOUT_W-1:0]             start_timer_r;
-  logic       [START_TIMEOUT_W-1:0]             start_timer_nxt;
+  logic                             active;
+  logic                             halted_r;
+  logic                             halted_nxt;
+  logic                             pend_valid_r;
+  logic                             pend_valid_nxt;
+  logic                             pend_behind_r;
+  logic                             pend_behind_nxt;
+  logic       [        ROUND_W-1:0] expected_r;
+  logic       [        ROUND_W-1:0] expected_nxt;
+  logic       [        ROUND_W-1:0] expected_step;
+  logic       [EXPECTED_HIGH_W-1:0] expected_high_plus_r;
+  logic                             started_r;
+  logic                             started_nxt;
+  logic                             final_done_r;
+  logic                             final_done_nxt;
+  logic       [        HISTORY-1:0] erased_map_r;
+  logic       [        HISTORY-1:0] erased_map_nxt;
+  logic       [          RUN_W-1:0] erased_run_r;
+  logic       [          RUN_W-1:0] erased_run_nxt;
+  logic       [        TIMER_W-1:0] round_timer_r;
+  logic       [        TIMER_W-1:0] round_timer_nxt;
+  logic       [        TIMER_W-1:0] frame_age_r;
+  logic       [        TIMER_W-1:0] frame_age_nxt;
+  logic                             timeout_due_r;
+  logic                             timeout_due_nxt;
+  logic       [        TIMER_W-1:0] timer_step;
+  logic       [        TIMER_W-1:0] age_step;
+  logic                             due_hold;
+  logic                             due_frame;
+  logic                             due_timeout;
+  logic                             timer_running;
+  logic       [START_TIMEOUT_W-1:0] start_timer_r;
+  logic       [START_TIMEOUT_W-1:0] start_timer_nxt;
 
   // Classification of the pending frame
-  logic                                         round_equal;
-  logic                                         round_ahead;
-  logic                                         gap_fits;
-  logic                                         round_recent;
-  logic                                         round_filled;
-  order_t                                       order_same_r;
-  order_t                                       order_step_r;
-  order_t                                       order;
-  logic                                         stepped_r;
+  logic                             round_equal;
+  logic                             round_ahead;
+  logic                             gap_fits;
+  logic                             round_recent;
+  logic                             round_filled;
+  order_t                           order_same_r;
+  order_t                           order_step_r;
+  order_t                           order;
+  logic                             stepped_r;
 
   // Record output
-  logic                                         slot_free;
-  logic                                         emit;
-  logic                                         emit_erased;
-  logic                                         emit_final;
-  logic                                         emit_timeout;
-  logic                                         rec_valid_r;
-  logic                                         rec_valid_nxt;
-  round_rec_t                                   rec_r;
-  round_rec_t                                   rec_nxt;
-  round_rec_t                                   rec_frame;
-  logic                                         rec_first_r;
-  logic                                         rec_first_nxt;
-  logic       [        MAX_ANC-1:0]             synd_x;
-  logic       [        MAX_ANC-1:0]             synd_z;
-  logic       [       MAX_DATA-1:0]             data_bits;
-  logic       [     MAX_QUBITS-1:0]             leak_bits;
-  logic       [     MAX_QUBITS-1:0]             erase_bits;
-  logic                                         tready_r;
-  logic                                         tready_nxt;
+  logic                             slot_free;
+  logic                             emit;
+  logic                             emit_erased;
+  logic                             emit_final;
+  logic                             emit_timeout;
+  logic                             rec_valid_r;
+  logic                             rec_valid_nxt;
+  round_rec_t                       rec_r;
+  round_rec_t                       rec_nxt;
+  round_rec_t                       rec_frame;
+  logic                             rec_first_r;
+  logic                             rec_first_nxt;
+  logic       [        MAX_ANC-1:0] synd_x;
+  logic       [        MAX_ANC-1:0] synd_z;
+  logic       [       MAX_DATA-1:0] data_bits;
+  logic       [     MAX_QUBITS-1:0] leak_bits;
+  logic       [     MAX_QUBITS-1:0] erase_bits;
+  logic                             tready_r;
+  logic                             tready_nxt;
+  logic                             take_frame;
 
   // Event pulses
-  logic                                         count_ok;
-  logic                                         count_crc;
-  logic                                         count_length;
-  logic                                         count_header;
-  logic                                         count_duplicate;
-  logic                                         count_late;
-  logic                                         count_timeout;
-  logic                                         count_gap;
-  logic                                         lost_link;
-  logic                                         lost_start;
-  logic                                         first_round;
-  logic                                         count_ok_r;
-  logic                                         count_crc_r;
-  logic                                         count_length_r;
-  logic                                         count_header_r;
-  logic                                         count_duplicate_r;
-  logic                                         count_late_r;
-  logic                                         count_timeout_r;
-  logic                                         count_gap_r;
-  logic                                         lost_link_r;
-  logic                                         lost_start_r;
-  logic                                         first_round_r;
+  logic                             count_ok;
+  logic                             count_crc;
+  logic                             count_length;
+  logic                             count_header;
+  logic                             count_duplicate;
+  logic                             count_late;
+  logic                             count_timeout;
+  logic                             count_gap;
+  logic                             lost_link;
+  logic                             lost_start;
+  logic                             first_round;
+  logic                             count_ok_r;
+  logic                             count_crc_r;
+  logic                             count_length_r;
+  logic                             count_header_r;
+  logic                             count_duplicate_r;
+  logic                             count_late_r;
+  logic                             count_timeout_r;
+  logic                             count_gap_r;
+  logic                             lost_link_r;
+  logic                             lost_start_r;
+  logic                             first_round_r;
 
   assign active = i_run && !halted_r;
 
-  // Look up the field lengths of the configured distance
-  always_comb begin
-    synd_last = INDEX_W'(words_of(MAX_DATA) - 1);
-    flag_last = INDEX_W'(words_of(MAX_QUBITS) - 1);
-    for (int k = 0; k < DISTANCES; k++) begin
-      if (i_distance == DIST_W'(distance_of(k))) begin
-        synd_last = INDEX_W'(words_of(distance_of(k) * distance_of(k)) - 1);
-        flag_last = INDEX_W'(words_of(2 * distance_of(k) * distance_of(k) - 1) - 1);
-      end
-    end
-  end
-
-  assign beat      = i_s_tvalid && tready_r;
-  assign frame_end = beat && i_s_tlast;
-
-  // Check the header word
-  always_comb begin
-    logic [HDR_TYPE_W-1:0] kind;
-    kind = i_s_tdata[HDR_TYPE_LSB+:HDR_TYPE_W];
-    header_good = (i_s_tdata[HDR_MAGIC_LSB+:MAGIC_W] == FRAME_MAGIC)
-        && (kind == FRAME_ROUND || kind == FRAME_FINAL)
-        && (i_s_tdata[HDR_DIST_LSB+:DIST_W] == i_distance)
-        && ((i_s_tdata & ~HEADER_USED) == '0)
-        && !(kind == FRAME_ROUND && i_s_tdata[HDR_BASIS_BIT]);
-  end
-
-  // Step through the fields
-  always_comb begin
-    field_nxt = field_r;
-    index_nxt = index_r;
-    if (beat) begin
-      index_nxt = index_r + 1'b1;
-      case (field_r)
-        FIELD_HEADER: field_nxt = FIELD_ROUND;
-        FIELD_ROUND: begin
-          field_nxt = FIELD_SYND;
-          index_nxt = '0;
-        end
-        FIELD_SYND: begin
-          if (index_r == synd_last) begin
-            field_nxt = FIELD_LEAK;
-            index_nxt = '0;
-          end
-        end
-        FIELD_LEAK: begin
-          if (index_r == flag_last) begin
-            field_nxt = FIELD_ERASE;
-            index_nxt = '0;
-          end
-        end
-        FIELD_ERASE: begin
-          if (index_r == flag_last) begin
-            field_nxt = FIELD_CRC;
-          end
-        end
-        FIELD_CRC:    field_nxt = FIELD_DRAIN;
-        FIELD_DRAIN:  field_nxt = FIELD_DRAIN;
-        default:      field_nxt = FIELD_HEADER;
-      endcase
-      if (i_s_tlast) begin
-        field_nxt = FIELD_HEADER;
-      end
-    end
-  end
-
-  // Fold every word before the CRC word.
-  // The CRC is held at its start value while the parser waits for a header, so that the stream's
-  // valid only enables the register and stays off the XOR tree.
-  assign crc_clear = (field_r == FIELD_HEADER);
-  assign crc_valid = beat && field_r != FIELD_CRC && field_r != FIELD_DRAIN;
-
-  amb_crc32 u_crc32 (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(crc_clear),
-      .i_valid(crc_valid),
-      .i_data (i_s_tdata),
-      .o_crc  (crc)
+  // Parse and check the frames
+  amb_ingest_frame u_frame (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_s_tvalid  (i_s_tvalid),
+      .i_s_tready  (tready_r),
+      .i_s_tdata   (i_s_tdata),
+      .i_s_tlast   (i_s_tlast),
+      .i_distance  (i_distance),
+      .o_frame_end (frame_end),
+      .o_frame_good(frame_good),
+      .o_length_bad(length_bad),
+      .o_crc_bad   (crc_bad),
+      .o_header_bad(header_bad),
+      .o_round     (round_r),
+      .o_final     (frame_final),
+      .o_basis     (frame_basis),
+      .o_synd_x    (synd_x),
+      .o_synd_z    (synd_z),
+      .o_data_bits (data_bits),
+      .o_leak      (leak_bits),
+      .o_erase     (erase_bits)
   );
-
-  // Judge the frame on its last word, length first, then CRC, then header
-  assign crc_good   = (i_s_tdata == crc);
-  assign length_bad = frame_end && field_r != FIELD_CRC;
-  assign crc_bad    = frame_end && field_r == FIELD_CRC && !crc_good;
-  assign header_bad = frame_end && field_r == FIELD_CRC && crc_good && !header_good_r;
-  assign frame_good = frame_end && field_r == FIELD_CRC && crc_good && header_good_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      field_r <= FIELD_HEADER;
-      index_r <= '0;
-    end else begin
-      field_r <= field_nxt;
-      index_r <= index_nxt;
-    end
-  end
-
-  // Capture the fields
-  always_ff @(posedge i_clk) begin
-    if (beat) begin
-      case (field_r)
-        FIELD_HEADER: begin
-          header_good_r  <= header_good;
-          header_final_r <= (i_s_tdata[HDR_TYPE_LSB+:HDR_TYPE_W] == FRAME_FINAL);
-          header_basis_r <= basis_e'(i_s_tdata[HDR_BASIS_BIT]);
-        end
-        FIELD_ROUND: round_r <= i_s_tdata;
-        FIELD_SYND:  synd_field_r[index_r[SYND_INDEX_W-1:0]] <= i_s_tdata;
-        FIELD_LEAK:  leak_field_r[index_r] <= i_s_tdata;
-        FIELD_ERASE: erase_field_r[index_r] <= i_s_tdata;
-        default:     ;
-      endcase
-    end
-  end
-
-  // Cut the fields to the configured distance
-  always_comb begin
-    logic [SYND_FIELD_W-1:0] synd_field;
-    logic [FLAG_FIELD_W-1:0] leak_field;
-    logic [FLAG_FIELD_W-1:0] erase_field;
-    synd_field  = synd_field_r;
-    leak_field  = leak_field_r;
-    erase_field = erase_field_r;
-    synd_x      = '0;
-    synd_z      = '0;
-    data_bits   = '0;
-    leak_bits   = '0;
-    erase_bits  = '0;
-    for (int k = 0; k < DISTANCES; k++) begin
-      if (i_distance == DIST_W'(distance_of(k))) begin
-        for (int a = 0; a < (distance_of(k) * distance_of(k) - 1) / 2; a++) begin
-          synd_x[a] = synd_field[a];
-          synd_z[a] = synd_field[(distance_of(k)*distance_of(k)-1)/2+a];
-        end
-        for (int q = 0; q < distance_of(k) * distance_of(k); q++) begin
-          data_bits[q] = synd_field[q];
-        end
-        for (int q = 0; q < 2 * distance_of(k) * distance_of(k) - 1; q++) begin
-          leak_bits[q]  = leak_field[q];
-          erase_bits[q] = erase_field[q];
-        end
-      end
-    end
-  end
 
   // Assemble the record of the pending frame
   always_comb begin
     rec_frame       = '0;
     rec_frame.round = expected_r;
-    if (header_final_r) begin
+    if (frame_final) begin
       rec_frame.status    = ROUND_FINAL;
-      rec_frame.basis     = header_basis_r;
+      rec_frame.basis     = frame_basis;
       rec_frame.data_bits = data_bits;
     end else begin
       rec_frame.status = ROUND_NORMAL;
@@ -427,6 +263,7 @@ module amb_ingest
   always_comb begin
     halted_nxt      = halted_r;
     pend_valid_nxt  = pend_valid_r;
+    pend_behind_nxt = pend_behind_r;
     expected_nxt    = expected_r;
     started_nxt     = started_r;
     final_done_nxt  = final_done_r;
@@ -444,9 +281,10 @@ module amb_ingest
     lost_link       = 1'b0;
     lost_start      = 1'b0;
 
-    // Queue a good frame for sequencing
+    // Queue a good frame for sequencing, behind a timeout that is already due
     if (frame_good && active && !final_done_r) begin
-      pend_valid_nxt = 1'b1;
+      pend_valid_nxt  = 1'b1;
+      pend_behind_nxt = timeout_due_r;
     end
 
     // Drop every frame that ends after the FINAL record
@@ -454,19 +292,22 @@ module amb_ingest
       count_late = 1'b1;
     end
 
-    // Take a pending frame ahead of a timeout, which can only have expired after the frame ended
-    // because the stream is held while a timeout is due
-    if (timeout_due_r && slot_free && !pend_valid_r) begin
-      emit          = 1'b1;
-      emit_erased   = 1'b1;
-      emit_timeout  = 1'b1;
-      count_timeout = 1'b1;
-    end else if (pend_valid_r) begin
+    // Take a pending frame ahead of a timeout that expired after the frame ended.
+    // The stream is held while a timeout is due, but the word taken in the cycle before can still
+    // end a frame, and that frame waits for the timeout.
+    take_frame = pend_valid_r && !(pend_behind_r && timeout_due_r);
+    if (timeout_due_r && slot_free && !take_frame) begin
+      emit            = 1'b1;
+      emit_erased     = 1'b1;
+      emit_timeout    = 1'b1;
+      count_timeout   = 1'b1;
+      pend_behind_nxt = 1'b0;
+    end else if (take_frame) begin
       if (round_equal) begin
         if (slot_free) begin
           pend_valid_nxt = 1'b0;
           emit           = 1'b1;
-          emit_final     = header_final_r;
+          emit_final     = frame_final;
           count_ok       = 1'b1;
         end
       end else if (round_ahead) begin
@@ -482,7 +323,7 @@ module amb_ingest
         pend_valid_nxt = 1'b0;
         count_late     = 1'b1;
       end else if (round_filled) begin
-        if (!header_final_r) begin
+        if (!frame_final) begin
           pend_valid_nxt = 1'b0;
           count_late     = 1'b1;
         end else if (slot_free) begin
@@ -541,6 +382,9 @@ module amb_ingest
     end
     if (!i_run) begin
       halted_nxt = 1'b0;
+    end
+    if (!pend_valid_nxt) begin
+      pend_behind_nxt = 1'b0;
     end
   end
 
@@ -625,6 +469,7 @@ module amb_ingest
     if (!i_rst_n) begin
       halted_r      <= 1'b0;
       pend_valid_r  <= 1'b0;
+      pend_behind_r <= 1'b0;
       expected_r    <= '0;
       started_r     <= 1'b0;
       final_done_r  <= 1'b0;
@@ -640,6 +485,7 @@ module amb_ingest
     end else begin
       halted_r      <= halted_nxt;
       pend_valid_r  <= pend_valid_nxt;
+      pend_behind_r <= pend_behind_nxt;
       expected_r    <= expected_nxt;
       started_r     <= started_nxt;
       final_done_r  <= final_done_nxt;
@@ -757,6 +603,10 @@ module amb_ingest
   a_frame_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_valid_r |-> !o_s_tready)
   else $error("stream ready while a frame waits for sequencing");
+
+  a_one_frame_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_good |-> !pend_valid_r)
+  else $error("a frame ended while another waited for sequencing");
 
   a_stream_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -5,6 +5,7 @@ amb_ram_1p.sv
 amb_ram_2p.sv
 amb_sync.sv
 amb_fifo.sv
+amb_ingest_frame.sv
 amb_ingest.sv
 amb_detect.sv
 amb_synq.sv

@@ -201,6 +201,9 @@ class Scenario:
             self.ref.timeout()
         self.send(words, judged=words)
 
+    def busy(self, cycles):
+        self.lines.append(f"busy {cycles}")
+
     def idle(self, cycles):
         self.lines.append(f"idle {cycles}")
 
@@ -438,6 +441,32 @@ def scenario_boundary(d, seed):
     return s
 
 
+def scenario_busy_boundary(d, seed):
+    # Detection holds round 0 for longer than a timer period, so round 1 waits in the record slot
+    # and a timeout that falls due has to wait for the slot as well
+    s = Scenario(d, seed, round_timeout=100)
+    s.jitter(0)
+
+    # A frame that ends as the timer expires is late, also when the timeout has to wait
+    s.busy(150)
+    s.start()
+    s.frame(s.round_words(0))
+    s.frame(s.round_words(1))
+    s.busy(BUSY_CYCLES)
+    s.aligned(0, s.round_words(2), 1)
+    s.stop()
+
+    # A frame that ends the cycle before the timer expires is taken ahead of the waiting timeout
+    s.busy(150)
+    s.start()
+    s.frame(s.round_words(0))
+    s.frame(s.round_words(1))
+    s.busy(BUSY_CYCLES)
+    s.aligned(-1, s.round_words(2), 0)
+    s.stop()
+    return s
+
+
 def scenario_link(d, seed):
     s = Scenario(d, seed, link_limit=8)
     s.jitter(10)
@@ -497,6 +526,7 @@ def scenario_history(d, seed):
 
 SCENARIOS = {
     "boundary": scenario_boundary,
+    "busy_boundary": scenario_busy_boundary,
     "history": scenario_history,
     "clean": scenario_clean,
     "errors": scenario_errors,
