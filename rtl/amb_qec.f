@@ -26,6 +26,7 @@ amb_decoder.sv
 amb_frame.sv
 amb_monitor.sv
 amb_regs_counter.sv
+amb_regs_thresholds.sv
 amb_regs.sv
 amb_apb_bridge.sv
 amb_qec.sv

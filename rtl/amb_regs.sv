@@ -87,18 +87,6 @@ module amb_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_QUEUE_DEPTH = 12'h014;
   localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT_ROUND = 12'h018;
   localparam logic [APB_ADDR_W-1:0] ADDR_FINAL_OUTCOME = 12'h01C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ROUND_PERIOD = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ROUND_TIMEOUT = 12'h024;
-  localparam logic [APB_ADDR_W-1:0] ADDR_START_TIMEOUT = 12'h028;
-  localparam logic [APB_ADDR_W-1:0] ADDR_LINK_LIMIT = 12'h02C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_WINDOW_BUDGET = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CLUSTER_CAP = 12'h034;
-  localparam logic [APB_ADDR_W-1:0] ADDR_HOT_THRESHOLD = 12'h038;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STALL_DEPTH = 12'h03C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STALL_TIME = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] ADDR_THROTTLE_1 = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] ADDR_GRANT_SPACING_1 = 12'h054;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RATE = 12'h064;
   localparam logic [APB_ADDR_W-1:0] ADDR_DECODE_TIME = 12'h068;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTERS = 12'h080;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h0C0;
@@ -124,10 +112,6 @@ module amb_regs
   localparam int unsigned FINAL_RAW = 3;
   localparam int unsigned LOW_LSB = 0;
   localparam int unsigned HIGH_LSB = 16;
-  localparam int unsigned RISE_LSB = LOW_LSB;
-  localparam int unsigned RELEASE_LSB = HIGH_LSB;
-  localparam int unsigned RATE_HYST_LSB = LOW_LSB;
-  localparam int unsigned AVG_SHIFT_LSB = HIGH_LSB;
 
   // Interrupt bits
   localparam int unsigned IRQ_LOST = 0;
@@ -157,116 +141,67 @@ module amb_regs
 
   // Reset values
   localparam logic [DIST_W-1:0] RESET_DISTANCE = DIST_W'(MAX_DISTANCE);
-  localparam logic [CYCLE_W-1:0] RESET_ROUND_PERIOD = 16'd80;
-  localparam logic [CYCLE_W-1:0] RESET_ROUND_TIMEOUT = 16'd240;
-  localparam logic [START_TIMEOUT_W-1:0] RESET_START_TIMEOUT = 32'd80000;
-  localparam logic [LINK_LIMIT_W-1:0] RESET_LINK_LIMIT = 8'd8;
-  localparam logic [CYCLE_W-1:0] RESET_WINDOW_BUDGET = 16'd12000;
-  localparam logic [CLUSTER_CAP_W-1:0] RESET_CLUSTER_CAP = 11'd1408;
-  localparam logic [HOT_THRESHOLD_W-1:0] RESET_HOT_THRESHOLD = 9'd128;
-  localparam logic [DEPTH_W-1:0] RESET_STALL_DEPTH_RISE = 9'd224;
-  localparam logic [DEPTH_W-1:0] RESET_STALL_DEPTH_RELEASE = 9'd160;
-  localparam logic [CYCLE_W-1:0] RESET_STALL_TIME = 16'd8000;
-  localparam logic [THROTTLE_LEVELS-1:0][DEPTH_W-1:0] RESET_THROTTLE_RISE = {
-    9'd160, 9'd128, 9'd96, 9'd64
-  };
-  localparam logic [THROTTLE_LEVELS-1:0][DEPTH_W-1:0] RESET_THROTTLE_RELEASE = {
-    9'd144, 9'd112, 9'd80, 9'd48
-  };
-  localparam logic [THROTTLE_LEVELS-1:0][CYCLE_W-1:0] RESET_GRANT_SPACING = {
-    16'd640, 16'd320, 16'd160, 16'd80
-  };
-  localparam logic [CYCLE_W-1:0] RESET_RATE_HYST = 16'd80;
-  localparam logic [AVG_SHIFT_W-1:0] RESET_AVG_SHIFT = 3'd3;
 
   // Crossing
-  logic                                        req_sync;
-  logic                                        req_seen_r;
-  logic                                        access;
-  logic                                        ack_r;
-  logic                                        ack_nxt;
-  logic   [     APB_DATA_W-1:0]                rdata_r;
-  logic   [     APB_DATA_W-1:0]                rdata_nxt;
-  logic                                        error_r;
-  logic                                        error_nxt;
-  logic                                        core_ready_r;
+  logic                                      req_sync;
+  logic                                      req_seen_r;
+  logic                                      access;
+  logic                                      ack_r;
+  logic                                      ack_nxt;
+  logic   [   APB_DATA_W-1:0]                rdata_r;
+  logic   [   APB_DATA_W-1:0]                rdata_nxt;
+  logic                                      error_r;
+  logic                                      error_nxt;
+  logic                                      core_ready_r;
 
   // Decode
-  logic   [     APB_ADDR_W-1:0]                offset;
-  logic   [     APB_DATA_W-1:0]                byte_mask;
-  logic   [     APB_DATA_W-1:0]                write_image;
-  logic                                        mapped;
-  logic                                        writable;
-  logic                                        refused;
-  logic                                        error;
-  logic                                        write_ok;
-  logic   [     APB_DATA_W-1:0]                read_value;
-  logic                                        counter_hit;
-  logic   [  COUNT_INDEX_W-1:0]                counter_index;
-  logic                                        clear_counters;
+  logic   [   APB_ADDR_W-1:0]                offset;
+  logic   [   APB_DATA_W-1:0]                byte_mask;
+  logic   [   APB_DATA_W-1:0]                write_image;
+  logic                                      mapped;
+  logic                                      writable;
+  logic                                      refused;
+  logic                                      error;
+  logic                                      write_ok;
+  logic   [   APB_DATA_W-1:0]                read_value;
+  logic                                      counter_hit;
+  logic   [COUNT_INDEX_W-1:0]                counter_index;
+  logic                                      clear_counters;
+  logic                                      threshold_hit;
+  logic   [   APB_DATA_W-1:0]                threshold_value;
 
   // Instance state
-  logic                                        enable_r;
-  logic                                        enable_nxt;
-  logic                                        initializing_r;
-  logic                                        started_r;
-  logic                                        run;
+  logic                                      enable_r;
+  logic                                      enable_nxt;
+  logic                                      initializing_r;
+  logic                                      started_r;
+  logic                                      run;
 
   // Configuration
-  logic   [         DIST_W-1:0]                distance_r;
-  logic   [         DIST_W-1:0]                distance_nxt;
-  basis_e                                      init_basis_r;
-  basis_e                                      init_basis_nxt;
-  logic   [        CYCLE_W-1:0]                round_period_r;
-  logic   [        CYCLE_W-1:0]                round_period_nxt;
-  logic   [        CYCLE_W-1:0]                round_timeout_r;
-  logic   [        CYCLE_W-1:0]                round_timeout_nxt;
-  logic   [START_TIMEOUT_W-1:0]                start_timeout_r;
-  logic   [START_TIMEOUT_W-1:0]                start_timeout_nxt;
-  logic   [   LINK_LIMIT_W-1:0]                link_limit_r;
-  logic   [   LINK_LIMIT_W-1:0]                link_limit_nxt;
-  logic   [        CYCLE_W-1:0]                window_budget_r;
-  logic   [        CYCLE_W-1:0]                window_budget_nxt;
-  logic   [  CLUSTER_CAP_W-1:0]                cluster_cap_r;
-  logic   [  CLUSTER_CAP_W-1:0]                cluster_cap_nxt;
-  logic   [HOT_THRESHOLD_W-1:0]                hot_threshold_r;
-  logic   [HOT_THRESHOLD_W-1:0]                hot_threshold_nxt;
-  logic   [        DEPTH_W-1:0]                stall_depth_rise_r;
-  logic   [        DEPTH_W-1:0]                stall_depth_rise_nxt;
-  logic   [        DEPTH_W-1:0]                stall_depth_release_r;
-  logic   [        DEPTH_W-1:0]                stall_depth_release_nxt;
-  logic   [        CYCLE_W-1:0]                stall_time_r;
-  logic   [        CYCLE_W-1:0]                stall_time_nxt;
-  logic   [THROTTLE_LEVELS-1:0][  DEPTH_W-1:0] throttle_rise_r;
-  logic   [THROTTLE_LEVELS-1:0][  DEPTH_W-1:0] throttle_rise_nxt;
-  logic   [THROTTLE_LEVELS-1:0][  DEPTH_W-1:0] throttle_release_r;
-  logic   [THROTTLE_LEVELS-1:0][  DEPTH_W-1:0] throttle_release_nxt;
-  logic   [THROTTLE_LEVELS-1:0][  CYCLE_W-1:0] grant_spacing_r;
-  logic   [THROTTLE_LEVELS-1:0][  CYCLE_W-1:0] grant_spacing_nxt;
-  logic   [        CYCLE_W-1:0]                rate_hyst_r;
-  logic   [        CYCLE_W-1:0]                rate_hyst_nxt;
-  logic   [    AVG_SHIFT_W-1:0]                avg_shift_r;
-  logic   [    AVG_SHIFT_W-1:0]                avg_shift_nxt;
+  logic   [       DIST_W-1:0]                distance_r;
+  logic   [       DIST_W-1:0]                distance_nxt;
+  basis_e                                    init_basis_r;
+  basis_e                                    init_basis_nxt;
 
   // Status and interrupts
-  logic                                        running;
-  logic                                        done;
-  logic                                        lost_seen_r;
-  logic                                        done_seen_r;
-  logic                                        stall_seen_r;
-  logic                                        throttled_r;
-  logic   [          IRQ_W-1:0]                irq_event;
-  logic   [          IRQ_W-1:0]                irq_clear;
-  logic   [          IRQ_W-1:0]                irq_status_r;
-  logic   [          IRQ_W-1:0]                irq_status_nxt;
-  logic   [          IRQ_W-1:0]                irq_enable_r;
-  logic   [          IRQ_W-1:0]                irq_enable_nxt;
-  logic                                        irq_r;
+  logic                                      running;
+  logic                                      done;
+  logic                                      lost_seen_r;
+  logic                                      done_seen_r;
+  logic                                      stall_seen_r;
+  logic                                      throttled_r;
+  logic   [        IRQ_W-1:0]                irq_event;
+  logic   [        IRQ_W-1:0]                irq_clear;
+  logic   [        IRQ_W-1:0]                irq_status_r;
+  logic   [        IRQ_W-1:0]                irq_status_nxt;
+  logic   [        IRQ_W-1:0]                irq_enable_r;
+  logic   [        IRQ_W-1:0]                irq_enable_nxt;
+  logic                                      irq_r;
 
   // Counters
-  logic   [       COUNTERS-1:0]                count_event;
-  logic   [       COUNTERS-1:0][COUNTER_W-1:0] count;
-  logic   [    COUNT_SLOTS-1:0][COUNTER_W-1:0] count_slots;
+  logic   [     COUNTERS-1:0]                count_event;
+  logic   [     COUNTERS-1:0][COUNTER_W-1:0] count;
+  logic   [  COUNT_SLOTS-1:0][COUNTER_W-1:0] count_slots;
 
   function automatic logic distance_valid(input logic [DIST_W-1:0] distance);
     return distance >= DIST_W'(MIN_DISTANCE) && distance <= DIST_W'(MAX_DISTANCE) && distance[0];
@@ -352,48 +287,6 @@ module amb_regs
         read_value[FINAL_OUTCOME] = i_final_outcome;
         read_value[FINAL_RAW]     = i_final_raw;
       end
-      ADDR_ROUND_PERIOD: begin
-        writable                = 1'b1;
-        read_value[CYCLE_W-1:0] = round_period_r;
-      end
-      ADDR_ROUND_TIMEOUT: begin
-        writable                = 1'b1;
-        read_value[CYCLE_W-1:0] = round_timeout_r;
-      end
-      ADDR_START_TIMEOUT: begin
-        writable   = 1'b1;
-        read_value = start_timeout_r;
-      end
-      ADDR_LINK_LIMIT: begin
-        writable                     = 1'b1;
-        read_value[LINK_LIMIT_W-1:0] = link_limit_r;
-      end
-      ADDR_WINDOW_BUDGET: begin
-        writable                = 1'b1;
-        read_value[CYCLE_W-1:0] = window_budget_r;
-      end
-      ADDR_CLUSTER_CAP: begin
-        writable                      = 1'b1;
-        read_value[CLUSTER_CAP_W-1:0] = cluster_cap_r;
-      end
-      ADDR_HOT_THRESHOLD: begin
-        writable                        = 1'b1;
-        read_value[HOT_THRESHOLD_W-1:0] = hot_threshold_r;
-      end
-      ADDR_STALL_DEPTH: begin
-        writable                         = 1'b1;
-        read_value[RISE_LSB+:DEPTH_W]    = stall_depth_rise_r;
-        read_value[RELEASE_LSB+:DEPTH_W] = stall_depth_release_r;
-      end
-      ADDR_STALL_TIME: begin
-        writable                = 1'b1;
-        read_value[CYCLE_W-1:0] = stall_time_r;
-      end
-      ADDR_RATE: begin
-        writable                               = 1'b1;
-        read_value[RATE_HYST_LSB+:CYCLE_W]     = rate_hyst_r;
-        read_value[AVG_SHIFT_LSB+:AVG_SHIFT_W] = avg_shift_r;
-      end
       ADDR_DECODE_TIME: begin
         read_value[LOW_LSB+:CYCLE_W]  = i_avg_decode;
         read_value[HIGH_LSB+:CYCLE_W] = i_max_decode;
@@ -407,24 +300,13 @@ module amb_regs
         read_value[IRQ_W-1:0] = irq_enable_r;
       end
       default: begin
-        mapped = counter_hit;
+        mapped   = counter_hit || threshold_hit;
+        writable = threshold_hit;
         if (counter_hit) begin
           read_value = count_slots[counter_index];
         end
-        for (int level = 0; level < THROTTLE_LEVELS; level++) begin
-          if (offset == ADDR_THROTTLE_1 + APB_ADDR_W'(level * REG_STRIDE)) begin
-            mapped                           = 1'b1;
-            writable                         = 1'b1;
-            read_value                       = '0;
-            read_value[RISE_LSB+:DEPTH_W]    = throttle_rise_r[level];
-            read_value[RELEASE_LSB+:DEPTH_W] = throttle_release_r[level];
-          end
-          if (offset == ADDR_GRANT_SPACING_1 + APB_ADDR_W'(level * REG_STRIDE)) begin
-            mapped                  = 1'b1;
-            writable                = 1'b1;
-            read_value              = '0;
-            read_value[CYCLE_W-1:0] = grant_spacing_r[level];
-          end
+        if (threshold_hit) begin
+          read_value = threshold_value;
         end
       end
     endcase
@@ -447,27 +329,12 @@ module amb_regs
 
   // Write the configuration
   always_comb begin
-    enable_nxt              = enable_r;
-    distance_nxt            = distance_r;
-    init_basis_nxt          = init_basis_r;
-    round_period_nxt        = round_period_r;
-    round_timeout_nxt       = round_timeout_r;
-    start_timeout_nxt       = start_timeout_r;
-    link_limit_nxt          = link_limit_r;
-    window_budget_nxt       = window_budget_r;
-    cluster_cap_nxt         = cluster_cap_r;
-    hot_threshold_nxt       = hot_threshold_r;
-    stall_depth_rise_nxt    = stall_depth_rise_r;
-    stall_depth_release_nxt = stall_depth_release_r;
-    stall_time_nxt          = stall_time_r;
-    throttle_rise_nxt       = throttle_rise_r;
-    throttle_release_nxt    = throttle_release_r;
-    grant_spacing_nxt       = grant_spacing_r;
-    rate_hyst_nxt           = rate_hyst_r;
-    avg_shift_nxt           = avg_shift_r;
-    irq_enable_nxt          = irq_enable_r;
-    irq_clear               = '0;
-    clear_counters          = 1'b0;
+    enable_nxt     = enable_r;
+    distance_nxt   = distance_r;
+    init_basis_nxt = init_basis_r;
+    irq_enable_nxt = irq_enable_r;
+    irq_clear      = '0;
+    clear_counters = 1'b0;
 
     if (write_ok) begin
       case (offset)
@@ -479,58 +346,42 @@ module amb_regs
           distance_nxt   = write_image[CONFIG_DISTANCE_LSB+:DIST_W];
           init_basis_nxt = basis_e'(write_image[CONFIG_INIT_BASIS]);
         end
-        ADDR_ROUND_PERIOD: begin
-          round_period_nxt = write_image[LOW_LSB+:CYCLE_W];
-        end
-        ADDR_ROUND_TIMEOUT: begin
-          round_timeout_nxt = write_image[LOW_LSB+:CYCLE_W];
-        end
-        ADDR_START_TIMEOUT: begin
-          start_timeout_nxt = write_image;
-        end
-        ADDR_LINK_LIMIT: begin
-          link_limit_nxt = write_image[LOW_LSB+:LINK_LIMIT_W];
-        end
-        ADDR_WINDOW_BUDGET: begin
-          window_budget_nxt = write_image[LOW_LSB+:CYCLE_W];
-        end
-        ADDR_CLUSTER_CAP: begin
-          cluster_cap_nxt = write_image[LOW_LSB+:CLUSTER_CAP_W];
-        end
-        ADDR_HOT_THRESHOLD: begin
-          hot_threshold_nxt = write_image[LOW_LSB+:HOT_THRESHOLD_W];
-        end
-        ADDR_STALL_DEPTH: begin
-          stall_depth_rise_nxt    = write_image[RISE_LSB+:DEPTH_W];
-          stall_depth_release_nxt = write_image[RELEASE_LSB+:DEPTH_W];
-        end
-        ADDR_STALL_TIME: begin
-          stall_time_nxt = write_image[LOW_LSB+:CYCLE_W];
-        end
-        ADDR_RATE: begin
-          rate_hyst_nxt = write_image[RATE_HYST_LSB+:CYCLE_W];
-          avg_shift_nxt = write_image[AVG_SHIFT_LSB+:AVG_SHIFT_W];
-        end
         ADDR_IRQ_STATUS: begin
           irq_clear = IRQ_W'(i_wdata & byte_mask);
         end
         ADDR_IRQ_ENABLE: begin
           irq_enable_nxt = write_image[IRQ_W-1:0];
         end
-        default: begin
-          for (int level = 0; level < THROTTLE_LEVELS; level++) begin
-            if (offset == ADDR_THROTTLE_1 + APB_ADDR_W'(level * REG_STRIDE)) begin
-              throttle_rise_nxt[level]    = write_image[RISE_LSB+:DEPTH_W];
-              throttle_release_nxt[level] = write_image[RELEASE_LSB+:DEPTH_W];
-            end
-            if (offset == ADDR_GRANT_SPACING_1 + APB_ADDR_W'(level * REG_STRIDE)) begin
-              grant_spacing_nxt[level] = write_image[LOW_LSB+:CYCLE_W];
-            end
-          end
-        end
+        default: ;
       endcase
     end
   end
+
+  // Hold the timing, limit and threshold registers
+  amb_regs_thresholds u_thresholds (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_offset             (offset),
+      .i_write              (write_ok),
+      .i_write_image        (write_image),
+      .o_hit                (threshold_hit),
+      .o_read_value         (threshold_value),
+      .o_round_period       (o_round_period),
+      .o_round_timeout      (o_round_timeout),
+      .o_start_timeout      (o_start_timeout),
+      .o_link_limit         (o_link_limit),
+      .o_window_budget      (o_window_budget),
+      .o_cluster_cap        (o_cluster_cap),
+      .o_hot_threshold      (o_hot_threshold),
+      .o_stall_depth_rise   (o_stall_depth_rise),
+      .o_stall_depth_release(o_stall_depth_release),
+      .o_stall_time         (o_stall_time),
+      .o_throttle_rise      (o_throttle_rise),
+      .o_throttle_release   (o_throttle_release),
+      .o_grant_spacing      (o_grant_spacing),
+      .o_rate_hyst          (o_rate_hyst),
+      .o_avg_shift          (o_avg_shift)
+  );
 
   // Answer the bridge and hold the answer until the request falls
   always_comb begin
@@ -571,67 +422,37 @@ module amb_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_seen_r            <= 1'b1;
-      ack_r                 <= 1'b0;
-      core_ready_r          <= 1'b0;
-      enable_r              <= 1'b0;
-      initializing_r        <= 1'b1;
-      started_r             <= 1'b0;
-      distance_r            <= RESET_DISTANCE;
-      init_basis_r          <= BASIS_Z;
-      round_period_r        <= RESET_ROUND_PERIOD;
-      round_timeout_r       <= RESET_ROUND_TIMEOUT;
-      start_timeout_r       <= RESET_START_TIMEOUT;
-      link_limit_r          <= RESET_LINK_LIMIT;
-      window_budget_r       <= RESET_WINDOW_BUDGET;
-      cluster_cap_r         <= RESET_CLUSTER_CAP;
-      hot_threshold_r       <= RESET_HOT_THRESHOLD;
-      stall_depth_rise_r    <= RESET_STALL_DEPTH_RISE;
-      stall_depth_release_r <= RESET_STALL_DEPTH_RELEASE;
-      stall_time_r          <= RESET_STALL_TIME;
-      throttle_rise_r       <= RESET_THROTTLE_RISE;
-      throttle_release_r    <= RESET_THROTTLE_RELEASE;
-      grant_spacing_r       <= RESET_GRANT_SPACING;
-      rate_hyst_r           <= RESET_RATE_HYST;
-      avg_shift_r           <= RESET_AVG_SHIFT;
-      lost_seen_r           <= 1'b0;
-      done_seen_r           <= 1'b0;
-      stall_seen_r          <= 1'b1;
-      throttled_r           <= 1'b0;
-      irq_status_r          <= '0;
-      irq_enable_r          <= '0;
-      irq_r                 <= 1'b0;
+      req_seen_r     <= 1'b1;
+      ack_r          <= 1'b0;
+      core_ready_r   <= 1'b0;
+      enable_r       <= 1'b0;
+      initializing_r <= 1'b1;
+      started_r      <= 1'b0;
+      distance_r     <= RESET_DISTANCE;
+      init_basis_r   <= BASIS_Z;
+      lost_seen_r    <= 1'b0;
+      done_seen_r    <= 1'b0;
+      stall_seen_r   <= 1'b1;
+      throttled_r    <= 1'b0;
+      irq_status_r   <= '0;
+      irq_enable_r   <= '0;
+      irq_r          <= 1'b0;
     end else begin
-      req_seen_r            <= req_sync;
-      ack_r                 <= ack_nxt;
-      core_ready_r          <= 1'b1;
-      enable_r              <= enable_nxt;
-      initializing_r        <= !(&i_init_done);
-      started_r             <= enable_r && (started_r || run);
-      distance_r            <= distance_nxt;
-      init_basis_r          <= init_basis_nxt;
-      round_period_r        <= round_period_nxt;
-      round_timeout_r       <= round_timeout_nxt;
-      start_timeout_r       <= start_timeout_nxt;
-      link_limit_r          <= link_limit_nxt;
-      window_budget_r       <= window_budget_nxt;
-      cluster_cap_r         <= cluster_cap_nxt;
-      hot_threshold_r       <= hot_threshold_nxt;
-      stall_depth_rise_r    <= stall_depth_rise_nxt;
-      stall_depth_release_r <= stall_depth_release_nxt;
-      stall_time_r          <= stall_time_nxt;
-      throttle_rise_r       <= throttle_rise_nxt;
-      throttle_release_r    <= throttle_release_nxt;
-      grant_spacing_r       <= grant_spacing_nxt;
-      rate_hyst_r           <= rate_hyst_nxt;
-      avg_shift_r           <= avg_shift_nxt;
-      lost_seen_r           <= i_patch_lost;
-      done_seen_r           <= done;
-      stall_seen_r          <= i_stall;
-      throttled_r           <= i_throttle_level != '0;
-      irq_status_r          <= irq_status_nxt;
-      irq_enable_r          <= irq_enable_nxt;
-      irq_r                 <= |(irq_status_r & irq_enable_r);
+      req_seen_r     <= req_sync;
+      ack_r          <= ack_nxt;
+      core_ready_r   <= 1'b1;
+      enable_r       <= enable_nxt;
+      initializing_r <= !(&i_init_done);
+      started_r      <= enable_r && (started_r || run);
+      distance_r     <= distance_nxt;
+      init_basis_r   <= init_basis_nxt;
+      lost_seen_r    <= i_patch_lost;
+      done_seen_r    <= done;
+      stall_seen_r   <= i_stall;
+      throttled_r    <= i_throttle_level != '0;
+      irq_status_r   <= irq_status_nxt;
+      irq_enable_r   <= irq_enable_nxt;
+      irq_r          <= |(irq_status_r & irq_enable_r);
     end
   end
 
@@ -664,32 +485,17 @@ module amb_regs
     );
   end
 
-  assign o_ack                 = ack_r;
-  assign o_rdata               = rdata_r;
-  assign o_error               = error_r;
-  assign o_core_ready          = core_ready_r;
-  assign o_irq                 = irq_r;
-  assign o_enable              = enable_r;
-  assign o_run                 = run;
-  assign o_start               = run && !started_r;
-  assign o_initializing        = initializing_r;
-  assign o_distance            = distance_r;
-  assign o_init_basis          = init_basis_r;
-  assign o_round_period        = round_period_r;
-  assign o_round_timeout       = round_timeout_r;
-  assign o_start_timeout       = start_timeout_r;
-  assign o_link_limit          = link_limit_r;
-  assign o_window_budget       = window_budget_r;
-  assign o_cluster_cap         = cluster_cap_r;
-  assign o_hot_threshold       = hot_threshold_r;
-  assign o_stall_depth_rise    = stall_depth_rise_r;
-  assign o_stall_depth_release = stall_depth_release_r;
-  assign o_stall_time          = stall_time_r;
-  assign o_throttle_rise       = throttle_rise_r;
-  assign o_throttle_release    = throttle_release_r;
-  assign o_grant_spacing       = grant_spacing_r;
-  assign o_rate_hyst           = rate_hyst_r;
-  assign o_avg_shift           = avg_shift_r;
+  assign o_ack          = ack_r;
+  assign o_rdata        = rdata_r;
+  assign o_error        = error_r;
+  assign o_core_ready   = core_ready_r;
+  assign o_irq          = irq_r;
+  assign o_enable       = enable_r;
+  assign o_run          = run;
+  assign o_start        = run && !started_r;
+  assign o_initializing = initializing_r;
+  assign o_distance     = distance_r;
+  assign o_init_basis   = init_basis_r;
 
   // Assertions
 `ifndef SYNTHESIS
