@@ -3,48 +3,48 @@
 #ifndef AMB_QEC_REGS_H
 #define AMB_QEC_REGS_H
 
-/* Register offsets from the instance base */
-#define AMB_QEC_REG_ID              0x000u
-#define AMB_QEC_REG_CTRL            0x004u
-#define AMB_QEC_REG_CONFIG          0x008u
-#define AMB_QEC_REG_STATUS          0x00Cu
-#define AMB_QEC_REG_LOST_CAUSE      0x010u
-#define AMB_QEC_REG_QUEUE_DEPTH     0x014u
-#define AMB_QEC_REG_COMMIT_ROUND    0x018u
-#define AMB_QEC_REG_FINAL_OUTCOME   0x01Cu
-#define AMB_QEC_REG_ROUND_PERIOD    0x020u
-#define AMB_QEC_REG_ROUND_TIMEOUT   0x024u
-#define AMB_QEC_REG_START_TIMEOUT   0x028u
-#define AMB_QEC_REG_LINK_LIMIT      0x02Cu
-#define AMB_QEC_REG_WINDOW_BUDGET   0x030u
-#define AMB_QEC_REG_CLUSTER_CAP     0x034u
-#define AMB_QEC_REG_HOT_THRESHOLD   0x038u
-#define AMB_QEC_REG_STALL_DEPTH     0x03Cu
-#define AMB_QEC_REG_STALL_TIME      0x040u
-#define AMB_QEC_REG_THROTTLE_1      0x044u
-#define AMB_QEC_REG_THROTTLE_2      0x048u
-#define AMB_QEC_REG_THROTTLE_3      0x04Cu
-#define AMB_QEC_REG_THROTTLE_4      0x050u
-#define AMB_QEC_REG_GRANT_SPACING_1 0x054u
-#define AMB_QEC_REG_GRANT_SPACING_2 0x058u
-#define AMB_QEC_REG_GRANT_SPACING_3 0x05Cu
-#define AMB_QEC_REG_GRANT_SPACING_4 0x060u
-#define AMB_QEC_REG_RATE            0x064u
-#define AMB_QEC_REG_DECODE_TIME     0x068u
-#define AMB_QEC_REG_FRAMES_OK       0x080u
-#define AMB_QEC_REG_CRC_ERRORS      0x084u
-#define AMB_QEC_REG_LENGTH_ERRORS   0x088u
-#define AMB_QEC_REG_HEADER_ERRORS   0x08Cu
-#define AMB_QEC_REG_DUPLICATES      0x090u
-#define AMB_QEC_REG_LATE_FRAMES     0x094u
-#define AMB_QEC_REG_GAP_ROUNDS      0x098u
-#define AMB_QEC_REG_TIMEOUT_ROUNDS  0x09Cu
-#define AMB_QEC_REG_WINDOWS         0x0A0u
-#define AMB_QEC_REG_GRANTS          0x0A4u
-#define AMB_QEC_REG_STALL_CYCLES    0x0A8u
-#define AMB_QEC_REG_FF_REQUESTS     0x0ACu
-#define AMB_QEC_REG_IRQ_STATUS      0x0C0u
-#define AMB_QEC_REG_IRQ_ENABLE      0x0C4u
+/* Register offsets from the instance base, with their access */
+#define AMB_QEC_REG_ID              0x000u /* RO */
+#define AMB_QEC_REG_CTRL            0x004u /* RW */
+#define AMB_QEC_REG_CONFIG          0x008u /* RW */
+#define AMB_QEC_REG_STATUS          0x00Cu /* RO */
+#define AMB_QEC_REG_LOST_CAUSE      0x010u /* RO */
+#define AMB_QEC_REG_QUEUE_DEPTH     0x014u /* RO */
+#define AMB_QEC_REG_COMMIT_ROUND    0x018u /* RO */
+#define AMB_QEC_REG_FINAL_OUTCOME   0x01Cu /* RO */
+#define AMB_QEC_REG_ROUND_PERIOD    0x020u /* RW */
+#define AMB_QEC_REG_ROUND_TIMEOUT   0x024u /* RW */
+#define AMB_QEC_REG_START_TIMEOUT   0x028u /* RW */
+#define AMB_QEC_REG_LINK_LIMIT      0x02Cu /* RW */
+#define AMB_QEC_REG_WINDOW_BUDGET   0x030u /* RW */
+#define AMB_QEC_REG_CLUSTER_CAP     0x034u /* RW */
+#define AMB_QEC_REG_HOT_THRESHOLD   0x038u /* RW */
+#define AMB_QEC_REG_STALL_DEPTH     0x03Cu /* RW */
+#define AMB_QEC_REG_STALL_TIME      0x040u /* RW */
+#define AMB_QEC_REG_THROTTLE_1      0x044u /* RW */
+#define AMB_QEC_REG_THROTTLE_2      0x048u /* RW */
+#define AMB_QEC_REG_THROTTLE_3      0x04Cu /* RW */
+#define AMB_QEC_REG_THROTTLE_4      0x050u /* RW */
+#define AMB_QEC_REG_GRANT_SPACING_1 0x054u /* RW */
+#define AMB_QEC_REG_GRANT_SPACING_2 0x058u /* RW */
+#define AMB_QEC_REG_GRANT_SPACING_3 0x05Cu /* RW */
+#define AMB_QEC_REG_GRANT_SPACING_4 0x060u /* RW */
+#define AMB_QEC_REG_RATE            0x064u /* RW */
+#define AMB_QEC_REG_DECODE_TIME     0x068u /* RO */
+#define AMB_QEC_REG_FRAMES_OK       0x080u /* RO */
+#define AMB_QEC_REG_CRC_ERRORS      0x084u /* RO */
+#define AMB_QEC_REG_LENGTH_ERRORS   0x088u /* RO */
+#define AMB_QEC_REG_HEADER_ERRORS   0x08Cu /* RO */
+#define AMB_QEC_REG_DUPLICATES      0x090u /* RO */
+#define AMB_QEC_REG_LATE_FRAMES     0x094u /* RO */
+#define AMB_QEC_REG_GAP_ROUNDS      0x098u /* RO */
+#define AMB_QEC_REG_TIMEOUT_ROUNDS  0x09Cu /* RO */
+#define AMB_QEC_REG_WINDOWS         0x0A0u /* RO */
+#define AMB_QEC_REG_GRANTS          0x0A4u /* RO */
+#define AMB_QEC_REG_STALL_CYCLES    0x0A8u /* RO */
+#define AMB_QEC_REG_FF_REQUESTS     0x0ACu /* RO */
+#define AMB_QEC_REG_IRQ_STATUS      0x0C0u /* W1C */
+#define AMB_QEC_REG_IRQ_ENABLE      0x0C4u /* RW */
 
 /* Threshold and spacing registers of level n, 1 to 4 */
 #define AMB_QEC_REG_THROTTLE(n)      (AMB_QEC_REG_THROTTLE_1 + 4u * ((n) - 1u))
@@ -177,6 +177,7 @@
 #define AMB_QEC_IRQ_THROTTLE    0x00000010u
 #define AMB_QEC_IRQ_HOT         0x00000020u
 #define AMB_QEC_IRQ_ALL         0x0000003Fu
+#define AMB_QEC_IRQ_STATUS_RESET 0x00000000u
 #define AMB_QEC_IRQ_ENABLE_RESET 0x00000000u
 
 #endif

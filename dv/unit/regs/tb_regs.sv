@@ -1136,6 +1136,15 @@ module tb_regs;
     int          refused_at_once = 0;
     $display("core reset: %0d core cycles over an APB write", width_clks);
     write_ok(ROUND_PERIOD, 32'd1000);
+
+    // Raise the interrupt line so that the core reset has to take it down
+    write_ok(IRQ_ENABLE, 32'h20);
+    @(posedge clk);
+    irq_hot <= 1'b1;
+    @(posedge clk);
+    irq_hot <= 1'b0;
+    pclk_cycles(8);
+    expect_true("irq high before the core reset", irq === 1'b1);
     fork
       begin
         apb(1'b1, ROUND_PERIOD, 32'h0000_5A5A, 4'hF, data, slave_error, waited);
@@ -1157,6 +1166,16 @@ module tb_regs;
         @(posedge clk);
         rst_n     <= 1'b0;
         init_done <= '0;
+        fork
+          begin
+            // Allow one core cycle and three pclk cycles for the synchronizer
+            #(CLK_PERIOD + 6 * pclk_half);
+            while (!rst_n) begin
+              expect_true("irq low in core reset after the synchronizer delay", irq === 1'b0);
+              @(posedge pclk);
+            end
+          end
+        join_none
         clk_cycles(width_clks);
         expect_true("interrupt low in core reset", irq === 1'b0);
         rst_n <= 1'b1;
@@ -1170,6 +1189,7 @@ module tb_regs;
     expect_true("access in the first pclk cycle after a core reset refused", slave_error === 1'b1);
     pclk_cycles(8);
     clk_cycles(2);
+    expect_true("irq stays low after a core reset", irq === 1'b0);
     @(posedge pclk);
     read_expect(ROUND_PERIOD, 32'd80);
     read_expect(ID, ID_VALUE);
@@ -1430,9 +1450,83 @@ module tb_regs;
     read_all("random");
   endtask
 
+  // Compare the register map of the software header with the specification's
+  function automatic logic [31:0] read_fields(logic [11:0] offset);
+    case (offset)
+      STATUS:        return 32'h0000_0FFF;
+      LOST_CAUSE:    return 32'h0000_001F;
+      QUEUE_DEPTH:   return 32'h01FF_01FF;
+      FINAL_OUTCOME: return 32'h0000_000F;
+      DECODE_TIME:   return 32'hFFFF_FFFF;
+      CTRL:          return 32'h0000_0003;
+      default:       return reg_by_offset[offset].mask;
+    endcase
+  endfunction
+
+  task automatic test_header(string path);
+    int    handle;
+    int    compared;
+    string line;
+    bit    seen     [logic [11:0]];
+    handle   = $fopen(path, "r");
+    compared = 0;
+    if (handle == 0) begin
+      fail($sformatf("cannot open the header map %s", path));
+      return;
+    end
+    while ($fgets(
+        line, handle
+    ) > 0) begin
+      logic      [11:0] offset;
+      string            name;
+      string            access_text;
+      string            reset_text;
+      string            mask_text;
+      logic      [31:0] value;
+      reg_info_t        info;
+      if ($sscanf(
+              line, "reg %h %s %s %s %s", offset, name, access_text, reset_text, mask_text
+          ) != 5) begin
+        fail($sformatf("header map line unread: %s", line));
+        continue;
+      end
+      if (!reg_by_offset.exists(offset)) begin
+        fail($sformatf("header names %s at unmapped offset %h", name, offset));
+        continue;
+      end
+      info         = reg_by_offset[offset];
+      seen[offset] = 1'b1;
+      compared++;
+      expect_true($sformatf("header name at %h is %s, not %s", offset, info.name, name),
+                  name == info.name);
+      expect_true($sformatf("header access of %s", name),
+                  access_text == (info.access == ACCESS_RO ? "RO" :
+                                  info.access == ACCESS_RW ? "RW" : "W1C"));
+      if (reset_text == "-") begin
+        expect_true($sformatf("header gives the reset value of writable %s", name),
+                    info.access == ACCESS_RO);
+      end else begin
+        void'($sscanf(reset_text, "%h", value));
+        expect_true($sformatf("header reset value of %s known to the map", name), info.fixed);
+        expect_value($sformatf("header reset value of %s", name), value, info.reset);
+      end
+      if (mask_text != "-") begin
+        void'($sscanf(mask_text, "%h", value));
+        expect_value($sformatf("header fields of %s", name), value, read_fields(offset));
+      end
+    end
+    $fclose(handle);
+    foreach (reg_map[index]) begin
+      expect_true($sformatf("header has %s", reg_map[index].name), seen.exists(reg_map[index].offset
+                  ));
+    end
+    $display("header: %0d registers compared with the register map", compared);
+  endtask
+
   initial begin
-    int pclk_ps;
-    int random_count;
+    int    pclk_ps;
+    int    random_count;
+    string header_path;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "all";
     end
@@ -1474,6 +1568,13 @@ module tb_regs;
       test_apb_reset(APB_RESET_AS_CORE_SAMPLES);
       test_apb_reset(APB_RESET_AS_REQUEST_RISES);
       test_held_request();
+    end
+    if (test_name == "header" || $value$plusargs("header_map=%s", header_path)) begin
+      if (!$value$plusargs("header_map=%s", header_path)) begin
+        fail("+header_map= is required");
+      end else begin
+        test_header(header_path);
+      end
     end
     if (test_name == "random" || test_name == "all") begin
       test_random(random_count);
