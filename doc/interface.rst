@@ -451,6 +451,11 @@ cannot take a record. While the instance is disabled, after the FINAL record,
 and while the patch is lost, ``o_s_tready`` is high and every frame is
 discarded. Frames discarded while disabled or lost are not counted.
 
+``o_s_tready`` can stay high for one cycle after the last word of a good
+frame, so the first word of the next frame can be taken while the frame waits
+for detection. Every rule above counts a frame as complete in the cycle in
+which its last word is transferred.
+
 Detection
 ---------
 
@@ -1007,7 +1012,7 @@ write updates only the bytes whose strobe is set.
      - IRQ_STATUS
      - W1C
      - [0] LOST, [1] DONE, [2] STALL (stall rose while enabled), [3]
-       FRAME_ERROR, [4] THROTTLE (level rose from 0), [5] HOT
+       FRAME_ERROR, [4] THROTTLE (level rose from 0), [5] HOT (0)
    * - 0x0C4
      - IRQ_ENABLE
      - RW
@@ -1032,6 +1037,10 @@ and the trace valids are low, ``o_stall`` is high with reason DISABLED, and
 response. After the reset the instance runs its initialization pass, which
 clears every tagged RAM and each hot history in about 260 cycles while
 STATUS.INITIALIZING is set. The instance cannot be enabled during the pass.
+
+The core reset clears IRQ_STATUS and IRQ_ENABLE. ``o_irq`` reaches the APB
+side through a synchronizer, so it falls within one ``i_clk`` cycle and three
+``i_pclk`` cycles of the reset's start and stays low after the reset.
 
 APB accesses to core registers that start while the APB side sees the core
 in reset complete with PSLVERR and read data zero. The core's reset reaches
@@ -1058,12 +1067,13 @@ APB reset
 ~~~~~~~~~
 
 An APB reset alone leaves decoding and every core register untouched.
-``o_pready`` is high and ``o_pslverr`` low while ``i_presetn`` is low. A
+From the first ``i_pclk`` edge of the reset until it ends, ``o_pready`` is
+high and ``o_pslverr`` and ``o_irq`` are low. A
 core-side access in flight when the APB reset starts completes with the
 address and data it started with, and its result is discarded. An access that
 starts in the first ``i_pclk`` cycle after the APB reset ends waits with
 ``o_pready`` low until the previous access has finished on the core side, then
-completes normally. ``o_irq`` is low while either domain is in reset.
+completes normally.
 
 Meeting requests
 ----------------

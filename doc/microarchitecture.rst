@@ -18,8 +18,9 @@ Units
      - Job
    * - amb_ingest
      - 1
-     - AXI4-Stream slave, frame checks, CRC, round sequencing, erased fill,
-       round and start timers, error pulses
+     - AXI4-Stream slave, round sequencing, erased fill, round and start
+       timers, error pulses. Its amb_ingest_frame registers the stream, parses
+       the fields and checks length, CRC and header.
    * - amb_detect
      - X, Z
      - detection events, first and final layers, raw logical parity, hot
@@ -43,7 +44,9 @@ Units
      - throttle, grant pacing, stall and reason, sticky patch lost
    * - amb_regs
      - 1
-     - register file, counters, interrupts, instance state (clk)
+     - register file, counters, interrupts, instance state (clk). Its
+       amb_regs_thresholds holds the timing, limit and threshold registers
+       (0x020 to 0x064).
    * - amb_apb_bridge
      - 1
      - APB4 slave and request/acknowledge crossing (pclk)
@@ -131,6 +134,15 @@ taken when both detection units are ready in the same cycle (the top ANDs the
 two readies). Each detection unit is then busy for a fixed number of cycles
 and raises ``o_valid`` for one cycle with its ``detect_out_t``. Both units
 have the same latency, so their outputs are valid in the same cycle.
+
+amb_ingest_frame registers every stream word before the parser and the CRC,
+so no port input reaches the CRC's XOR tree. A frame is judged in the cycle
+after its last word, and amb_ingest then holds it as the pending frame until
+it is sequenced. Because ``o_s_tready`` is a register, one more word can be
+taken after the last word of a good frame. That word can only be the next
+header, so the parser keeps the type and basis of the pending frame apart from
+the header registers. A frame judged while a round timeout is already due
+waits for that timeout, which keeps the order that the port saw.
 
 .. list-table:: amb_ingest
    :header-rows: 1
@@ -558,3 +570,8 @@ falls. The core ready indication is a core register that is low in core reset
 and high one cycle after it, synchronized to ``i_pclk``. After a core reset,
 amb_regs ignores the request until it has seen it low. The bridge ends an
 access with PSLVERR at once while it sees the core not ready.
+
+amb_regs decodes every access and refuses what the register map forbids. The
+timing, limit and threshold registers sit in amb_regs_thresholds, which
+returns the addressed read value and takes the write with its bytes already
+merged.
