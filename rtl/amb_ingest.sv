@@ -44,7 +44,8 @@ module amb_ingest
   localparam int unsigned HISTORY_W = QUEUE_ADDR_W;
   localparam logic [ROUND_W-1:0] HISTORY_SPAN = HISTORY;
   localparam int unsigned EXPECTED_LOW_W = 4;
-  localparam int unsigned HALF_W = ROUND_W / 2;
+  localparam int unsigned CHUNK_W = 8;
+  localparam int unsigned CHUNKS = ROUND_W / CHUNK_W;
   localparam int unsigned EXPECTED_HIGH_W = ROUND_W - EXPECTED_LOW_W;
 
   // Order of the frame's round against an expected round
@@ -55,20 +56,21 @@ module amb_ingest
     logic [ROUND_W-1:0] ahead_by;
   } order_t;
 
-  // Subtract in two halves, selecting the upper half by the lower half's borrow
+  // Subtract byte by byte, each byte's difference chosen by the borrow from the bytes below
   function automatic order_t order_of(logic [ROUND_W-1:0] round, logic [ROUND_W-1:0] expected);
-    order_t            result;
-    logic   [HALF_W:0] low;
-    logic   [HALF_W:0] high;
-    logic   [HALF_W:0] high_borrowed;
-    logic              borrow;
-    low = {1'b0, round[HALF_W-1:0]} - {1'b0, expected[HALF_W-1:0]};
-    high = {1'b0, round[ROUND_W-1:HALF_W]} - {1'b0, expected[ROUND_W-1:HALF_W]};
-    high_borrowed = {1'b0, round[ROUND_W-1:HALF_W]} + {1'b1, ~expected[ROUND_W-1:HALF_W]};
-    borrow = low[HALF_W] ? high_borrowed[HALF_W] : high[HALF_W];
-    result.ahead_by = {low[HALF_W] ? high_borrowed[HALF_W-1:0] : high[HALF_W-1:0], low[HALF_W-1:0]};
-    result.equal = (round == expected);
-    result.ahead = !borrow && !result.equal;
+    order_t             result;
+    logic   [CHUNK_W:0] plain;
+    logic   [CHUNK_W:0] borrowed;
+    logic               borrow;
+    borrow = 1'b0;
+    for (int k = 0; k < CHUNKS; k++) begin
+      plain = {1'b0, round[k*CHUNK_W+:CHUNK_W]} - {1'b0, expected[k*CHUNK_W+:CHUNK_W]};
+      borrowed = {1'b0, round[k*CHUNK_W+:CHUNK_W]} + {1'b1, ~expected[k*CHUNK_W+:CHUNK_W]};
+      result.ahead_by[k*CHUNK_W+:CHUNK_W] = borrow ? borrowed[CHUNK_W-1:0] : plain[CHUNK_W-1:0];
+      borrow = borrow ? borrowed[CHUNK_W] : plain[CHUNK_W];
+    end
+    result.equal  = (round == expected);
+    result.ahead  = !borrow && !result.equal;
     result.recent = result.equal || (&result.ahead_by[ROUND_W-1:HISTORY_W]);
     return result;
   endfunction
