@@ -144,6 +144,9 @@ module amb_qec
   trace_t                                       trace_x;
   logic                                         trace_z_valid;
   trace_t                                       trace_z;
+  logic                                         trace_stale;
+  logic                                         frame_x_valid;
+  logic                                         frame_z_valid;
   logic                                         final_valid;
   logic [                      ROUND_W-1:0]     final_round;
   basis_e                                       final_basis;
@@ -413,6 +416,7 @@ module amb_qec
     .o_trace_x      (trace_x),
     .o_trace_z_valid(trace_z_valid),
     .o_trace_z      (trace_z),
+    .o_trace_stale  (trace_stale),
     .o_final_valid  (final_valid),
     .o_final_round  (final_round),
     .o_final_basis  (final_basis),
@@ -476,7 +480,10 @@ module amb_qec
     .o_init_done  (init_done[3])
   );
 
-  // Frame tracker
+  // Frame tracker, which takes no entry of an experiment that has ended
+  assign frame_x_valid = trace_x_valid && !trace_stale;
+  assign frame_z_valid = trace_z_valid && !trace_stale;
+
   amb_frame u_frame (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
@@ -485,9 +492,9 @@ module amb_qec
     .i_enable        (enable),
     .i_patch_lost    (patch_lost),
     .i_distance      (distance),
-    .i_trace_x_valid (trace_x_valid),
+    .i_trace_x_valid (frame_x_valid),
     .i_trace_x       (trace_x),
-    .i_trace_z_valid (trace_z_valid),
+    .i_trace_z_valid (frame_z_valid),
     .i_trace_z       (trace_z),
     .i_final_valid   (final_valid),
     .i_final_round   (final_round),

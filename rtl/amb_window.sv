@@ -42,6 +42,7 @@ module amb_window
     output trace_t                            o_trace_x,
     output logic                              o_trace_z_valid,
     output trace_t                            o_trace_z,
+    output logic                              o_trace_stale,
     output logic                              o_final_valid,
     output logic           [     ROUND_W-1:0] o_final_round,
     output basis_e                            o_final_basis,
@@ -151,6 +152,9 @@ module amb_window
   logic                          final_raw_nxt;
   logic                          final_valid_r;
   logic                          final_valid_nxt;
+  logic                          stale_r;
+  logic                          stale;
+  logic                          trace_stale_r;
   logic                          marker;
   logic                          idle_x;
   logic                          idle_z;
@@ -449,7 +453,8 @@ module amb_window
     end
   end
 
-  // Send each committed window: corrections, then the FINAL record, then both markers
+  // Send each committed window: corrections, then the FINAL record, then both markers.
+  // A committed window is sent to the end even when the run ends, and the next commit waits for it.
   always_comb begin
     send_nxt        = send_r;
     send_first_nxt  = send_first_r;
@@ -488,10 +493,22 @@ module amb_window
       end
     endcase
 
-    if (clear) begin
-      send_nxt        = SEND_IDLE;
+    // The frame tracker has dropped the experiment of a window sent after the run ended
+    if (stale) begin
       final_valid_nxt = 1'b0;
-      marker          = 1'b0;
+    end
+  end
+
+  // Mark the entries of a window whose run ended after its commit
+  assign stale = stale_r || clear;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r       <= 1'b0;
+      trace_stale_r <= 1'b0;
+    end else begin
+      stale_r       <= stale && !commit;
+      trace_stale_r <= stale;
     end
   end
 
@@ -535,6 +552,7 @@ module amb_window
   assign o_final_round   = final_round_r;
   assign o_final_basis   = final_basis_r;
   assign o_final_raw     = final_raw_r;
+  assign o_trace_stale   = trace_stale_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -571,7 +589,8 @@ module amb_window
   else $error("final window launched without a FINAL record at the queue's end");
 
   a_final_before_markers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) marker && send_final_r |-> final_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    marker && send_final_r && !stale_r |-> final_valid_r)
   else $error("final record not sent ahead of the markers");
 
   a_head_carry :

@@ -39,6 +39,8 @@ module amb_window_ring
 
   logic        [ RING_ADDR_W-1:0] write_addr_r;
   logic        [ RING_ADDR_W-1:0] write_addr_nxt;
+  logic        [ RING_ADDR_W-1:0] window_addr_r;
+  logic        [ RING_ADDR_W-1:0] window_addr_nxt;
   logic        [ RING_ADDR_W-1:0] read_addr_r;
   logic        [ RING_ADDR_W-1:0] read_addr_nxt;
   logic        [RING_COUNT_W-1:0] used_r;
@@ -67,7 +69,9 @@ module amb_window_ring
   assign o_corr_ready  = i_collect && (used_r != FULL);
   assign accept        = i_corr_valid && o_corr_ready;
   assign keep          = i_final_window || (i_corr.layer < commit_layers);
-  assign issue         = (committed_r != '0) && !i_clear;
+
+  // Committed entries keep leaving when the run ends, so a committed window always gets its marker
+  assign issue         = (committed_r != '0);
 
   amb_ram_2p #(
       .WORDS(RING_WORDS),
@@ -91,6 +95,7 @@ module amb_window_ring
   // Step the pointers and counts
   always_comb begin
     write_addr_nxt   = write_addr_r;
+    window_addr_nxt  = window_addr_r;
     read_addr_nxt    = read_addr_r;
     used_nxt         = used_r;
     window_count_nxt = window_count_r;
@@ -122,16 +127,16 @@ module amb_window_ring
     if (i_commit) begin
       committed_nxt    = committed_r + window_count_r - RING_COUNT_W'(issue);
       window_count_nxt = '0;
+      window_addr_nxt  = write_addr_r;
     end else if (issue) begin
       committed_nxt = committed_r - 1'b1;
     end
 
+    // Drop only the entries of the window that has not committed
     if (i_clear) begin
-      write_addr_nxt   = '0;
-      read_addr_nxt    = '0;
-      used_nxt         = '0;
+      write_addr_nxt   = window_addr_r;
+      used_nxt         = committed_nxt;
       window_count_nxt = '0;
-      committed_nxt    = '0;
       carry_nxt        = '0;
     end
   end
@@ -139,6 +144,7 @@ module amb_window_ring
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_addr_r   <= '0;
+      window_addr_r  <= '0;
       read_addr_r    <= '0;
       used_r         <= '0;
       window_count_r <= '0;
@@ -146,6 +152,7 @@ module amb_window_ring
       carry_r        <= '0;
     end else begin
       write_addr_r   <= write_addr_nxt;
+      window_addr_r  <= window_addr_nxt;
       read_addr_r    <= read_addr_nxt;
       used_r         <= used_nxt;
       window_count_r <= window_count_nxt;
@@ -163,7 +170,7 @@ module amb_window_ring
       data_valid_r <= 1'b0;
     end else begin
       read_valid_r <= issue;
-      data_valid_r <= read_valid_r && !i_clear;
+      data_valid_r <= read_valid_r;
     end
   end
 
@@ -187,9 +194,6 @@ module amb_window_ring
       trace_nxt.kind  = CORR_MARKER;
       trace_nxt.round = i_first_round;
       trace_nxt.index = DATA_W'(i_marker_count);
-    end
-    if (i_clear) begin
-      trace_valid_nxt = 1'b0;
     end
   end
 
