@@ -153,9 +153,13 @@ def plan_experiment(geom, rng, records, init_basis, end, end_window, delays):
                 model_layers.append(Layer(events[:geom.n_anc], time_weight[:geom.n_anc],
                                           space_weight[:geom.n_data]))
 
-            result = decode_window(geom, t, model_layers, shape)
-            assert result.status == DECODE_OK
-            corrections = list(result.corrections)
+            # A type without a detector layer decodes an empty graph
+            if shape.layers < (2 if bottom_open else 1):
+                corrections = []
+            else:
+                result = decode_window(geom, t, model_layers, shape)
+                assert result.status == DECODE_OK
+                corrections = list(result.corrections)
             rng.shuffle(corrections)
             w.corrections[t] = corrections
             for kind, layer, qubit in corrections:
@@ -165,7 +169,7 @@ def plan_experiment(geom, rng, records, init_basis, end, end_window, delays):
                     toggles[t][qubit] ^= 1
             w.trace[t].sort()
 
-        # A cut run ends while the window after end_window decodes
+        # A cut run ends while the window after end_window decodes, or after the final window
         last = end_window + 1 if end == END_CUT else end_window
         w.outcome = END_FINAL
         if index == last and end != END_FINAL:
@@ -182,9 +186,7 @@ def plan_experiment(geom, rng, records, init_basis, end, end_window, delays):
 class Experiment:
     def __init__(self, d, init_basis, final_round, final_basis, seed, end=END_FINAL, end_window=0,
                  budget=DEFAULT_BUDGET, pace=(40, 90), density=0.08, flag_density=0.03,
-                 erase_rate=0.05, delay=(5, 120), abandon_after=60):
-        if end == END_CUT:
-            assert end_window + 1 < (final_round - 2 * d + 1) // d, "cut windows must not be final"
+                 erase_rate=0.05, delay=(5, 120), abandon_after=60, restart_after=40):
         rng = np.random.default_rng(seed)
         self.geom = Geometry(d)
         self.d = d
@@ -193,6 +195,7 @@ class Experiment:
         self.end = end
         self.end_window = end_window
         self.abandon_after = abandon_after
+        self.restart_after = restart_after
         self.records = make_records(self.geom, rng, final_round, final_basis, density, flag_density,
                                     erase_rate)
         arrival = 0
@@ -203,11 +206,12 @@ class Experiment:
         delays = lambda: int(rng.integers(delay[0], delay[1] + 1))
         self.windows = plan_experiment(self.geom, rng, self.records, init_basis, end, end_window,
                                        delays)
+        assert end_window < len(self.windows), "end window beyond the final window"
 
 
 def write_experiment(handle, exp):
     handle.write(f"experiment {exp.d} {exp.init_basis} {exp.budget} {exp.end} {exp.end_window} "
-                 f"{exp.abandon_after}\n")
+                 f"{exp.abandon_after} {exp.restart_after}\n")
     handle.write(f"records {len(exp.records)}\n")
     for record, arrival in zip(exp.records, exp.arrival):
         handle.write(
@@ -290,6 +294,29 @@ def scenario(name, seed):
         exps.append(Experiment(7, BASIS_X, 40, BASIS_X, base + 6, end=END_CUT, end_window=1,
                                density=0.2, abandon_after=4))
         exps.append(Experiment(3, BASIS_X, 9, BASIS_X, base + 7))
+    elif name == "final_small":
+        # FINAL at rounds 0, 1 and 2: the unmeasured type gets a window of zero to two layers
+        k = 0
+        for d in (3, 11):
+            for final_round in (0, 1, 2):
+                for init_basis in (BASIS_Z, BASIS_X):
+                    for final_basis in (BASIS_Z, BASIS_X):
+                        exps.append(Experiment(d, init_basis, final_round, final_basis, base + k,
+                                               density=0.3, pace=(0, 90)))
+                        k += 1
+    elif name == "cut":
+        # The run ends in each cycle from a commit until after its markers, in a normal and in a
+        # final window, and the next run starts while the trace is still leaving
+        plans = ((3, BASIS_Z, 20, BASIS_X, 1), (5, BASIS_X, 12, BASIS_X, 0), (3, BASIS_X, 1, BASIS_Z, 0))
+        for k, (d, init_basis, final_round, final_basis, end_window) in enumerate(plans):
+            probe = Experiment(d, init_basis, final_round, final_basis, base + k, end=END_CUT,
+                               end_window=end_window, density=0.3)
+            cut = probe.windows[end_window]
+            span = max(len(cut.trace[TYPE_X]), len(cut.trace[TYPE_Z])) + 8
+            for offset in range(span):
+                exps.append(Experiment(d, init_basis, final_round, final_basis, base + k,
+                                       end=END_CUT, end_window=end_window, density=0.3,
+                                       abandon_after=offset, restart_after=rng.choice((1, 3, 40))))
     else:
         raise SystemExit(f"unknown scenario {name}")
     return exps

@@ -10,6 +10,8 @@ module tb_window;
   localparam int unsigned TYPES = 2;
   localparam int unsigned VALUE_W = 256;
   localparam int unsigned LANES = 4;
+  localparam int unsigned MAX_EXPERIMENTS = 256;
+  localparam int unsigned DRAIN_MARGIN = 16;
 
   localparam int END_FINAL = 0;
   localparam int END_BUDGET = 1;
@@ -46,6 +48,7 @@ module tb_window;
     int end_kind;
     int end_window;
     int abandon_after;
+    int restart_after;
     queue_rec_t records[$];
     int arrival[$];
     window_vec windows[$];
@@ -114,6 +117,9 @@ module tb_window;
   int                                total_corrections = 0;
   int                                total_windows = 0;
   int                                trace_entries = 0;
+  int                                exp_index = 0;
+  int                                cuts = 0;
+  int                                cuts_in_trace = 0;
 
   initial begin
     for (int t = 0; t < TYPES; t++) begin
@@ -229,14 +235,15 @@ module tb_window;
       x = new();
       void'($fscanf(
           handle,
-          "%s %d %d %d %d %d %d",
+          "%s %d %d %d %d %d %d %d",
           keyword,
           x.distance,
           x.init_basis,
           x.budget,
           x.end_kind,
           x.end_window,
-          x.abandon_after
+          x.abandon_after,
+          x.restart_after
       ));
       void'($fscanf(handle, "%s %d", keyword, records));
       for (int r = 0; r < records; r++) begin
@@ -587,9 +594,23 @@ module tb_window;
   endtask
 `endif
 
-  // Window events, budget and FINAL record
+  // Committed windows whose marker has not left, kept across the end of a run
+  window_vec pending    [          TYPES] [    $];
+  int        pending_exp[          TYPES] [    $];
+  bit        pending_cut[          TYPES] [    $];
+  int        commits_of [MAX_EXPERIMENTS];
+  int        markers_of [MAX_EXPERIMENTS] [TYPES];
+
+  initial begin
+    for (int e = 0; e < MAX_EXPERIMENTS; e++) begin
+      commits_of[e] = 0;
+      for (int t = 0; t < TYPES; t++) markers_of[e][t] = 0;
+    end
+  end
+
+  // Window events, budget and FINAL record. A commit in the cycle the run ends still counts.
   always @(posedge clk) begin
-    if (!rst_n || !run || start) begin
+    if (!rst_n || start) begin
       launches   = 0;
       commits    = 0;
       finals     = 0;
@@ -612,6 +633,12 @@ module tb_window;
         end
         checks++;
         if (!commit_any) fail("commit without the any-commit flag");
+        for (int t = 0; t < TYPES; t++) begin
+          pending[t].push_back(w);
+          pending_exp[t].push_back(exp_index);
+          pending_cut[t].push_back(!run);
+        end
+        commits_of[exp_index]++;
         if (exp_cycle - launch_cycle > exp.budget) begin
           fail($sformatf(
                "window %0d committed after %0d cycles, budget %0d",
@@ -654,62 +681,109 @@ module tb_window;
     end
   end
 
-  // Trace of each type: a window's corrections in any order, then its marker
+  // Trace of each type: a window's corrections in any order, then its marker. A committed window
+  // completes its trace after the run ends, within one cycle an entry plus a margin.
   for (genvar t = 0; t < TYPES; t++) begin : g_trace
-    trace_t collected[$];
+    trace_t collected     [$];
+    int     deadline = -1;
 
     always @(posedge clk) begin
-      if (!rst_n || !run || start) begin
+      if (!rst_n) begin
         collected.delete();
+        pending[t].delete();
+        pending_exp[t].delete();
+        pending_cut[t].delete();
         markers[t] = 0;
-      end else if (trace_valid[t]) begin
-        if (markers[t] >= commits) begin
-          fail($sformatf("type %0d trace entry before its window committed", t));
+        deadline   = -1;
+      end else begin
+        if (start) begin
+          markers[t] = 0;
         end
-        if (trace[t].kind == CORR_MARKER) begin
-          window_vec w;
-          trace_t    expected[$];
-          w = current_window(markers[t]);
-          if (w != null) begin
-            expected = (t == TYPE_X) ? w.trace_x : w.trace_z;
-            collected.sort();
-            expect_equal($sformatf("type %0d window %0d trace entries", t, markers[t]),
-                         collected.size(), expected.size());
-            for (int n = 0; n < collected.size() && n < expected.size(); n++) begin
-              checks++;
-              if (collected[n] !== expected[n]) begin
-                fail($sformatf(
-                     "type %0d window %0d entry %0d: %0d/%0d/%0d, expected %0d/%0d/%0d",
-                     t,
-                     markers[t],
-                     n,
-                     collected[n].kind,
-                     collected[n].round,
-                     collected[n].index,
-                     expected[n].kind,
-                     expected[n].round,
-                     expected[n].index
-                     ));
-              end
-            end
-            expect_equal($sformatf("type %0d marker round", t), trace[t].round, w.first);
-            expect_equal($sformatf("type %0d marker count", t), trace[t].index, w.commit);
-            if (w.final_flag) begin
-              expect_equal($sformatf("type %0d FINAL record ahead of the marker", t), final_seen,
-                           1);
+
+        // Give the windows of an ended run a deadline for their markers
+        if (!run || start) begin
+          int owed;
+          owed = 0;
+          for (int k = 0; k < pending[t].size(); k++) begin
+            owed += 1 + ((t == TYPE_X) ? pending[t][k].trace_x.size() : pending[t][k].trace_z.size());
+            if (!pending_cut[t][k]) begin
+              pending_cut[t][k] = 1'b1;
+              deadline          = cycles + owed + DRAIN_MARGIN;
             end
           end
-          collected.delete();
-          markers[t]++;
-        end else begin
-          collected.push_back(trace[t]);
-          trace_entries++;
+        end
+        if (deadline >= 0 && pending[t].size() != 0 && cycles > deadline) begin
+          fail($sformatf(
+               "type %0d: marker of a committed window missing %0d cycles after the run ended",
+               t,
+               DRAIN_MARGIN
+               ));
+          deadline = -1;
+        end
+
+        if (trace_valid[t]) begin
+          if (pending[t].size() == 0) begin
+            fail($sformatf(
+                 "type %0d trace entry %0d/%0d/%0d with no committed window waiting",
+                 t,
+                 trace[t].kind,
+                 trace[t].round,
+                 trace[t].index
+                 ));
+          end else if (trace[t].kind == CORR_MARKER) begin
+            window_vec w;
+            trace_t    expected[$];
+            w = pending[t][0];
+            if (w != null) begin
+              expected = (t == TYPE_X) ? w.trace_x : w.trace_z;
+              collected.sort();
+              expect_equal($sformatf("type %0d window at round %0d trace entries", t, w.first),
+                           collected.size(), expected.size());
+              for (int n = 0; n < collected.size() && n < expected.size(); n++) begin
+                checks++;
+                if (collected[n] !== expected[n]) begin
+                  fail($sformatf(
+                       "type %0d window at round %0d entry %0d: %0d/%0d/%0d, expected %0d/%0d/%0d",
+                       t,
+                       w.first,
+                       n,
+                       collected[n].kind,
+                       collected[n].round,
+                       collected[n].index,
+                       expected[n].kind,
+                       expected[n].round,
+                       expected[n].index
+                       ));
+                end
+              end
+              expect_equal($sformatf("type %0d marker round", t), trace[t].round, w.first);
+              expect_equal($sformatf("type %0d marker count", t), trace[t].index, w.commit);
+              if (w.final_flag && !pending_cut[t][0]) begin
+                expect_equal($sformatf("type %0d FINAL record ahead of the marker", t), final_seen,
+                             1);
+              end
+            end
+            markers_of[pending_exp[t][0]][t]++;
+            if (pending_exp[t][0] == exp_index) begin
+              markers[t]++;
+            end
+            void'(pending[t].pop_front());
+            void'(pending_exp[t].pop_front());
+            void'(pending_cut[t].pop_front());
+            collected.delete();
+            if (pending[t].size() == 0) begin
+              deadline = -1;
+            end
+          end else begin
+            collected.push_back(trace[t]);
+            trace_entries++;
+          end
         end
       end
     end
   end
 
-  // Nothing leaves the unit while the run is low
+  // Nothing but the trace of committed windows leaves the unit while the run is low
   always @(posedge clk) begin
     if (!run) begin
       run_low_cycles++;
@@ -718,8 +792,8 @@ module tb_window;
     end
     if (rst_n && run_low_cycles > 1) begin
       checks++;
-      if (trace_valid != '0 || final_valid || launch || open_pulse || rd_valid || load_valid != '0
-          || release_pulse || window_commit) begin
+      if (final_valid || launch || open_pulse || rd_valid || load_valid != '0 || release_pulse
+          || window_commit) begin
         fail("output active while the run is low");
       end
     end
@@ -732,7 +806,8 @@ module tb_window;
   // Run one experiment from its start pulse to its end
   task automatic run_experiment(int index, bit after_reset);
     int expected_windows;
-    exp = experiments[index];
+    exp       = experiments[index];
+    exp_index = index;
     $display("window: experiment %0d, d=%0d, init basis %0d, %0d rounds, %0d windows, end %0d",
              index, exp.distance, exp.init_basis, exp.records.size(), exp.windows.size(),
              exp.end_kind);
@@ -747,13 +822,19 @@ module tb_window;
     @(posedge clk);
     start <= 1'b0;
 
+    // Let the monitors take the start pulse before their counts are read
+    @(posedge clk);
+
     expected_windows = (exp.end_kind == END_FINAL) ? exp.windows.size() : exp.end_window;
     case (exp.end_kind)
       END_CUT: begin
         while (!(commits > exp.end_window && exp_cycle - commit_cycle >= exp.abandon_after)) begin
           @(posedge clk);
         end
-        expect_equal("trace still running when the run ends", markers[TYPE_X], exp.end_window);
+        cuts++;
+        if (pending[TYPE_X].size() != 0 || pending[TYPE_Z].size() != 0) begin
+          cuts_in_trace++;
+        end
       end
       END_FINAL: begin
         while (!(window_done && markers[TYPE_X] == expected_windows
@@ -779,13 +860,20 @@ module tb_window;
 
     expect_equal("windows committed", commits,
                  expected_windows + ((exp.end_kind == END_CUT) ? 1 : 0));
-    expect_equal("X markers", markers[TYPE_X], expected_windows);
-    expect_equal("Z markers", markers[TYPE_Z], expected_windows);
+
+    // The markers of a cut run are counted once its trace has drained
+    if (exp.end_kind != END_CUT) begin
+      expect_equal("X markers", markers[TYPE_X], expected_windows);
+      expect_equal("Z markers", markers[TYPE_Z], expected_windows);
+    end
     if (exp.end_kind == END_RESET) begin
       rst_n <= 1'b0;
       run   <= 1'b0;
       wait_cycles(RESET_CYCLES);
       rst_n <= 1'b1;
+    end else if (exp.end_kind == END_CUT) begin
+      run <= 1'b0;
+      wait_cycles(exp.restart_after);
     end else begin
       run <= 1'b0;
       wait_cycles(SETTLE_CYCLES);
@@ -808,6 +896,31 @@ module tb_window;
 
     for (int e = 0; e < experiments.size(); e++) begin
       run_experiment(e, e > 0 && experiments[e-1].end_kind == END_RESET);
+    end
+
+    // Every committed window of a cut run has its marker
+    for (
+        int k = 0;
+        k < SETTLE_CYCLES * 50 && (pending[TYPE_X].size() != 0 || pending[TYPE_Z].size() != 0);
+        k++
+    ) begin
+      @(posedge clk);
+    end
+    for (int e = 0; e < experiments.size(); e++) begin
+      if (experiments[e].end_kind == END_CUT) begin
+        for (int t = 0; t < TYPES; t++) begin
+          expect_equal($sformatf("experiment %0d type %0d markers after the cut", e, t),
+                       markers_of[e][t], experiments[e].end_window + 1);
+        end
+        expect_equal($sformatf("experiment %0d windows committed before the cut", e), commits_of[e],
+                     experiments[e].end_window + 1);
+      end
+    end
+    if (cuts != 0) begin
+      $display("window: %0d runs cut after a commit, %0d of them before its markers left", cuts,
+               cuts_in_trace);
+      checks++;
+      if (cuts_in_trace == 0) fail("no run was cut between a commit and its markers");
     end
 
     $display(
