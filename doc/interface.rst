@@ -595,6 +595,14 @@ covers rounds kd to F and commits all of them. A FINAL record never stands in
 for round kd+2d-1, so a FINAL frame behind a backlog waits for the normal
 windows ahead of it.
 
+A FINAL frame at round 0, 1 or 2 makes window 0 final with only F+1 rounds,
+and a type can then have no layer with detectors (`Window boundaries`_). For
+example, with F = 0 the type that the FINAL basis does not measure has no
+layer at all, and the measured type has none either when the initial state
+does not fix it. Such a type decodes an empty graph and commits no
+correction. The window still commits, and its marker appears on both trace
+ports.
+
 A window's decode is the weighted union-find of `Decode order`_ on each type,
 followed by peeling. It commits when both types have finished. Then:
 
@@ -678,6 +686,14 @@ in every cycle in which ``o_trace_*_valid`` is high.
 
 The corrections of one window come in any order, before that window's marker.
 A window's X and Z entries may interleave.
+
+A window that has committed always completes its trace. Every correction of
+the window and its marker leave on both ports, also when CTRL.ENABLE is
+cleared or the patch is lost before they have all left, and they leave as
+soon as they would have without it. No entry of a later experiment leaves
+before that marker. A window that is abandoned before its commit (disable or
+patch lost) puts nothing on the trace. A core reset cuts the trace off, as
+`Core reset`_ describes.
 
 Feed-forward
 ------------
@@ -824,8 +840,11 @@ Disable
 Clearing CTRL.ENABLE ends the experiment at once. A window in progress is
 abandoned without commit, the queue is emptied, pending feed-forward requests
 are answered with LOST, the carried defects are cleared, and frames are
-discarded. Setting CTRL.ENABLE again starts a new experiment at round 0. The
-window tags and RAM contents need no second initialization pass.
+discarded. A window that has already committed still completes its trace
+(`Trace`_), but the frame tracker takes nothing more after the disable.
+FINAL_OUTCOME therefore stays invalid unless it was set before the disable.
+Setting CTRL.ENABLE again starts a new experiment at round 0. The window tags
+and RAM contents need no second initialization pass.
 
 Registers
 ---------

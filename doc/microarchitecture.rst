@@ -272,6 +272,13 @@ window's layers are loaded, it pulses ``launch`` with each type's
 updates the carried defects, drives the trace ports and the frame tracker,
 and releases the queue.
 
+Each type's committed corrections wait in a ring (amb_window_ring) until they
+leave on the trace port, one a cycle, followed by the marker. When the run
+ends, the ring drops only the entries of the window that has not committed,
+and the send sequence finishes the committed window. The next commit waits
+until that marker has left, so the trace of a later experiment cannot
+overtake it.
+
 ``layer_load_t`` carries the layer number, the events after the carry XOR,
 every ancilla's time weight (the edge to the next layer) and every data
 qubit's space weight. ``window_shape_t`` gives the number of layers, whether
@@ -376,6 +383,11 @@ merge (amb_peel_corr).
      - out
      - trace_t
      - committed corrections and markers, also to amb_frame
+   * - ``o_trace_stale``
+     - out
+     - 1
+     - the entry belongs to a window whose run ended after its commit, so
+       amb_frame does not take it
    * - ``o_final_valid``, ``o_final_round``, ``o_final_basis``,
        ``o_final_raw``
      - out
