@@ -256,6 +256,72 @@ def test_request_pending_at_disable():
     assert results.counters["FRAMES_OK"] == 8 + 21
 
 
+@pytest.mark.parametrize("d", (3, 11))
+@pytest.mark.parametrize("final_round", (0, 1, 2))
+@pytest.mark.parametrize("init_basis", (0, 1))
+@pytest.mark.parametrize("final_basis", (0, 1))
+def test_final_at_early_round(d, final_round, init_basis, final_basis):
+    # One data error just before the data measurement, seen only by the measured type
+    geom = geometry(d)
+    qubit = (5 * final_round + 3 * d) % geom.n_data
+    exp = generate(d, final_round, seed=60 + d + final_round,
+                   init_basis=init_basis, final_basis=final_basis,
+                   faults=[("data", final_round, qubit, "X" if final_basis == 0 else "Z")],
+                   random_faults=False)
+    requests = [(rnd, basis, 1, 4 * rnd + basis) for rnd in range(final_round + 1)
+                for basis in (0, 1)]
+    results = run(exp, requests=requests)
+    assert results.done
+    assert results.final[0] == final_basis and results.final[2] == exp.raw_parity()
+    if init_basis == final_basis:
+        assert results.final[1] == exp.logical
+    for t in (TYPE_X, TYPE_Z):
+        assert [w[:2] for w in results.windows[t]] == [(0, final_round + 1)]
+        assert np.array_equal(np.array([e for _, e in results.events[t]]), exp.detection_events(t))
+
+        # A type without a detector layer decodes an empty graph
+        first = 0 if t == fixed_type(init_basis) else 1
+        last = final_round if t == measured_type(final_basis) else final_round - 1
+        if first > last:
+            assert results.corrections(t) == set()
+    check_windows(exp, results)
+
+    # Requests for rounds below F are answered at the final commit, F itself is INVALID
+    answered = {tag: (outcome, status) for tag, outcome, status in results.responses}
+    for rnd, basis, raw, tag in requests:
+        if rnd == final_round:
+            assert answered[tag] == (0, FF_INVALID)
+        else:
+            assert answered[tag][1] == FF_OK
+
+
+def test_disable_after_commit():
+    # Frames up to the launch round of window 1, then a disable: both windows stay committed.
+    # A measurement error on window 1's last committed round leaves a carried defect.
+    d = 5
+    exp = generate(d, 40, seed=12, density=0.02, faults=[("meas", 2 * d - 1, TYPE_Z, 3)])
+    frames = exp.frames()
+    model = InstanceModel(d, 0)
+    for frame in frames[:3 * d]:
+        model.feed_frame(frame.words, frame.send_cycle + 8)
+    model.feed_request(30, 0, 1, 1)
+    model.disable()
+    model.enable(5000)
+    for frame in frames:
+        model.feed_frame(frame.words, 5000 + frame.send_cycle + 8)
+    results = model.results()
+    cut, clean = results.experiments
+    assert [w[:2] for w in cut.windows[TYPE_X]] == [(0, d), (d, d)]
+    assert any(vector.any() for t in (TYPE_X, TYPE_Z) for vector in cut.carried[t][-1:])
+    assert results.responses[0] == (1, 0, FF_LOST)
+
+    # The next experiment starts without the carried defects
+    alone = run(exp)
+    for t in (TYPE_X, TYPE_Z):
+        assert clean.windows[t] == alone.windows[t]
+    assert clean.final == alone.final
+
+
 def test_stuck_ancilla_turns_hot():
     d = 5
     exp = generate(d, 60, seed=8, stuck=[(TYPE_Z, 4)],
