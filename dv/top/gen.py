@@ -723,6 +723,46 @@ def scenario_buffer_loss(args):
     return "plain", experiments
 
 
+def scenario_final_early(args):
+    d = args.distance
+    geom = geometry(d)
+    rng = np.random.default_rng(args.seed)
+    experiments = []
+    for final_round in (0, 1, 2):
+        for init_basis in (0, 1):
+            for final_basis in (0, 1):
+                # Put an error on a data qubit just before the data measurement, where only
+                # the measured type sees it, and a measurement error below it
+                qubit = int(rng.integers(geom.n_data))
+                faults = [("data", final_round, qubit, "X" if final_basis == 0 else "Z")]
+                if final_round > 0:
+                    faults.append(("meas", int(rng.integers(final_round)), int(rng.integers(2)),
+                                   int(rng.integers(geom.n_anc))))
+                exp = Experiment(d, final_round, args.seed * 100 + len(experiments),
+                                 init_basis=init_basis, final_basis=final_basis, density=0.05,
+                                 faults=faults, tag_base=16 * len(experiments))
+
+                # Ask for every round up to F in both bases, before and after the final commit
+                for basis in (0, 1):
+                    exp.request(final_round + 3, 0, basis=basis)
+                    for round_number in range(final_round + 1):
+                        exp.request(round_number, exp.frame_index(round_number), basis=basis)
+                        exp.request(round_number, AFTER_FINAL, basis=basis)
+                exp.fault_text = " ".join(str(fault) for fault in faults)
+                experiments.append(exp)
+
+    # Check that the windows exercise corrections, or the test shows little
+    corrections = 0
+    for exp in experiments:
+        exp.run_model()
+        corrections += sum(len(c) for t in (TYPE_X, TYPE_Z) for _, _, c in exp.model.windows[t])
+        if not exp.model.done:
+            sys.exit(f"gen: the final window at round {exp.experiment.final_round} does not commit")
+    if corrections == 0:
+        sys.exit("gen: no final window commits a correction")
+    return "plain", experiments
+
+
 SCENARIOS = {
     "clean": scenario_clean,
     "faults": scenario_faults,
@@ -744,6 +784,7 @@ SCENARIOS = {
     "lost_budget": scenario_lost_budget,
     "lost_overflow": scenario_lost_overflow,
     "buffer_loss": scenario_buffer_loss,
+    "final_early": scenario_final_early,
 }
 
 
