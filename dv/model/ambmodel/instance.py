@@ -62,6 +62,8 @@ class Record:
     events: list = None
     time_weight: list = None
     space_weight: np.ndarray = None
+    data_leak: np.ndarray = None
+    data_erase: np.ndarray = None
 
 
 @dataclass
@@ -71,6 +73,7 @@ class ExperimentResult:
     carried: list = field(default_factory=lambda: [[], []])
     window_stats: list = field(default_factory=list)
     records: list = field(default_factory=list)
+    queued: list = field(default_factory=list)
     final: tuple = None
     lost_causes: set = field(default_factory=set)
     commit_round: int = None
@@ -281,6 +284,7 @@ class _Run:
             return
         self.queue.append(record)
         self.result.records.append((record.round, record.status))
+        self.result.queued.append(record)
         self.launch()
 
     # Detection
@@ -291,10 +295,14 @@ class _Run:
         record.events = [None, None]
         record.time_weight = [None, None]
         record.space_weight = np.full(n_data, 2, dtype=np.uint8)
+        record.data_leak = np.zeros(n_data, dtype=np.uint8)
+        record.data_erase = np.zeros(n_data, dtype=np.uint8)
         first = record.round == 0
         if record.status == NORMAL:
             leak = parsed.leak
             erase = parsed.erase
+            record.data_leak = np.asarray(leak[:n_data], dtype=np.uint8).copy()
+            record.data_erase = np.asarray(erase[:n_data], dtype=np.uint8).copy()
             record.space_weight = np.where(erase[:n_data] == 1, 0,
                                            np.where(leak[:n_data] == 1, 1, 2)).astype(np.uint8)
         if record.status == FINAL:

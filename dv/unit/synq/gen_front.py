@@ -16,10 +16,10 @@ FAULTS = {
 }
 
 
-def to_hex(bits):
+def to_hex(bits, width=1):
     value = 0
     for k, bit in enumerate(bits):
-        value |= int(bit) << k
+        value |= int(bit) << (k * width)
     return f"{value:x}"
 
 
@@ -55,14 +55,14 @@ def main():
                 handle.write(f"{word & 0xFFFFFFFF:08x} {1 if k in last else 0}\n")
         handle.write("end\n")
 
-    events = {t: dict(run.events[t]) for t in (TYPE_X, TYPE_Z)}
-    raw = run.final[2] if run.final else 0
+    # Whole queue records: status, basis, raw parity, events, time weights, data flags
     with open(os.path.join(options.out, "expect.txt"), "w", encoding="utf-8") as handle:
-        for rnd, status in run.records:
-            basis = final_basis if status == 2 else 0
-            parity = raw if status == 2 else 0
-            handle.write(f"rec {rnd:x} {status} {basis} {parity} {to_hex(events[TYPE_X][rnd])} "
-                         f"{to_hex(events[TYPE_Z][rnd])}\n")
+        for record in run.queued:
+            handle.write(f"rec {record.round:x} {record.status} {record.basis} {record.raw} "
+                         f"{to_hex(record.events[TYPE_X])} {to_hex(record.events[TYPE_Z])} "
+                         f"{to_hex(record.time_weight[TYPE_X], 2)} "
+                         f"{to_hex(record.time_weight[TYPE_Z], 2)} "
+                         f"{to_hex(record.data_leak)} {to_hex(record.data_erase)}\n")
         counters = result.counters
         handle.write("cnt {} {} {} {} {} {} {} {}\n".format(
             counters["FRAMES_OK"], counters["CRC_ERRORS"], counters["LENGTH_ERRORS"],

@@ -59,15 +59,7 @@ module tb_front;
   int unsigned                    increments;
   logic        [     DEPTH_W-1:0] depth_seen_r;
 
-  typedef struct packed {
-    round_status_e      status;
-    basis_e             basis;
-    logic               raw_parity;
-    logic [MAX_ANC-1:0] events_x;
-    logic [MAX_ANC-1:0] events_z;
-  } checked_t;
-
-  checked_t expected_q[$];
+  queue_rec_t                     expected_q     [       $];
 
   amb_ingest u_ingest (
       .i_clk            (clk),
@@ -211,26 +203,26 @@ module tb_front;
     depth_seen_r <= depth;
   end
 
-  // Compare the records read back from the queue
+  // Compare the whole records read back from the queue
   always @(posedge clk) begin
     if (rst_n && rd_out_valid) begin
-      checked_t seen;
-      checked_t expected;
-      seen.status     = rd_rec.status;
-      seen.basis      = rd_rec.basis;
-      seen.raw_parity = rd_rec.raw_parity;
-      seen.events_x   = rd_rec.events_x;
-      seen.events_z   = rd_rec.events_z;
+      queue_rec_t expected;
       if (expected_q.size() == 0) begin
         $display("ERROR: more records read than expected");
         errors++;
       end else begin
         expected = expected_q.pop_front();
-        if (seen !== expected) begin
-          $display("ERROR: record differs, status %0d/%0d raw %0d/%0d (expected/seen)",
-                   expected.status, seen.status, expected.raw_parity, seen.raw_parity);
-          $display("  events X %h / %h", expected.events_x, seen.events_x);
-          $display("  events Z %h / %h", expected.events_z, seen.events_z);
+        if (rd_rec !== expected) begin
+          $display("ERROR: record differs (expected / seen)");
+          $display("  status %0d / %0d, basis %0d / %0d, raw %0d / %0d", expected.status,
+                   rd_rec.status, expected.basis, rd_rec.basis, expected.raw_parity,
+                   rd_rec.raw_parity);
+          $display("  events X   %h / %h", expected.events_x, rd_rec.events_x);
+          $display("  events Z   %h / %h", expected.events_z, rd_rec.events_z);
+          $display("  weights X  %h / %h", expected.time_weight_x, rd_rec.time_weight_x);
+          $display("  weights Z  %h / %h", expected.time_weight_z, rd_rec.time_weight_z);
+          $display("  data leak  %h / %h", expected.data_leak, rd_rec.data_leak);
+          $display("  data erase %h / %h", expected.data_erase, rd_rec.data_erase);
           errors++;
         end
       end
@@ -251,21 +243,41 @@ module tb_front;
     ) > 0) begin
       void'($sscanf(line, "%s", kind));
       if (kind == "rec") begin
-        checked_t                  expected;
-        int unsigned               round;
-        int unsigned               status;
-        int unsigned               basis;
-        int unsigned               raw;
-        logic        [MAX_ANC-1:0] events_x;
-        logic        [MAX_ANC-1:0] events_z;
+        queue_rec_t                         expected;
+        int unsigned                        round;
+        int unsigned                        status;
+        int unsigned                        basis;
+        int unsigned                        raw;
+        logic        [         MAX_ANC-1:0] events_x;
+        logic        [         MAX_ANC-1:0] events_z;
+        logic        [MAX_ANC*WEIGHT_W-1:0] weight_x;
+        logic        [MAX_ANC*WEIGHT_W-1:0] weight_z;
+        logic        [        MAX_DATA-1:0] leak;
+        logic        [        MAX_DATA-1:0] erase;
         void'($sscanf(
-            line, "rec %h %d %d %d %h %h", round, status, basis, raw, events_x, events_z
+            line,
+            "rec %h %d %d %d %h %h %h %h %h %h",
+            round,
+            status,
+            basis,
+            raw,
+            events_x,
+            events_z,
+            weight_x,
+            weight_z,
+            leak,
+            erase
         ));
-        expected.status     = round_status_e'(status);
-        expected.basis      = basis_e'(basis);
-        expected.raw_parity = raw[0];
-        expected.events_x   = events_x;
-        expected.events_z   = events_z;
+        expected               = '0;
+        expected.status        = round_status_e'(status);
+        expected.basis         = basis_e'(basis);
+        expected.raw_parity    = raw[0];
+        expected.events_x      = events_x;
+        expected.events_z      = events_z;
+        expected.time_weight_x = weight_x;
+        expected.time_weight_z = weight_z;
+        expected.data_leak     = leak;
+        expected.data_erase    = erase;
         expected_q.push_back(expected);
       end else if (kind == "cnt") begin
         void'($sscanf(
