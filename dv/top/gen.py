@@ -763,6 +763,49 @@ def scenario_final_early(args):
     return "plain", experiments
 
 
+def scenario_trace_disable(args):
+    d = args.distance
+    final = args.window < 0
+
+    # Pick a window with enough corrections to make its trace last, and for a normal
+    # window a carried defect that the next pass must not see
+    for attempt in range(50):
+        seed = args.seed + 100 * attempt
+        if final:
+            exp = Experiment(d, 3 * d + 2, seed, init_basis=1, final_basis=0, density=0.2)
+            exp.run_model()
+            window = len(exp.model.windows[TYPE_X]) - 1
+            first = exp.model.windows[TYPE_X][window][0]
+            exp.request(first + 1, exp.frame_index(first + 1))
+            exp.request(exp.experiment.final_round + 20, exp.frame_index(first + 2))
+        else:
+            # Frames up to the window's launch round, and none after it
+            window = args.window
+            launch = window * d + 2 * d - 1
+            exp = Experiment(d, 40, seed, init_basis=0, density=0.12, regs={"ROUND_TIMEOUT": 50000})
+            exp.frames = exp.frames[:launch + 1]
+            exp.request(window * d + 2, exp.frame_index(window * d + 2))
+            exp.request(launch + 20, exp.frame_index(window * d + 3))
+            exp.controls.append(("disable", launch + 1))
+        exp.run_model()
+        windows = [exp.model.windows[t] for t in (TYPE_X, TYPE_Z)]
+        sizes = [len(windows[t][window][2]) for t in (TYPE_X, TYPE_Z) if len(windows[t]) > window]
+        carried = [int(exp.model.carried[t][window].sum()) for t in (TYPE_X, TYPE_Z)
+                   if len(exp.model.carried[t]) > window]
+        if len(sizes) == 2 and min(sizes) >= (4 if final else 6) and (final or any(carried)):
+            break
+    else:
+        sys.exit("gen: no seed gives the disabled window enough corrections")
+    print(f"gen: seed {seed}, window {window}{' (final)' if final else ''} commits {sizes} "
+          f"corrections and carries {carried}")
+    exp.settings.update(action=4, disable_window=window, commit_request=0, lost_allowed=1, tinj=0,
+                        gap_percent=0, rsp_stall_percent=0, drain_cycles=600)
+
+    # A full experiment after the sweep
+    clean = Experiment(d, 30, args.seed + 1, init_basis=1, density=0.03)
+    spread_requests(clean)
+    return "trace_disable", [exp, clean]
+
 SCENARIOS = {
     "clean": scenario_clean,
     "faults": scenario_faults,
@@ -785,6 +828,7 @@ SCENARIOS = {
     "lost_overflow": scenario_lost_overflow,
     "buffer_loss": scenario_buffer_loss,
     "final_early": scenario_final_early,
+    "trace_disable": scenario_trace_disable,
 }
 
 
@@ -819,6 +863,7 @@ def main():
     parser.add_argument("--burst", type=int, default=40)
     parser.add_argument("--after", type=int, default=460)
     parser.add_argument("--density", type=float, default=0.10)
+    parser.add_argument("--window", type=int, default=1)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
@@ -827,8 +872,9 @@ def main():
     if kind == "quad":
         for lane, lane_experiments in experiments.items():
             write_lane(args.out, f"i{lane}_", lane_experiments, "plain")
-    elif kind == "registers":
-        write_lane(args.out, "", experiments, kind, {"enable_during_init": 1})
+    elif kind in ("registers", "trace_disable"):
+        write_lane(args.out, "", experiments, kind,
+                   {"enable_during_init": 1} if kind == "registers" else None)
     else:
         write_lane(args.out, "", experiments, kind)
     print("gen: done")

@@ -127,6 +127,19 @@ module tb_env
   longint held_request_cycles = 0;
   string  link_failure = "";
 
+  // Disable sweep over one window's trace, with cycles counted from the enable
+  logic   sweep_calibrate = 1'b0;
+  longint sweep_first = -1;
+  longint sweep_end = -1;
+  longint sweep_latency = 12;
+  int     sweep_target = 0;
+  int     sweep_pass = 0;
+  int     sweep_shift = 0;
+  bit     sweep_hit[int];
+  int     sweep_tries[int];
+  logic   disable_watch = 1'b0;
+  longint disable_effect = -1;
+
   tb_readout #(
     .NAME($sformatf("%sreadout", PREFIX))
   ) readout (
@@ -1009,6 +1022,185 @@ module tb_env
              name, experiment, scoreboard.windows_seen[0], sequencer.responses);
   endtask
 
+  // The disable reaches the ports as stall reason DISABLED
+  always @(posedge clk) begin
+    if (disable_watch && disable_effect < 0 && stall_reason === REASON_DISABLED) begin
+      disable_effect = cycle;
+    end
+  end
+
+  // Disable at a chosen cycle around one window's trace; a committed window must finish it
+  task automatic trace_disable_action(int experiment, longint watchdog);
+    int w;
+    int request;
+    longint issue;
+    longint first;
+    longint last;
+    longint offset;
+    logic completed[2];
+    string placement;
+    w = int'(setting("disable_window", 1));
+    request = int'(setting("commit_request", 0));
+
+    // Wait for the window's markers when calibrating, else for the chosen cycle
+    if (sweep_calibrate) begin
+      while (!(scoreboard.windows_seen[0] > w && scoreboard.windows_seen[1] > w)
+             && cycle - origin <= watchdog) begin
+        @(posedge clk);
+      end
+      repeat (50) @(posedge clk);
+    end else begin
+      while (cycle < origin + sweep_shift + sweep_first + sweep_target - sweep_latency
+             && cycle - origin <= watchdog) begin
+        @(posedge clk);
+      end
+    end
+    if (cycle - origin > watchdog) begin
+      error(name, $sformatf("watchdog after %0d cycles before the disable: %s", watchdog,
+                            end_state()));
+    end
+
+    // Clear CTRL.ENABLE and see it at the stall reason
+    disable_effect = -1;
+    disable_watch = 1'b1;
+    issue = cycle;
+    write_reg(REG_CTRL, 32'h0);
+    for (int k = 0; k < 400 && disable_effect < 0; k++) @(posedge clk);
+    disable_watch = 1'b0;
+    if (disable_effect < 0) begin
+      error(name, "stall reason DISABLED not seen within 400 cycles of the disable write");
+      disable_effect = cycle;
+    end
+
+    // Let the window's trace drain, then check it on both ports
+    repeat (int'(setting("drain_cycles", 600))) @(posedge clk);
+    for (int t = 0; t < 2; t++) begin
+      completed[t] = scoreboard.windows_seen[t] > w;
+      if (scoreboard.windows_seen[t] < w) begin
+        error(name, $sformatf("type %0d: %0d windows committed before window %0d was disabled",
+                              t, scoreboard.windows_seen[t], w));
+      end
+      if (scoreboard.open_entries(t) != 0) begin
+        error(name, $sformatf("type %0d: %0d trace entries of window %0d and no marker %0d cycles after the disable",
+                              t, scoreboard.open_entries(t), scoreboard.windows_seen[t],
+                              setting("drain_cycles", 600)));
+      end
+      if (scoreboard.windows_matched[t] != scoreboard.windows_seen[t]
+          || scoreboard.windows_syndrome_ok[t] != scoreboard.windows_seen[t]) begin
+        error(name, $sformatf("type %0d: %0d windows seen, %0d matched, %0d syndrome-checked", t,
+                              scoreboard.windows_seen[t], scoreboard.windows_matched[t],
+                              scoreboard.windows_syndrome_ok[t]));
+      end
+    end
+    if (completed[0] != completed[1]) begin
+      error(name, $sformatf("window %0d committed on the %s port only", w,
+                            completed[0] ? "X" : "Z"));
+    end
+
+    // Place the disable against the window's first entry, or its expected one if abandoned
+    first = -1;
+    last = -1;
+    for (int t = 0; t < 2; t++) begin
+      if (scoreboard.window_start[t].size() > w
+          && (first < 0 || scoreboard.window_start[t][w] < first)) begin
+        first = scoreboard.window_start[t][w];
+      end
+    end
+    if (completed[0] && completed[1]) begin
+      last = scoreboard.marker_cycle[0][w];
+      if (scoreboard.marker_cycle[1][w] > last) last = scoreboard.marker_cycle[1][w];
+    end
+    if (sweep_calibrate) begin
+      if (first < 0) begin
+        error(name, $sformatf("window %0d did not commit before the calibration disable", w));
+      end else begin
+        sweep_first = first - origin;
+        sweep_end = last - origin;
+      end
+      sweep_latency = disable_effect - issue;
+      offset = disable_effect - first;
+      placement = "after the markers";
+    end else if (first >= 0 && last < 0) begin
+      offset = disable_effect - first;
+      placement = "committed, trace cut off";
+    end else if (first >= 0) begin
+      offset = disable_effect - first;
+      placement = "committed";
+      if (last - first > sweep_end - sweep_first + 8) begin
+        error(name, $sformatf("window %0d took %0d cycles from its first entry to its last marker, %0d without the disable",
+                              w, last - first, sweep_end - sweep_first));
+      end
+    end else begin
+      offset = disable_effect - (origin + sweep_shift + sweep_first);
+      placement = "abandoned, offset from the expected first entry";
+    end
+    if (!sweep_calibrate) sweep_hit[int'(offset)] = 1'b1;
+
+    // A request answered OK proves the commit, so the window's trace must be there
+    for (int k = 0; k < 2000 && !sequencer.all_answered(); k++) @(posedge clk);
+    if (!sequencer.all_answered()) begin
+      error(name, $sformatf("%0d of %0d responses after the disable", sequencer.responses,
+                            sequencer.expect_tag.size()));
+    end else if (request < sequencer.responses && sequencer.response_status[request] == FF_OK
+                 && !(completed[0] && completed[1])) begin
+      error(name, $sformatf("the request for a round of window %0d was answered OK, but the window's trace never left",
+                            w));
+    end
+    check_reg(REG_STATUS, 32'h0000_00A0, 32'h0000_01FD, "STATUS after the disable");
+    measuring = 1'b0;
+    disabled_phase = 1'b1;
+    $display("[%s] pass %0d: disable %0d cycles from window %0d's first trace entry (target %0d, frames delayed %0d), %s; window trace %0d to %0d after the frames' start",
+             name, sweep_pass, offset, w, sweep_calibrate ? offset : sweep_target,
+             sweep_calibrate ? 0 : sweep_shift, placement,
+             first < 0 ? -1 : first - origin - sweep_shift, last < 0 ? -1 : last - origin - sweep_shift);
+  endtask
+
+  // Run the first experiment once to time its window, then once per disable cycle
+  task automatic trace_disable_sweep();
+    int low;
+    int high;
+    int limit;
+    int missing;
+    string text;
+    sweep_hit.delete();
+    sweep_pass = 0;
+    sweep_shift = 0;
+    sweep_calibrate = 1'b1;
+    run_experiment(0);
+    sweep_calibrate = 1'b0;
+    if (sweep_first < 0) return;
+    low = -int'(setting("sweep_before", 12));
+    high = int'(sweep_end - sweep_first) + int'(setting("sweep_after", 2));
+    limit = 3 * (high - low + 1) + 10;
+    $display("[%s] window trace from cycle %0d to %0d after the enable; disable from offset %0d to %0d, at most %0d passes",
+             name, sweep_first, sweep_end, low, high, limit);
+    sweep_tries.delete();
+    for (sweep_pass = 1; sweep_pass <= limit; sweep_pass++) begin
+      int tries;
+      sweep_target = low;
+      while (sweep_target <= high && sweep_hit.exists(sweep_target)) sweep_target++;
+      if (sweep_target > high) break;
+
+      // Delay the frames of a missed target by a few core cycles. The APB clock admits
+      // the write on its own edges, which fall on only one core cycle in three.
+      tries = sweep_tries.exists(sweep_target) ? sweep_tries[sweep_target] : 0;
+      sweep_tries[sweep_target] = tries + 1;
+      sweep_shift = tries % 16;
+      run_experiment(0);
+    end
+    missing = 0;
+    text = "";
+    for (int offset = low; offset <= high; offset++) begin
+      if (!sweep_hit.exists(offset)) begin
+        missing++;
+        text = {text, $sformatf(" %0d", offset)};
+      end
+    end
+    $display("[%s] disable sweep: %0d passes, %0d of %0d offsets reached", name, sweep_pass - 1,
+             high - low + 1 - missing, high - low + 1);
+    if (missing != 0) error(name, $sformatf("disable offsets never reached:%s", text));
+  endtask
+
   // One experiment
 
   function automatic string end_state();
@@ -1045,6 +1237,7 @@ module tb_env
       1: action = "core_reset";
       2: action = "apb_reset";
       3: action = "disable";
+      4: action = "trace_disable";
       default: action = "none";
     endcase
     $display("[%s] experiment %0d: d=%0d init basis %0d final basis %0d final round %0d, action %s",
@@ -1100,10 +1293,12 @@ module tb_env
     disabled_phase = 1'b0;
     enable_cycle = -1;
     enable_watch = 1'b1;
+    sequencer.lost_allowed = setting("lost_allowed", 0) != 0;
     write_reg(REG_CTRL, 32'h1);
     origin = cycle;
     sequencer.enabled = 1'b1;
-    readout.start(origin, int'(setting("gap_percent", 10)));
+    readout.start(origin + ((action == "trace_disable") ? sweep_shift : 0),
+                  int'(setting("gap_percent", 10)));
     measuring = 1'b1;
     if (setting("measure", 0) == 2) begin
       polling = 1'b1;
@@ -1132,6 +1327,10 @@ module tb_env
 
     if (action == "disable") begin
       disable_action(experiment, watchdog);
+      return;
+    end
+    if (action == "trace_disable") begin
+      trace_disable_action(experiment, watchdog);
       return;
     end
 
@@ -1251,7 +1450,12 @@ module tb_env
     check_reset_registers();
     disabled_phase = 1'b1;
 
-    for (int n = 0; n < experiments; n++) run_experiment(n);
+    if (scenario == "trace_disable") begin
+      trace_disable_sweep();
+      for (int n = 1; n < experiments; n++) run_experiment(n);
+    end else begin
+      for (int n = 0; n < experiments; n++) run_experiment(n);
+    end
     if (experiments == 0) error(name, "no experiment to run");
     finished = 1'b1;
   end

@@ -61,6 +61,7 @@ package tb_pkg;
 
   // Feed-forward status
   localparam logic [1:0] FF_OK = 2'd0;
+  localparam logic [1:0] FF_LOST = 2'd1;
 
   // APB start modes
   localparam logic [1:0] START_NOW = 2'd0;

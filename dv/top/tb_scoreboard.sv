@@ -54,6 +54,8 @@ module tb_scoreboard
   int          marker_count[2][$];
   logic        final_seen[2];
   longint      entries_seen = 0;
+  longint      window_start[2][$];
+  logic        window_open[2];
 
   initial begin
     for (int t = 0; t < 2; t++) begin
@@ -62,6 +64,7 @@ module tb_scoreboard
       windows_matched[t] = 0;
       windows_syndrome_ok[t] = 0;
       final_seen[t] = 1'b0;
+      window_open[t] = 1'b0;
       for (int q = 0; q < MAX_DATA; q++) begin
         holder_count[t][q] = 0;
         holder[t][q] = '{0, 0};
@@ -185,6 +188,8 @@ module tb_scoreboard
       windows_matched[t] = 0;
       windows_syndrome_ok[t] = 0;
       final_seen[t] = 1'b0;
+      window_start[t].delete();
+      window_open[t] = 1'b0;
     end
     entries_seen = 0;
     running = 1'b1;
@@ -194,6 +199,11 @@ module tb_scoreboard
   task automatic abort();
     running = 1'b0;
   endtask
+
+  // Entries of the open window, taken but not yet closed by a marker
+  function automatic int open_entries(int t);
+    return current[t].size();
+  endfunction
 
   function automatic int expected_windows(int t);
     return expect_first[t].size();
@@ -305,6 +315,12 @@ module tb_scoreboard
       return;
     end
     entries_seen++;
+
+    // Note the cycle of each window's first entry, or of its marker if it has none
+    if (!window_open[t]) begin
+      window_start[t].push_back(cycle);
+      window_open[t] = 1'b1;
+    end
     case (kind)
       KIND_SPACE: begin
         if (index >= data_count) begin
@@ -363,6 +379,7 @@ module tb_scoreboard
         current[t].delete();
         current_order[t].delete();
         windows_seen[t]++;
+        window_open[t] = 1'b0;
         return;
       end
       default: begin

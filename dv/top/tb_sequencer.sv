@@ -55,6 +55,7 @@ module tb_sequencer
   logic        withdraw = 1'b0;
   logic        final_gate = 1'b0;
   logic        enabled = 1'b0;
+  logic        lost_allowed = 1'b0;
   int          tinj_idle_max = 40;
   int          ready_stall_percent = 0;
   int          spacing[5] = '{0, 80, 160, 320, 640};
@@ -165,6 +166,7 @@ module tb_sequencer
     withdraw = 1'b0;
     final_gate = 1'b0;
     enabled = 1'b0;
+    lost_allowed = 1'b0;
     running = 1'b1;
     checking = 1'b1;
   endtask
@@ -325,6 +327,9 @@ module tb_sequencer
         if (responses >= expect_tag.size()) begin
           error(NAME, $sformatf("cycle %0d: response tag %0d beyond the %0d expected", cycle,
                                 ff_rsp_tag, expect_tag.size()));
+        end else if (lost_allowed && ff_rsp_tag === expect_tag[responses]
+                     && ff_rsp_status === FF_LOST && ff_rsp_outcome === 1'b0) begin
+          // A disable that races the commit may answer any request LOST
         end else if (ff_rsp_tag !== expect_tag[responses] || ff_rsp_status !== expect_status[responses]
                      || ff_rsp_outcome !== expect_outcome[responses]) begin
           error(NAME, $sformatf(
