@@ -440,6 +440,26 @@ def scenario_random(m, rng):
         m.drain()
 
 
+def scenario_final_small(m, rng):
+    # The final window is window 0 with one to three rounds
+    for d in (3, 11):
+        m.distance(d)
+        for final_round in (0, 1, 2):
+            for basis in (BASIS_Z, BASIS_X):
+                m.enable()
+                m.no_final()
+                early = [m.request(rnd) for rnd in range(final_round + 3)]
+                m.window(final_round + 1, final=True, basis=basis, raw=rng.randint(0, 1),
+                         entries=rng.randint(0, 2 * d))
+                for rnd in range(final_round + 2):
+                    m.request(rnd)
+                m.drain()
+                m.final_outcome()
+                assert all(r.allowed == {INVALID} for r in early if r.round >= final_round)
+                m.disable()
+                m.drain()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--scenario", required=True)
@@ -460,6 +480,8 @@ def main():
         scenario_reset(m, rng)
     elif args.scenario == "random":
         scenario_random(m, rng)
+    elif args.scenario == "final_small":
+        scenario_final_small(m, rng)
     else:
         raise SystemExit(f"unknown scenario {args.scenario}")
     m.write(args.out)
