@@ -1029,7 +1029,7 @@ module tb_env
     end
   end
 
-  // Disable at a chosen cycle around one window's trace; a committed window must finish it
+  // Disable at a chosen cycle around one window's trace. A committed window must finish it.
   task automatic trace_disable_action(int experiment, longint watchdog);
     int w;
     int request;
@@ -1182,7 +1182,7 @@ module tb_env
       if (sweep_target > high) break;
 
       // Delay the frames of a missed target by a few core cycles. The APB clock admits
-      // the write on its own edges, which fall on only one core cycle in three.
+      // the write on its own edges, which fall on about one core cycle in three.
       tries = sweep_tries.exists(sweep_target) ? sweep_tries[sweep_target] : 0;
       sweep_tries[sweep_target] = tries + 1;
       sweep_shift = tries % 16;
