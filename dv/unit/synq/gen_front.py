@@ -4,13 +4,17 @@
 import argparse
 import os
 
+import numpy as np
+
 from ambmodel import TYPE_X, TYPE_Z
+from ambmodel.frames import encode_final
 from ambmodel.generator import generate
 from ambmodel.instance import InstanceModel
 
 ROUND_CYCLES = 80
 FAULTS = {
     "clean": (),
+    "final_flags": (),
     "faults": (("drop", 7), ("crc", 12), ("duplicate", 20), ("late", 30, 100), ("drop", 41),
                ("truncate", 50), ("no_tlast", 55), ("header", 63)),
 }
@@ -39,6 +43,15 @@ def main():
     exp = generate(d, options.rounds, options.seed, init_basis=init_basis,
                    final_basis=final_basis, density=0.05, leak_rate=0.02, erase_rate=0.02)
     frames = exp.frames(link_faults=FAULTS[options.scenario])
+
+    # Set flags in the FINAL frame, which the CRC covers and detection must ignore
+    if options.scenario == "final_flags":
+        rng = np.random.default_rng(options.seed + 7)
+        final = frames[-1]
+        qubits = 2 * d * d - 1
+        final.words = encode_final(d, final.round, final_basis, exp.data_final,
+                                   leak=(rng.random(qubits) < 0.3).astype(np.uint8),
+                                   erase=(rng.random(qubits) < 0.3).astype(np.uint8))
 
     # The model judges each frame when its last word arrives
     model = InstanceModel(d, init_basis)
