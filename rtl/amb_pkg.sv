@@ -55,6 +55,34 @@ package amb_pkg;
   localparam int unsigned LANES = 4;
   localparam int unsigned EPOCH_W = 3;
 
+  // Ancilla rows of one stabilizer type
+  localparam int unsigned GEOM_ROW_W = 4;
+  localparam int unsigned GEOM_COL_W = 3;
+  typedef struct packed {
+    logic [DIST_W-1:0]     distance;
+    logic [GEOM_COL_W-1:0] width;
+    logic [GEOM_ROW_W-1:0] last_row;
+    logic [ANC_W-1:0]      anc_count;
+  } geom_shape_t;
+
+  typedef struct packed {
+    logic [GEOM_ROW_W-1:0] row;
+    logic [GEOM_COL_W-1:0] column;
+  } geom_pos_t;
+
+  // Position of the next ancilla in raster order
+  function automatic geom_pos_t geom_step(geom_pos_t pos, logic [GEOM_COL_W-1:0] width);
+    geom_pos_t next;
+    next = pos;
+    if (pos.column == width - 1'b1) begin
+      next.row    = pos.row + 1'b1;
+      next.column = '0;
+    end else begin
+      next.column = pos.column + 1'b1;
+    end
+    return next;
+  endfunction
+
   // Edge slots of a node
   localparam int unsigned SLOT_COUNT = 7;
   localparam int unsigned SLOT_W = 3;

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Geometry vectors from the reference model for the amb_geom testbench."""
+"""Geometry vectors from the reference model for the geometry testbench."""
 
 import argparse
 
@@ -25,7 +25,11 @@ def ancilla_line(geom, t, a):
     if a >= geom.n_anc:
         return head + [0, geom.n_anc, geom.n_data] + [0] * 21 + [row0, col0]
 
+    # Row of the ancilla among the rows that hold its type, and its place in that row
     i, j = geom.plaquette[t][a]
+    rows = sorted({p[0] for p in geom.plaquette[t]})
+    row = rows.index(i)
+    column = sum(1 for (pi, pj) in geom.plaquette[t] if pi == i and pj < j)
     support = list(geom.support[t][a]) + [0] * (SPACE_SLOTS - len(geom.support[t][a]))
     exists = geom.slot_exists[t][a]
     neighbour = [n if n is not None else 0 for n in geom.slot_neighbor[t][a]]
@@ -33,7 +37,7 @@ def ancilla_line(geom, t, a):
     bound = list(geom.boundary_qubits[t][a])
     canon = geom.slot_qubit[t][a][SLOT_BOUND] if exists[SLOT_BOUND] else 0
     slot_bits = sum(1 << s for s in range(SPACE_SLOTS) if exists[s])
-    line = head + [1, geom.n_anc, geom.n_data, i, j, len(geom.support[t][a])] + support
+    line = head + [1, geom.n_anc, geom.n_data, row, column, len(geom.support[t][a])] + support
     line += [slot_bits] + neighbour + qubit
     line += [len(bound)] + (bound + [0, 0])[:2] + [int(exists[SLOT_BOUND]), canon, row0, col0]
     return line
