@@ -76,16 +76,16 @@ module amb_detect
   logic                                                          take;
 
   // Geometry
-  logic          [      DIST_W-1:0]                              distance_r;
-  logic          [       ANC_W-1:0]                              anc_count;
+  geom_shape_t                                                   shape;
   logic          [      DATA_W-1:0]                              data_count;
+  geom_pos_t     [PARITY_LANES-1:0]                              pos_r;
+  geom_pos_t     [PARITY_LANES-1:0]                              pos_nxt;
   logic          [     MAX_ANC-1:0]                              anc_mask;
   logic          [    MAX_DATA-1:0]                              data_mask;
   logic          [    MAX_DATA-1:0]                              row0_mask;
   logic          [    MAX_DATA-1:0]                              col0_mask;
   logic          [     GROUP_W-1:0]                              group_r;
   logic          [     GROUP_W-1:0]                              group_nxt;
-  logic          [     GROUP_W-1:0]                              lookup_group;
   logic          [         ANC_W:0]                              group_end;
   logic                                                          group_last;
   logic          [PARITY_LANES-1:0][SPACE_SLOTS-1:0]             support_valid;
@@ -120,7 +120,7 @@ module amb_detect
   logic          [   HISTORY_W-1:0]                              ram_addr;
   logic          [     MAX_ANC-1:0]                              ram_wdata;
   logic          [     MAX_ANC-1:0]                              ram_rdata;
-  logic          [   HISTORY_W-1:0]                              init_addr_r;
+  logic          [   HISTORY_W-1:0]                              init_count_r;
   logic                                                          init_done_r;
 
   // Output
@@ -132,140 +132,74 @@ module amb_detect
   logic                                                          ready_r;
   logic                                                          ready_nxt;
 
-  // Copy the distance, which changes only while disabled, so the geometry tables start at a
-  // register
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      distance_r <= DIST_W'(MAX_DISTANCE);
-    end else begin
-      distance_r <= i_distance;
-    end
-  end
-
   // Ancilla count and logical supports of the configured distance
-  amb_geom #(
+  amb_geom_shape #(
       .TYPE(TYPE)
-  ) u_geom_shape (
-      .i_distance     (distance_r),
-      .i_anc          ('0),
-      .o_anc_count    (anc_count),
-      .o_data_count   (data_count),
-      .o_anc_valid    (),
-      .o_plaq_row     (),
-      .o_plaq_col     (),
-      .o_support_valid(),
-      .o_support      (),
-      .o_slot_exists  (),
-      .o_slot_anc     (),
-      .o_slot_data    (),
-      .o_bound_valid  (),
-      .o_bound_data   (),
-      .o_bound_exists (),
-      .o_bound_canon  (),
-      .o_row0_mask    (row0_mask),
-      .o_col0_mask    (col0_mask)
+  ) u_shape (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_distance  (i_distance),
+      .o_shape     (shape),
+      .o_data_count(data_count),
+      .o_row0_mask (row0_mask),
+      .o_col0_mask (col0_mask)
   );
 
   always_comb begin
     for (int a = 0; a < MAX_ANC; a++) begin
-      anc_mask[a] = (ANC_W'(a) < anc_count);
+      anc_mask[a] = (ANC_W'(a) < shape.anc_count);
     end
     for (int q = 0; q < MAX_DATA; q++) begin
       data_mask[q] = (DATA_W'(q) < data_count);
     end
   end
 
-  // Look up the plaquettes one cycle ahead of the group, which is 0 on entry to the parity pass
-  assign lookup_group = (state_r == STATE_IDLE) ? '0 : group_r + 1'b1;
+  // Walk the ancilla rows a group at a time, from ancilla 0 on entry to the parity pass
+  always_comb begin
+    geom_pos_t pos;
+    pos        = (state_r == STATE_IDLE) ? '0 : geom_step(pos_r[PARITY_LANES-1], shape.width);
+    pos_nxt[0] = pos;
+    for (int lane = 1; lane < PARITY_LANES; lane++) begin
+      pos           = geom_step(pos, shape.width);
+      pos_nxt[lane] = pos;
+    end
+  end
 
-  // Supports of the ancillas of one group.
-  // The geometry table gives only the plaquette, and the corners are formed from the registered
-  // plaquette, to keep the table lookup and the corner arithmetic in separate cycles.
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE || state_r == STATE_PARITY) begin
+      pos_r <= pos_nxt;
+    end
+  end
+
+  // Supports of the ancillas of one group
   for (genvar lane = 0; lane < PARITY_LANES; lane++) begin : g_lane
-    logic [      ANC_W-1:0]             anc;
-    logic                               anc_valid;
-    logic [     DIST_W-1:0]             plaq_row;
-    logic [     DIST_W-1:0]             plaq_col;
-    logic                               anc_valid_r;
-    logic [     DIST_W-1:0]             plaq_row_r;
-    logic [     DIST_W-1:0]             plaq_col_r;
-    logic [SPACE_SLOTS-1:0]             table_valid;
-    logic [SPACE_SLOTS-1:0][DATA_W-1:0] table_support;
+    logic                   anc_valid;
+    logic [SPACE_SLOTS-1:0] corner_valid;
 
-    assign anc = {lookup_group, LANE_W'(lane)};
-
-    amb_geom #(
+    amb_geom_anc #(
         .TYPE(TYPE)
-    ) u_geom (
-        .i_distance     (distance_r),
-        .i_anc          (anc),
-        .o_anc_count    (),
-        .o_data_count   (),
-        .o_anc_valid    (anc_valid),
-        .o_plaq_row     (plaq_row),
-        .o_plaq_col     (plaq_col),
-        .o_support_valid(table_valid),
-        .o_support      (table_support),
-        .o_slot_exists  (),
-        .o_slot_anc     (),
-        .o_slot_data    (),
-        .o_bound_valid  (),
-        .o_bound_data   (),
-        .o_bound_exists (),
-        .o_bound_canon  (),
-        .o_row0_mask    (),
-        .o_col0_mask    ()
+    ) u_anc (
+        .i_shape       (shape),
+        .i_anc         ({group_r, LANE_W'(lane)}),
+        .i_pos         (pos_r[lane]),
+        .o_anc_valid   (anc_valid),
+        .o_slot_exists (),
+        .o_slot_anc    (),
+        .o_corner_valid(corner_valid),
+        .o_corner_data (support[lane]),
+        .o_corner_bound(),
+        .o_bound_exists(),
+        .o_bound_canon ()
     );
 
-    always_ff @(posedge i_clk) begin
-      anc_valid_r <= anc_valid;
-      plaq_row_r  <= plaq_row;
-      plaq_col_r  <= plaq_col;
-    end
-
-    // Form the data qubit at each corner that lies on the grid
-    always_comb begin
-      for (int slot = 0; slot < SPACE_SLOTS; slot++) begin
-        logic [DIST_W:0] row;
-        logic [DIST_W:0] column;
-        row = {1'b0, plaq_row_r} + (DIST_W + 1)'(slot / 2);
-        column = {1'b0, plaq_col_r} + (DIST_W + 1)'(slot % 2);
-        support_valid[lane][slot] = anc_valid_r && row != '0 && column != '0
-            && row <= {1'b0, distance_r} && column <= {1'b0, distance_r};
-        support[lane][slot] = DATA_W'(row - 1'b1) * DATA_W'(distance_r) + DATA_W'(column - 1'b1);
-      end
-    end
+    assign support_valid[lane] = anc_valid ? corner_valid : '0;
 
 `ifndef SYNTHESIS
-    logic                               support_known;
-    logic                               support_match;
-    logic [SPACE_SLOTS-1:0]             table_valid_r;
-    logic [SPACE_SLOTS-1:0][DATA_W-1:0] table_support_r;
-
-    assign support_known = !$isunknown(support[lane]);
-
-    always_ff @(posedge i_clk) begin
-      table_valid_r   <= table_valid;
-      table_support_r <= table_support;
-    end
-
-    always_comb begin
-      support_match = (support_valid[lane] == table_valid_r);
-      for (int slot = 0; slot < SPACE_SLOTS; slot++) begin
-        if (table_valid_r[slot] && support[lane][slot] != table_support_r[slot]) begin
-          support_match = 1'b0;
-        end
-      end
-    end
-
-    a_support_table :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == STATE_PARITY |-> support_match)
-    else $error("corner qubits differ from the geometry table");
-
     a_support_known :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == STATE_PARITY && anc_valid_r |-> support_known)
+      state_r == STATE_PARITY && anc_valid |-> !$isunknown(
+        support[lane]
+    ))
     else $error("ancilla support is unknown");
 `endif
   end
@@ -275,7 +209,7 @@ module amb_detect
     anc_leak  = '0;
     anc_erase = '0;
     for (int k = 0; k < DISTANCES; k++) begin
-      if (distance_r == DIST_W'(distance_of(k))) begin
+      if (shape.distance == DIST_W'(distance_of(k))) begin
         for (int a = 0; a < (distance_of(k) * distance_of(k) - 1) / 2; a++) begin
           anc_leak[a]  = i_rec.leak[flag_base(distance_of(k))+a];
           anc_erase[a] = i_rec.erase[flag_base(distance_of(k))+a];
@@ -286,7 +220,7 @@ module amb_detect
 
   assign take       = ready_r && i_valid;
   assign group_end  = {1'b0, group_r, LANE_W'(0)} + (ANC_W + 1)'(PARITY_LANES);
-  assign group_last = (group_end >= {1'b0, anc_count});
+  assign group_last = (group_end >= {1'b0, shape.anc_count});
   assign counted    = (status_r != ROUND_FINAL);
 
   // Step the record through the stages
@@ -295,7 +229,7 @@ module amb_detect
     group_nxt = group_r;
     case (state_r)
       STATE_INIT: begin
-        if (init_addr_r == HISTORY_LAST) begin
+        if (init_count_r == HISTORY_LAST) begin
           state_nxt = STATE_IDLE;
         end
       end
@@ -323,18 +257,20 @@ module amb_detect
     end
   end
 
+  // Count out the initialization pass. The hot history is not written during it, because a
+  // row is read only once the history has filled since the last start.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= STATE_INIT;
-      group_r     <= '0;
-      init_addr_r <= '0;
-      init_done_r <= 1'b0;
+      state_r      <= STATE_INIT;
+      group_r      <= '0;
+      init_count_r <= '0;
+      init_done_r  <= 1'b0;
     end else begin
       state_r <= state_nxt;
       group_r <= group_nxt;
       if (state_r == STATE_INIT) begin
-        init_addr_r <= init_addr_r + 1'b1;
-        if (init_addr_r == HISTORY_LAST) begin
+        init_count_r <= init_count_r + 1'b1;
+        if (init_count_r == HISTORY_LAST) begin
           init_done_r <= 1'b1;
         end
       end
@@ -450,12 +386,7 @@ module amb_detect
     ram_we    = 1'b0;
     ram_addr  = hist_addr_r;
     ram_wdata = events_r;
-    if (state_r == STATE_INIT) begin
-      ram_en    = 1'b1;
-      ram_we    = 1'b1;
-      ram_addr  = init_addr_r;
-      ram_wdata = '0;
-    end else if (state_r == STATE_EVENTS && status_r != ROUND_FINAL) begin
+    if (state_r == STATE_EVENTS && status_r != ROUND_FINAL) begin
       ram_en = 1'b1;
     end else if (state_r == STATE_COUNT && counted) begin
       ram_en = 1'b1;
