@@ -41,7 +41,7 @@ module amb_graph
 
   localparam int unsigned GROUPS = ANC_SLOTS / BANKS;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
-  localparam int unsigned BOUND_MAX = 2;
+  localparam int unsigned DATA_SLOTS = 1 << DATA_W;
 
   function automatic node_entry_t default_entry(logic [EPOCH_W-1:0] epoch);
     node_entry_t entry;
@@ -76,12 +76,15 @@ module amb_graph
   logic                                                            layer_accept;
 
   // Scan stage per bank
+  geom_shape_t                                                     shape;
+  geom_pos_t                                                       group_pos;
+  geom_pos_t   [      BANKS-1:0]                                   pos;
   logic        [      BANKS-1:0][      ANC_W-1:0]                  anc;
   logic        [      BANKS-1:0]                                   anc_valid;
   logic        [      BANKS-1:0][SPACE_SLOTS-1:0]                  slot_exists;
-  logic        [      BANKS-1:0][SPACE_SLOTS-1:0][     DATA_W-1:0] slot_data;
-  logic        [      BANKS-1:0][  BOUND_MAX-1:0]                  bound_valid;
-  logic        [      BANKS-1:0][  BOUND_MAX-1:0][     DATA_W-1:0] bound_data;
+  logic        [      BANKS-1:0][SPACE_SLOTS-1:0][     DATA_W-1:0] corner_data;
+  logic        [      BANKS-1:0][SPACE_SLOTS-1:0]                  corner_bound;
+  logic        [ DATA_SLOTS-1:0][   WEIGHT_W-1:0]                  space_weight;
   logic                                                            write_valid_r;
   logic        [    LAYER_W-1:0]                                   write_layer_r;
   logic        [      BANKS-1:0]                                   write_anc_valid_r;
@@ -120,30 +123,52 @@ module amb_graph
         .o_b_rdata(ram_rdata[bank][1])
     );
 
-    amb_geom #(
+    amb_geom_anc #(
         .TYPE(TYPE)
-    ) u_geom (
-        .i_distance     (i_distance),
-        .i_anc          (anc[bank]),
-        .o_anc_count    (),
-        .o_data_count   (),
-        .o_anc_valid    (anc_valid[bank]),
-        .o_plaq_row     (),
-        .o_plaq_col     (),
-        .o_support_valid(),
-        .o_support      (),
-        .o_slot_exists  (slot_exists[bank]),
-        .o_slot_anc     (),
-        .o_slot_data    (slot_data[bank]),
-        .o_bound_valid  (bound_valid[bank]),
-        .o_bound_data   (bound_data[bank]),
-        .o_bound_exists (),
-        .o_bound_canon  (),
-        .o_row0_mask    (),
-        .o_col0_mask    ()
+    ) u_anc (
+        .i_shape       (shape),
+        .i_anc         (anc[bank]),
+        .i_pos         (pos[bank]),
+        .o_anc_valid   (anc_valid[bank]),
+        .o_slot_exists (slot_exists[bank]),
+        .o_slot_anc    (),
+        .o_corner_valid(),
+        .o_corner_data (corner_data[bank]),
+        .o_corner_bound(corner_bound[bank]),
+        .o_bound_exists(),
+        .o_bound_canon ()
     );
 
     assign anc[bank] = {group, BANK_W'(bank)};
+  end
+
+  // Geometry of the group, placed once and stepped along the banks
+  amb_geom_shape #(
+      .TYPE(TYPE)
+  ) u_shape (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_distance  (i_distance),
+      .o_shape     (shape),
+      .o_data_count(),
+      .o_row0_mask (),
+      .o_col0_mask ()
+  );
+
+  amb_geom_locate u_locate (
+      .i_width(shape.width),
+      .i_anc  (anc[0]),
+      .o_pos  (group_pos)
+  );
+
+  always_comb begin
+    geom_pos_t step;
+    step   = group_pos;
+    pos[0] = step;
+    for (int b = 1; b < BANKS; b++) begin
+      step   = geom_step(step, shape.width);
+      pos[b] = step;
+    end
   end
 
   // Read data with the epoch check
@@ -230,19 +255,24 @@ module amb_graph
     end
   end
 
+  // Pad the space weights to every value a corner index can take
+  assign space_weight = {{(DATA_SLOTS - MAX_DATA) {WEIGHT_NORMAL}}, space_weight_r};
+
   // Slot weights of the four ancillas of the group
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      logic [   ANC_W-1:0] a;
-      logic [WEIGHT_W-1:0] bound_weight;
+      logic [      ANC_W-1:0]               a;
+      logic [   WEIGHT_W-1:0]               bound_weight;
+      logic [SPACE_SLOTS-1:0][WEIGHT_W-1:0] corner_weight;
       a = anc[b];
       for (int s = 0; s < SPACE_SLOTS; s++) begin
-        write_weight[b][s] = slot_exists[b][s] ? space_weight_r[slot_data[b][s]] : WEIGHT_NORMAL;
+        corner_weight[s]   = space_weight[corner_data[b][s]];
+        write_weight[b][s] = slot_exists[b][s] ? corner_weight[s] : WEIGHT_NORMAL;
       end
       bound_weight = WEIGHT_NORMAL;
-      for (int k = 0; k < BOUND_MAX; k++) begin
-        if (bound_valid[b][k] && space_weight_r[bound_data[b][k]] < bound_weight) begin
-          bound_weight = space_weight_r[bound_data[b][k]];
+      for (int s = 0; s < SPACE_SLOTS; s++) begin
+        if (corner_bound[b][s] && corner_weight[s] < bound_weight) begin
+          bound_weight = corner_weight[s];
         end
       end
       write_weight[b][SLOT_BOUND] = bound_weight;
