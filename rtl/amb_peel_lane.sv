@@ -6,6 +6,7 @@ module amb_peel_lane
   import amb_pkg::NODE_COUNT, amb_pkg::BOUNDARY_NODE, amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::correction_t;
   import amb_pkg::CORR_SPACE, amb_pkg::CORR_TIME;
+  import amb_pkg::geom_shape_t, amb_pkg::geom_pos_t;
 #(
     parameter  stab_type_e  TYPE        = TYPE_X,
     localparam int unsigned BANKS       = 4,
@@ -72,6 +73,8 @@ module amb_peel_lane
   logic        [SKID_COUNT_W-1:0]             skid_count;
 
   // Far end of the head leaf
+  geom_shape_t                                geom_shape;
+  geom_pos_t                                  geom_pos;
   logic        [ SPACE_SLOTS-1:0][ ANC_W-1:0] geom_anc;
   logic        [ SPACE_SLOTS-1:0][DATA_W-1:0] geom_data;
   logic        [      DATA_W-1:0]             geom_canon;
@@ -190,27 +193,38 @@ module amb_peel_lane
       .o_count(skid_count)
   );
 
-  amb_geom #(
+  amb_geom_shape #(
+      .TYPE(TYPE)
+  ) u_geom_shape (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_distance  (distance_r),
+      .o_shape     (geom_shape),
+      .o_data_count(),
+      .o_row0_mask (),
+      .o_col0_mask ()
+  );
+
+  amb_geom_locate u_geom_locate (
+      .i_width(geom_shape.width),
+      .i_anc  (skid_head.node[ANC_W-1:0]),
+      .o_pos  (geom_pos)
+  );
+
+  amb_geom_anc #(
       .TYPE(TYPE)
   ) u_geom (
-      .i_distance     (distance_r),
-      .i_anc          (skid_head.node[ANC_W-1:0]),
-      .o_anc_count    (),
-      .o_data_count   (),
-      .o_anc_valid    (),
-      .o_plaq_row     (),
-      .o_plaq_col     (),
-      .o_support_valid(),
-      .o_support      (),
-      .o_slot_exists  (),
-      .o_slot_anc     (geom_anc),
-      .o_slot_data    (geom_data),
-      .o_bound_valid  (),
-      .o_bound_data   (),
-      .o_bound_exists (),
-      .o_bound_canon  (geom_canon),
-      .o_row0_mask    (),
-      .o_col0_mask    ()
+      .i_shape       (geom_shape),
+      .i_anc         (skid_head.node[ANC_W-1:0]),
+      .i_pos         (geom_pos),
+      .o_anc_valid   (),
+      .o_slot_exists (),
+      .o_slot_anc    (geom_anc),
+      .o_corner_valid(),
+      .o_corner_data (geom_data),
+      .o_corner_bound(),
+      .o_bound_exists(),
+      .o_bound_canon (geom_canon)
   );
 
   // Find the far end and the correction of the head leaf
