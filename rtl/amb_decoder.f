@@ -1,6 +1,8 @@
 // Union-find decoder of one stabilizer type, after amb_common.f
 amb_graph.sv
 amb_grow_iter.sv
+amb_grow_slots.sv
+amb_grow_ports.sv
 amb_grow.sv
 amb_root_query.sv
 amb_root_resolve.sv

@@ -2,10 +2,10 @@
 
 module amb_grow
   import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
-  import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_BOUND, amb_pkg::SLOT_DOWN;
-  import amb_pkg::SLOT_UP, amb_pkg::EPOCH_W, amb_pkg::WEIGHT_W, amb_pkg::WEIGHT_ERASED;
+  import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_DOWN, amb_pkg::SLOT_UP;
+  import amb_pkg::WEIGHT_W, amb_pkg::WEIGHT_ERASED;
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT, amb_pkg::BOUNDARY_NODE;
-  import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t;
+  import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t, amb_pkg::geom_shape_t;
   import amb_pkg::COUNT_W, amb_pkg::node_entry_t, amb_pkg::NODE_ENTRY_W;
 #(
     parameter  stab_type_e  TYPE        = TYPE_X,
@@ -58,7 +58,6 @@ module amb_grow
   localparam int unsigned READS = SLOT_COUNT + 1;
   localparam int unsigned OWN = SLOT_COUNT;
   localparam int unsigned REPORTS = LANES * SLOT_COUNT;
-  localparam int unsigned REQS = LANES * (READS + 1);
   localparam int unsigned GROUP_COUNT_W = 16;
   localparam int unsigned BANK_W = 2;
   localparam int unsigned FUSED_LSB = 0;
@@ -80,98 +79,87 @@ module amb_grow
   endfunction
 
   // Phase and shape
-  phase_e                                                              phase_r;
-  phase_e                                                              phase_nxt;
-  window_shape_t                                                       shape_r;
-  logic          [      LAYER_W-1:0]                                   first_layer;
-  logic          [      LAYER_W-1:0]                                   top_layer;
-  logic                                                                capped_r;
-  logic          [GROUP_COUNT_W-1:0]                                   queries_sent_r;
-  logic          [GROUP_COUNT_W-1:0]                                   queries_back_r;
-  logic                                                                scan_start;
+  phase_e                                                         phase_r;
+  phase_e                                                         phase_nxt;
+  window_shape_t                                                  shape_r;
+  logic          [      LAYER_W-1:0]                              first_layer;
+  logic          [      LAYER_W-1:0]                              top_layer;
+  logic                                                           capped_r;
+  logic          [GROUP_COUNT_W-1:0]                              queries_sent_r;
+  logic          [GROUP_COUNT_W-1:0]                              queries_back_r;
+  logic                                                           scan_start;
 
   // Bitmaps
-  logic          [   MAX_LAYERS-1:0][      ANC_SLOTS-1:0]              zero_r;
-  logic          [   MAX_LAYERS-1:0][      ANC_SLOTS-1:0]              cand_r;
-  logic          [   MAX_LAYERS-1:0][      ANC_SLOTS-1:0]              front_r;
-  logic          [   MAX_LAYERS-1:0][      ANC_SLOTS-1:0]              anchor_r;
-  logic          [   MAX_LAYERS-1:0][      ANC_SLOTS-1:0]              scan_rows;
-  logic          [    ANC_SLOTS-1:0]                                   anc_mask;
-  logic          [    ANC_SLOTS-1:0]                                   front_same;
-  logic          [    ANC_SLOTS-1:0]                                   front_down;
-  logic          [    ANC_SLOTS-1:0]                                   front_up;
-  logic          [    ANC_SLOTS-1:0]                                   cand_set_same;
-  logic          [    ANC_SLOTS-1:0]                                   cand_clear_same;
-  logic          [    ANC_SLOTS-1:0]                                   cand_set_down;
-  logic          [    ANC_SLOTS-1:0]                                   cand_set_up;
-  logic          [        ANC_W-1:0]                                   anc_count;
+  logic          [   MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              zero_r;
+  logic          [   MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              cand_r;
+  logic          [   MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              front_r;
+  logic          [   MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              anchor_r;
+  logic          [   MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              scan_rows;
+  logic          [    ANC_SLOTS-1:0]                              anc_mask;
+  logic          [    ANC_SLOTS-1:0]                              cand_set_same;
+  logic          [    ANC_SLOTS-1:0]                              cand_clear_same;
+  logic          [    ANC_SLOTS-1:0]                              cand_set_down;
+  logic          [    ANC_SLOTS-1:0]                              cand_set_up;
+  geom_shape_t                                                    geom_shape;
 
   // Scan output
-  logic                                                                scan_valid;
-  logic          [      LAYER_W-1:0]                                   scan_row;
-  logic          [        LANES-1:0]                                   scan_lane;
-  logic          [        LANES-1:0][          ANC_W-1:0]              scan_anc;
-  logic                                                                scan_take;
-  logic                                                                scan_busy;
+  logic                                                           scan_valid;
+  logic          [      LAYER_W-1:0]                              scan_row;
+  logic          [        LANES-1:0]                              scan_lane;
+  logic          [        LANES-1:0][     ANC_W-1:0]              scan_anc;
+  logic                                                           scan_take;
+  logic                                                           scan_busy;
 
-  // Geometry of the scanned group
-  logic          [        LANES-1:0][    SPACE_SLOTS-1:0]              geom_exists;
-  logic          [        LANES-1:0][    SPACE_SLOTS-1:0][  ANC_W-1:0] geom_anc;
-  logic          [        LANES-1:0]                                   geom_bound;
-  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              slot_exists;
-  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              slot_boundary;
-  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              slot_front;
-  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              slot_below;
-  logic          [        LANES-1:0][     SLOT_COUNT-1:0][ NODE_W-1:0] slot_node;
-  logic          [        LANES-1:0][          READS-1:0]              read_want;
+  // Slots of the scanned group
+  logic          [        LANES-1:0][SLOT_COUNT-1:0]              slot_exists;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0]              slot_boundary;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0]              slot_front;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0]              slot_below;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0][ NODE_W-1:0] slot_node;
+  logic          [        LANES-1:0][     READS-1:0]              read_want;
 
   // Read stage
-  logic                                                                read_valid_r;
-  logic                                                                read_zero_r;
-  logic          [      LAYER_W-1:0]                                   read_row_r;
-  logic          [        LANES-1:0]                                   read_lane_r;
-  logic          [        LANES-1:0][         NODE_W-1:0]              read_node_r;
-  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              read_exists_r;
-  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              read_boundary_r;
-  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              read_front_r;
-  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              read_below_r;
-  logic          [        LANES-1:0][     SLOT_COUNT-1:0][ NODE_W-1:0] read_other_r;
-  logic          [        LANES-1:0][          READS-1:0]              read_need_r;
-  logic          [        LANES-1:0][          READS-1:0]              read_wait_r;
-  logic          [        LANES-1:0][          READS-1:0][ BANK_W-1:0] read_bank_r;
-  logic          [        LANES-1:0][          READS-1:0]              read_port_r;
-  logic          [        LANES-1:0][          READS-1:0][ENTRY_W-1:0] read_data_r;
-  logic          [        LANES-1:0][          READS-1:0]              read_grant;
-  logic          [        LANES-1:0][          READS-1:0][ BANK_W-1:0] read_grant_bank;
-  logic          [        LANES-1:0][          READS-1:0]              read_grant_port;
-  logic          [         REQS-1:0]                                   alloc_req;
-  logic          [         REQS-1:0][         BANK_W-1:0]              alloc_bank;
-  logic          [         REQS-1:0][    BANK_ADDR_W-1:0]              alloc_word;
-  logic          [         REQS-1:0][                1:0]              alloc_rank;
-  logic          [         REQS-1:0]                                   alloc_grant;
-  logic          [         REQS-1:0]                                   alloc_port;
-  logic                                                                read_complete;
-  logic                                                                read_advance;
-  logic                                                                read_load;
+  logic                                                           read_valid_r;
+  logic                                                           read_zero_r;
+  logic          [      LAYER_W-1:0]                              read_row_r;
+  logic          [        LANES-1:0]                              read_lane_r;
+  logic          [        LANES-1:0][    NODE_W-1:0]              read_node_r;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0]              read_exists_r;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0]              read_boundary_r;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0]              read_front_r;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0]              read_below_r;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0][ NODE_W-1:0] read_other_r;
+  logic          [        LANES-1:0][     READS-1:0]              read_need_r;
+  logic          [        LANES-1:0][     READS-1:0]              read_wait_r;
+  logic          [        LANES-1:0][     READS-1:0][ BANK_W-1:0] read_bank_r;
+  logic          [        LANES-1:0][     READS-1:0]              read_port_r;
+  logic          [        LANES-1:0][     READS-1:0][ENTRY_W-1:0] read_data_r;
+  logic          [        LANES-1:0][     READS-1:0]              read_grant;
+  logic          [        LANES-1:0][     READS-1:0][ BANK_W-1:0] read_grant_bank;
+  logic          [        LANES-1:0][     READS-1:0]              read_grant_port;
+  logic          [        LANES-1:0][     READS-1:0][ NODE_W-1:0] read_addr;
+  logic                                                           read_complete;
+  logic                                                           read_advance;
+  logic                                                           read_load;
 
   // Compute
-  node_entry_t   [        LANES-1:0]                                   new_entry;
-  logic          [        LANES-1:0][     SLOT_COUNT-1:0]              new_report;
-  logic          [        LANES-1:0]                                   new_settled;
+  node_entry_t   [        LANES-1:0]                              new_entry;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0]              new_report;
+  logic          [        LANES-1:0]                              new_settled;
 
   // Write and report stage
-  logic                                                                post_valid_r;
-  logic          [        LANES-1:0]                                   post_write_r;
-  logic          [        LANES-1:0][         NODE_W-1:0]              post_node_r;
-  node_entry_t   [        LANES-1:0]                                   post_entry_r;
-  logic          [        LANES-1:0][     SLOT_COUNT-1:0][ NODE_W-1:0] post_other_r;
-  logic          [      REPORTS-1:0]                                   report_r;
-  logic          [      REPORTS-1:0]                                   report_left;
-  logic          [        LANES-1:0]                                   report_lane;
-  logic          [        LANES-1:0][$clog2(REPORTS)-1:0]              report_index;
-  logic          [        LANES-1:0]                                   write_grant;
-  logic                                                                post_free;
-  logic                                                                pipe_empty;
+  logic                                                           post_valid_r;
+  logic          [        LANES-1:0]                              post_write_r;
+  logic          [        LANES-1:0][    NODE_W-1:0]              post_node_r;
+  node_entry_t   [        LANES-1:0]                              post_entry_r;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0][ NODE_W-1:0] post_other_r;
+  logic          [      REPORTS-1:0]                              report_r;
+  logic          [      REPORTS-1:0]                              report_left;
+  logic          [        LANES-1:0]                              report_lane;
+  logic          [        LANES-1:0][   REPORTS-1:0]              report_pick;
+  logic          [        LANES-1:0]                              write_grant;
+  logic                                                           post_free;
+  logic                                                           pipe_empty;
 
   // Row, ancilla and node helpers
   assign first_layer = shape_r.bottom_open ? LAYER_W'(1) : LAYER_W'(0);
@@ -179,7 +167,7 @@ module amb_grow
 
   always_comb begin
     for (int a = 0; a < ANC_SLOTS; a++) begin
-      anc_mask[a] = (ANC_W'(a) < anc_count);
+      anc_mask[a] = (ANC_W'(a) < geom_shape.anc_count);
     end
     for (int r = 0; r < MAX_LAYERS; r++) begin
       logic [ANC_SLOTS-1:0] row;
@@ -208,126 +196,40 @@ module amb_grow
       .o_busy (scan_busy)
   );
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    if (lane == 0) begin : g_count
-      amb_geom #(
-          .TYPE(TYPE)
-      ) u_geom (
-          .i_distance     (i_distance),
-          .i_anc          (scan_anc[lane]),
-          .o_anc_count    (anc_count),
-          .o_data_count   (),
-          .o_anc_valid    (),
-          .o_plaq_row     (),
-          .o_plaq_col     (),
-          .o_support_valid(),
-          .o_support      (),
-          .o_slot_exists  (geom_exists[lane]),
-          .o_slot_anc     (geom_anc[lane]),
-          .o_slot_data    (),
-          .o_bound_valid  (),
-          .o_bound_data   (),
-          .o_bound_exists (geom_bound[lane]),
-          .o_bound_canon  (),
-          .o_row0_mask    (),
-          .o_col0_mask    ()
-      );
-    end else begin : g_plain
-      amb_geom #(
-          .TYPE(TYPE)
-      ) u_geom (
-          .i_distance     (i_distance),
-          .i_anc          (scan_anc[lane]),
-          .o_anc_count    (),
-          .o_data_count   (),
-          .o_anc_valid    (),
-          .o_plaq_row     (),
-          .o_plaq_col     (),
-          .o_support_valid(),
-          .o_support      (),
-          .o_slot_exists  (geom_exists[lane]),
-          .o_slot_anc     (geom_anc[lane]),
-          .o_slot_data    (),
-          .o_bound_valid  (),
-          .o_bound_data   (),
-          .o_bound_exists (geom_bound[lane]),
-          .o_bound_canon  (),
-          .o_row0_mask    (),
-          .o_col0_mask    ()
-      );
-    end
-  end
+  // Geometry and slots of the scanned group
+  amb_geom_shape #(
+      .TYPE(TYPE)
+  ) u_shape (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_distance  (i_distance),
+      .o_shape     (geom_shape),
+      .o_data_count(),
+      .o_row0_mask (),
+      .o_col0_mask ()
+  );
 
-  // Far end of every slot of the scanned nodes
-  // Select the frontier rows around the scanned row
-  always_comb begin
-    front_same = '0;
-    front_down = '0;
-    front_up   = '0;
-    for (int r = 0; r < MAX_LAYERS; r++) begin
-      if (int'(scan_row) == r) begin
-        front_same = front_r[r];
-      end
-      if (int'(scan_row) == r + 1) begin
-        front_down = front_r[r];
-      end
-      if (int'(scan_row) + 1 == r) begin
-        front_up = front_r[r];
-      end
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic [ANC_W-1:0] a;
-      a = scan_anc[lane];
-      for (int s = 0; s < SPACE_SLOTS; s++) begin
-        slot_exists[lane][s]   = geom_exists[lane][s];
-        slot_boundary[lane][s] = 1'b0;
-        slot_node[lane][s]     = {scan_row, geom_anc[lane][s]};
-        slot_front[lane][s]    = front_same[geom_anc[lane][s]];
-        slot_below[lane][s]    = geom_anc[lane][s] < a;
-      end
-      slot_exists[lane][SLOT_BOUND]   = geom_bound[lane];
-      slot_boundary[lane][SLOT_BOUND] = 1'b1;
-      slot_node[lane][SLOT_BOUND]     = BOUNDARY_NODE;
-      slot_front[lane][SLOT_BOUND]    = 1'b0;
-      slot_below[lane][SLOT_BOUND]    = 1'b0;
-
-      slot_below[lane][SLOT_DOWN]     = 1'b1;
-      slot_node[lane][SLOT_DOWN]      = {scan_row - LAYER_W'(1), a};
-      slot_front[lane][SLOT_DOWN]     = 1'b0;
-      if (scan_row > first_layer) begin
-        slot_exists[lane][SLOT_DOWN]   = 1'b1;
-        slot_boundary[lane][SLOT_DOWN] = 1'b0;
-        slot_front[lane][SLOT_DOWN]    = front_down[a];
-      end else begin
-        slot_exists[lane][SLOT_DOWN]   = shape_r.bottom_open;
-        slot_boundary[lane][SLOT_DOWN] = 1'b1;
-        slot_node[lane][SLOT_DOWN]     = BOUNDARY_NODE;
-      end
-
-      slot_below[lane][SLOT_UP] = 1'b0;
-      slot_node[lane][SLOT_UP]  = {scan_row + LAYER_W'(1), a};
-      slot_front[lane][SLOT_UP] = 1'b0;
-      if (scan_row < top_layer) begin
-        slot_exists[lane][SLOT_UP]   = 1'b1;
-        slot_boundary[lane][SLOT_UP] = 1'b0;
-        slot_front[lane][SLOT_UP]    = front_up[a];
-      end else begin
-        slot_exists[lane][SLOT_UP]   = shape_r.top_open;
-        slot_boundary[lane][SLOT_UP] = 1'b1;
-        slot_node[lane][SLOT_UP]     = BOUNDARY_NODE;
-      end
-
-      // A grower below in this round has already fused or will fuse the edge, so it is not read
-      for (int s = 0; s < SLOT_COUNT; s++) begin
-        read_want[lane][s] = scan_lane[lane] && (phase_r == PHASE_GROW) && slot_exists[lane][s]
-            && !slot_boundary[lane][s] && !(slot_front[lane][s] && slot_below[lane][s]);
-      end
-      read_want[lane][OWN] = scan_lane[lane];
-    end
-  end
+  amb_grow_slots #(
+      .TYPE (TYPE),
+      .LANES(LANES)
+  ) u_slots (
+      .i_shape      (geom_shape),
+      .i_grow       (phase_r == PHASE_GROW),
+      .i_first_layer(first_layer),
+      .i_top_layer  (top_layer),
+      .i_bottom_open(shape_r.bottom_open),
+      .i_top_open   (shape_r.top_open),
+      .i_front      (front_r),
+      .i_row        (scan_row),
+      .i_lane       (scan_lane),
+      .i_anc        (scan_anc),
+      .o_exists     (slot_exists),
+      .o_boundary   (slot_boundary),
+      .o_front      (slot_front),
+      .o_below      (slot_below),
+      .o_node       (slot_node),
+      .o_read_want  (read_want)
+  );
 
   assign read_complete = read_valid_r && (read_need_r == '0) && (read_wait_r == '0);
   assign read_advance = read_complete && post_free;
@@ -335,96 +237,34 @@ module amb_grow
       : (phase_r == PHASE_ZERO || phase_r == PHASE_GROW) && (!read_valid_r || read_advance));
   assign read_load = scan_take && (phase_r != PHASE_QUERY);
 
-  // Rank each request among the earlier ones on its bank, saturated at two
-  // A prefix scan keeps the port allocation a few gates deep for any number of requests.
-  function automatic logic [REQS-1:0][1:0] bank_rank(logic [REQS-1:0] req,
-                                                     logic [REQS-1:0][BANK_W-1:0] bank);
-    logic [REQS-1:0][1:0] rank;
-    logic [REQS-1:0][1:0] scan;
-    logic [REQS-1:0][1:0] step;
-    rank = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      for (int i = 0; i < REQS; i++) begin
-        scan[i] = {1'b0, req[i] && bank[i] == BANK_W'(b)};
-      end
-      for (int span = 1; span < REQS; span = 2 * span) begin
-        step = scan;
-        for (int i = span; i < REQS; i++) begin
-          step[i][0] = scan[i][0] | scan[i-span][0];
-          step[i][1] = scan[i][1] | scan[i-span][1] | (scan[i][0] & scan[i-span][0]);
-        end
-        scan = step;
-      end
-      for (int i = 1; i < REQS; i++) begin
-        if (bank[i] == BANK_W'(b)) begin
-          rank[i] = scan[i-1];
-        end
-      end
-    end
-    return rank;
-  endfunction
-
-  // Collect the requests: own writes first, then reads in lane and slot order
+  // Node store ports, own writes ahead of reads
   always_comb begin
-    alloc_req  = '0;
-    alloc_bank = '0;
-    alloc_word = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      alloc_req[lane]  = post_valid_r && post_write_r[lane];
-      alloc_bank[lane] = post_node_r[lane][BANK_W-1:0];
-      alloc_word[lane] = BANK_ADDR_W'(post_node_r[lane] >> BANK_W);
-    end
     for (int lane = 0; lane < LANES; lane++) begin
       for (int k = 0; k < READS; k++) begin
-        logic [NODE_W-1:0] node;
-        node                           = (k == OWN) ? read_node_r[lane] : read_other_r[lane][k];
-        alloc_req[LANES+lane*READS+k]  = read_valid_r && read_need_r[lane][k];
-        alloc_bank[LANES+lane*READS+k] = node[BANK_W-1:0];
-        alloc_word[LANES+lane*READS+k] = BANK_ADDR_W'(node >> BANK_W);
+        read_addr[lane][k] = (k == OWN) ? read_node_r[lane] : read_other_r[lane][k];
       end
     end
   end
 
-  assign alloc_rank = bank_rank(alloc_req, alloc_bank);
-
-  always_comb begin
-    for (int i = 0; i < REQS; i++) begin
-      alloc_grant[i] = alloc_req[i] && !alloc_rank[i][1];
-      alloc_port[i]  = alloc_rank[i][0];
-    end
-    for (int lane = 0; lane < LANES; lane++) begin
-      write_grant[lane] = alloc_grant[lane];
-      for (int k = 0; k < READS; k++) begin
-        read_grant[lane][k]      = alloc_grant[LANES+lane*READS+k];
-        read_grant_bank[lane][k] = alloc_bank[LANES+lane*READS+k];
-        read_grant_port[lane][k] = alloc_port[LANES+lane*READS+k];
-      end
-    end
-  end
-
-  // Drive the node store ports
-  always_comb begin
-    o_acc_en    = '0;
-    o_acc_we    = '0;
-    o_acc_word  = '0;
-    o_acc_wdata = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      for (int p = 0; p < PORTS; p++) begin
-        for (int i = 0; i < REQS; i++) begin
-          if (alloc_grant[i] && alloc_bank[i] == BANK_W'(b) && alloc_port[i] == p[0]) begin
-            o_acc_en[b][p]   = 1'b1;
-            o_acc_word[b][p] = o_acc_word[b][p] | alloc_word[i];
-          end
-        end
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (write_grant[lane] && alloc_bank[lane] == BANK_W'(b) && alloc_port[lane] == p[0]) begin
-            o_acc_we[b][p]    = 1'b1;
-            o_acc_wdata[b][p] = o_acc_wdata[b][p] | post_entry_r[lane];
-          end
-        end
-      end
-    end
-  end
+  amb_grow_ports #(
+      .LANES(LANES)
+  ) u_ports (
+      .i_write_valid(post_valid_r),
+      .i_write_lane (post_write_r),
+      .i_write_node (post_node_r),
+      .i_write_entry(post_entry_r),
+      .o_write_grant(write_grant),
+      .i_read_valid (read_valid_r),
+      .i_read_need  (read_need_r),
+      .i_read_node  (read_addr),
+      .o_read_grant (read_grant),
+      .o_read_bank  (read_grant_bank),
+      .o_read_port  (read_grant_port),
+      .o_acc_en     (o_acc_en),
+      .o_acc_we     (o_acc_we),
+      .o_acc_word   (o_acc_word),
+      .o_acc_wdata  (o_acc_wdata)
+  );
 
   // Read stage registers
   always_ff @(posedge i_clk) begin
@@ -563,15 +403,9 @@ module amb_grow
   // Send the lowest pending reports, up to one a lane
   always_comb begin
     logic [REPORTS-1:0] pending;
-    pending      = report_r;
-    report_lane  = '0;
-    report_index = '0;
+    pending = report_r;
     for (int lane = 0; lane < LANES; lane++) begin
-      for (int i = REPORTS - 1; i >= 0; i--) begin
-        if (pending[i]) begin
-          report_index[lane] = ($clog2(REPORTS))'(i);
-        end
-      end
+      report_pick[lane] = pending & (~pending + 1'b1);
       report_lane[lane] = (pending != '0);
       pending           = pending & (pending - 1'b1);
     end
@@ -579,13 +413,8 @@ module amb_grow
   end
 
   // Root table requests: queries straight from the scan, unions from the reports
+  // Each pick is one-hot or empty, so the request fields are OR-ed over the report positions.
   always_comb begin
-    int unsigned index;
-    int unsigned source;
-    int unsigned slot;
-    index       = 0;
-    source      = 0;
-    slot        = 0;
     o_req_valid = 1'b0;
     o_req_lane  = '0;
     o_req_query = '0;
@@ -603,12 +432,15 @@ module amb_grow
       o_req_valid = post_valid_r && (report_r != '0);
       o_req_lane  = report_lane;
       for (int lane = 0; lane < LANES; lane++) begin
-        index            = int'(report_index[lane]);
-        source           = index / SLOT_COUNT;
-        slot             = index % SLOT_COUNT;
-        o_req_u[lane]    = post_node_r[source];
-        o_req_v[lane]    = post_other_r[source][slot];
-        o_req_slot[lane] = SLOT_W'(slot);
+        for (int source = 0; source < LANES; source++) begin
+          for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+            if (report_pick[lane][source*SLOT_COUNT+slot]) begin
+              o_req_u[lane]    = o_req_u[lane] | post_node_r[source];
+              o_req_v[lane]    = o_req_v[lane] | post_other_r[source][slot];
+              o_req_slot[lane] = o_req_slot[lane] | SLOT_W'(slot);
+            end
+          end
+        end
       end
     end
   end

@@ -2,7 +2,6 @@ amb_pkg.sv
 amb_geom_shape.sv
 amb_geom_locate.sv
 amb_geom_anc.sv
-amb_geom.sv
 amb_crc32.sv
 amb_ram_1p.sv
 amb_ram_2p.sv
@@ -16,6 +15,8 @@ amb_window_ring.sv
 amb_window.sv
 amb_graph.sv
 amb_grow_iter.sv
+amb_grow_slots.sv
+amb_grow_ports.sv
 amb_grow.sv
 amb_root_query.sv
 amb_root_resolve.sv

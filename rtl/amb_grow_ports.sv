@@ -1,0 +1,134 @@
+// Node store port allocation of the growth lanes
+
+module amb_grow_ports
+  import amb_pkg::NODE_W, amb_pkg::SLOT_COUNT, amb_pkg::NODE_COUNT;
+  import amb_pkg::node_entry_t, amb_pkg::NODE_ENTRY_W;
+#(
+    parameter  int unsigned LANES       = amb_pkg::LANES,
+    localparam int unsigned READS       = SLOT_COUNT + 1,
+    localparam int unsigned BANKS       = 4,
+    localparam int unsigned BANK_W      = 2,
+    localparam int unsigned PORTS       = 2,
+    localparam int unsigned BANK_WORDS  = NODE_COUNT / BANKS,
+    localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS),
+    localparam int unsigned ENTRY_W     = NODE_ENTRY_W
+) (
+    // Writes of the post stage
+    input  logic                                                 i_write_valid,
+    input  logic        [LANES-1:0]                              i_write_lane,
+    input  logic        [LANES-1:0][NODE_W-1:0]                  i_write_node,
+    input  node_entry_t [LANES-1:0]                              i_write_entry,
+    output logic        [LANES-1:0]                              o_write_grant,
+    // Reads of the read stage
+    input  logic                                                 i_read_valid,
+    input  logic        [LANES-1:0][ READS-1:0]                  i_read_need,
+    input  logic        [LANES-1:0][ READS-1:0][     NODE_W-1:0] i_read_node,
+    output logic        [LANES-1:0][ READS-1:0]                  o_read_grant,
+    output logic        [LANES-1:0][ READS-1:0][     BANK_W-1:0] o_read_bank,
+    output logic        [LANES-1:0][ READS-1:0]                  o_read_port,
+    // Node store
+    output logic        [BANKS-1:0][ PORTS-1:0]                  o_acc_en,
+    output logic        [BANKS-1:0][ PORTS-1:0]                  o_acc_we,
+    output logic        [BANKS-1:0][ PORTS-1:0][BANK_ADDR_W-1:0] o_acc_word,
+    output logic        [BANKS-1:0][ PORTS-1:0][    ENTRY_W-1:0] o_acc_wdata
+);
+
+  localparam int unsigned REQS = LANES * (READS + 1);
+
+  logic [REQS-1:0]                  alloc_req;
+  logic [REQS-1:0][     BANK_W-1:0] alloc_bank;
+  logic [REQS-1:0][BANK_ADDR_W-1:0] alloc_word;
+  logic [REQS-1:0][            1:0] alloc_rank;
+  logic [REQS-1:0]                  alloc_grant;
+  logic [REQS-1:0]                  alloc_port;
+
+  // Rank each request among the earlier ones on its bank, saturated at two
+  // A prefix scan keeps the port allocation a few gates deep for any number of requests.
+  function automatic logic [REQS-1:0][1:0] bank_rank(logic [REQS-1:0] req,
+                                                     logic [REQS-1:0][BANK_W-1:0] bank);
+    logic [REQS-1:0][1:0] rank;
+    logic [REQS-1:0][1:0] scan;
+    logic [REQS-1:0][1:0] step;
+    rank = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < REQS; i++) begin
+        scan[i] = {1'b0, req[i] && bank[i] == BANK_W'(b)};
+      end
+      for (int span = 1; span < REQS; span = 2 * span) begin
+        step = scan;
+        for (int i = span; i < REQS; i++) begin
+          step[i][0] = scan[i][0] | scan[i-span][0];
+          step[i][1] = scan[i][1] | scan[i-span][1] | (scan[i][0] & scan[i-span][0]);
+        end
+        scan = step;
+      end
+      for (int i = 1; i < REQS; i++) begin
+        if (bank[i] == BANK_W'(b)) begin
+          rank[i] = scan[i-1];
+        end
+      end
+    end
+    return rank;
+  endfunction
+
+  // Collect the requests: own writes first, then reads in lane and slot order
+  always_comb begin
+    alloc_req  = '0;
+    alloc_bank = '0;
+    alloc_word = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      alloc_req[lane]  = i_write_valid && i_write_lane[lane];
+      alloc_bank[lane] = i_write_node[lane][BANK_W-1:0];
+      alloc_word[lane] = BANK_ADDR_W'(i_write_node[lane] >> BANK_W);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int k = 0; k < READS; k++) begin
+        alloc_req[LANES+lane*READS+k]  = i_read_valid && i_read_need[lane][k];
+        alloc_bank[LANES+lane*READS+k] = i_read_node[lane][k][BANK_W-1:0];
+        alloc_word[LANES+lane*READS+k] = BANK_ADDR_W'(i_read_node[lane][k] >> BANK_W);
+      end
+    end
+  end
+
+  assign alloc_rank = bank_rank(alloc_req, alloc_bank);
+
+  always_comb begin
+    for (int i = 0; i < REQS; i++) begin
+      alloc_grant[i] = alloc_req[i] && !alloc_rank[i][1];
+      alloc_port[i]  = alloc_rank[i][0];
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      o_write_grant[lane] = alloc_grant[lane];
+      for (int k = 0; k < READS; k++) begin
+        o_read_grant[lane][k] = alloc_grant[LANES+lane*READS+k];
+        o_read_bank[lane][k]  = alloc_bank[LANES+lane*READS+k];
+        o_read_port[lane][k]  = alloc_port[LANES+lane*READS+k];
+      end
+    end
+  end
+
+  // Drive the node store ports
+  always_comb begin
+    o_acc_en    = '0;
+    o_acc_we    = '0;
+    o_acc_word  = '0;
+    o_acc_wdata = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int i = 0; i < REQS; i++) begin
+          if (alloc_grant[i] && alloc_bank[i] == BANK_W'(b) && alloc_port[i] == p[0]) begin
+            o_acc_en[b][p]   = 1'b1;
+            o_acc_word[b][p] = o_acc_word[b][p] | alloc_word[i];
+          end
+        end
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (o_write_grant[lane] && alloc_bank[lane] == BANK_W'(b) && alloc_port[lane] == p[0]) begin
+            o_acc_we[b][p]    = 1'b1;
+            o_acc_wdata[b][p] = o_acc_wdata[b][p] | i_write_entry[lane];
+          end
+        end
+      end
+    end
+  end
+
+endmodule
