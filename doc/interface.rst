@@ -1030,8 +1030,11 @@ it, ``o_s_tready``, ``o_tinj_grant``, ``o_ff_req_ready``, ``o_ff_rsp_valid``
 and the trace valids are low, ``o_stall`` is high with reason DISABLED, and
 ``o_patch_lost`` is low. Pending feed-forward requests are discarded without
 response. After the reset the instance runs its initialization pass, which
-clears every tagged RAM and each hot history in about 260 cycles while
-STATUS.INITIALIZING is set. The instance cannot be enabled during the pass.
+clears every tagged RAM in about 260 cycles while STATUS.INITIALIZING is set.
+The instance cannot be enabled during the pass. The hot history needs no
+clear, because a history row is read only after 256 rounds of the current
+experiment have been written over the old contents, and rounds before round 0
+count as zero.
 
 APB accesses to core registers that start while the APB side sees the core
 in reset complete with PSLVERR and read data zero. The core's reset reaches

@@ -51,8 +51,8 @@ Units
      - 1
      - top, wiring only
 
-Shared modules: amb_pkg, amb_geom, amb_crc32, amb_ram_1p, amb_ram_2p,
-amb_sync, amb_fifo.
+Shared modules: amb_pkg, amb_geom_shape, amb_geom_locate, amb_geom_anc,
+amb_crc32, amb_ram_1p, amb_ram_2p, amb_sync, amb_fifo.
 
 Instance state
 --------------
@@ -81,18 +81,61 @@ to idle, keeping no pending output.
 Shared modules
 --------------
 
-amb_geom
-~~~~~~~~
+Code geometry
+~~~~~~~~~~~~~
 
-Combinational tables indexed by the runtime distance and a stabilizer type,
-built from constant functions (no generated file). For ancilla a it gives the
-plaquette, the four data qubits (or none), the neighbour ancilla and data
-qubit of each space slot, whether the slot exists, the boundary qubit mask
-and the canonical boundary qubit, and the number of ancillas. For the logical
-operators it gives the row-0 and column-0 masks. The function
-``amb_geom`` and the reference model's geometry are independent
-implementations of the Code geometry section of the interface specification
-and are compared by a unit test at every distance.
+The geometry is computed, not stored. Each unit that needs it holds one
+``amb_geom_shape`` per stabilizer type, which registers the shape of the
+configured distance: the distance d, the row width w, the last row and the
+ancilla count. It also gives the data-qubit count and the row-0 and column-0
+masks of the logical operators. The shape changes only while the instance is
+disabled, and any value other than the five legal distances gives an empty
+code.
+
+In raster order every X row (plaquette rows 0 to d) holds w = (d-1)/2
+ancillas and every Z row (plaquette rows 1 to d-1) holds w = (d+1)/2, so an
+ancilla is placed by its row r, counted from the type's first plaquette row,
+and its column c within that row. ``amb_geom_locate`` finds r and c from the
+ancilla index a as a product with the rounded-up reciprocal of w, which is
+exact for every 6-bit index at the widths that occur. A unit that visits
+ancillas in raster order steps the position with ``geom_step`` from
+``amb_pkg`` instead. ``amb_geom_anc``, one per lane, derives the rest from a,
+r and c. In the table, p is 1 on an odd plaquette row (r odd for X, r even
+for Z), "first" means c = 0 and "last" means c = w-1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - X type
+     - Z type
+   * - Space neighbours NW, NE, SW, SE
+     - a-w-p, a-w+1-p, a+w-p, a+w+1-p
+     - same
+   * - Neighbour exists
+     - NW and NE not in the first row, SW and SE not in the last row, NW and
+       SW not first with p = 1, NE and SE not last with p = 0
+     - same
+   * - North-west corner qubit
+     - 2(a-w+floor(r/2))
+     - 2(a-floor(r/2))-1
+   * - NE, SW, SE corner qubits
+     - NW+1, NW+d, NW+d+1
+     - same
+   * - Corner valid
+     - NW and NE not in the first row, SW and SE not in the last row
+     - NW and SW not first with p = 1, NE and SE not last with p = 0
+   * - Boundary qubits
+     - valid NW and SW when first with p = 1, valid NE and SE when last with
+       p = 0
+     - valid NW and NE in the first row, valid SW and SE in the last row
+
+The corner sums wrap modulo 128 for a corner off the grid, whose valid bit is
+then low. The canonical boundary qubit is the lowest boundary qubit. The
+reference model's geometry is an independent implementation of the Code
+geometry section of the interface specification, and the geometry unit test
+compares the shape, the lane modules and the step with it at every distance
+and type.
 
 amb_crc32
 ~~~~~~~~~
@@ -208,7 +251,7 @@ have the same latency, so their outputs are valid in the same cycle.
    * - ``o_init_done``
      - out
      - 1
-     - hot history cleared after reset
+     - initialization pass over
 
 ``detect_out_t`` carries the record's status, basis, the type's events,
 time weights and hot flags, the raw logical parity (nonzero only in the type
