@@ -19,7 +19,8 @@ module amb_geom_locate
   assign anc_wide = PRODUCT_W'(i_anc);
 
   // Divide by the row width as a product with its rounded-up reciprocal, which is exact for
-  // every 6-bit index at the widths that occur
+  // every 6-bit index at the widths that occur. The empty code of an illegal distance takes the
+  // widest row and has no valid ancilla.
   always_comb begin
     case (i_width)
       GEOM_COL_W'(1): row = i_anc;
@@ -27,8 +28,7 @@ module amb_geom_locate
       GEOM_COL_W'(3): row = ANC_W'((anc_wide * PRODUCT_W'(86)) >> RECIP_SHIFT);
       GEOM_COL_W'(4): row = i_anc >> 2;
       GEOM_COL_W'(5): row = ANC_W'((anc_wide * PRODUCT_W'(52)) >> RECIP_SHIFT);
-      GEOM_COL_W'(6): row = ANC_W'((anc_wide * PRODUCT_W'(43)) >> RECIP_SHIFT);
-      default:        row = '0;
+      default:        row = ANC_W'((anc_wide * PRODUCT_W'(43)) >> RECIP_SHIFT);
     endcase
   end
 
@@ -40,8 +40,7 @@ module amb_geom_locate
       GEOM_COL_W'(3): row_start = (row << 1) + row;
       GEOM_COL_W'(4): row_start = row << 2;
       GEOM_COL_W'(5): row_start = (row << 2) + row;
-      GEOM_COL_W'(6): row_start = (row << 2) + (row << 1);
-      default:        row_start = '0;
+      default:        row_start = (row << 2) + (row << 1);
     endcase
   end
 
