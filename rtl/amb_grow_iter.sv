@@ -28,6 +28,7 @@ module amb_grow_iter
   logic [      LEVELS:0]            row_total;
   logic [MAX_LAYERS-1:0]            row_busy;
   logic [   LAYER_W-1:0]            next_row;
+  logic [ ANC_SLOTS-1:0]            next_mask;
   logic                             next_found;
   logic [     LANES-1:0]            group_lane;
   logic [     LANES-1:0][ANC_W-1:0] group_anc;
@@ -40,11 +41,13 @@ module amb_grow_iter
   // Rows with work after the current one
   always_comb begin
     next_row   = '0;
+    next_mask  = '0;
     next_found = 1'b0;
     for (int r = MAX_LAYERS - 1; r >= 0; r--) begin
       row_busy[r] = |i_rows[r];
       if (row_busy[r] && (starting_r || LAYER_W'(r) > row_r)) begin
         next_row   = LAYER_W'(r);
+        next_mask  = i_rows[r];
         next_found = 1'b1;
       end
     end
@@ -124,7 +127,7 @@ module amb_grow_iter
   always_ff @(posedge i_clk) begin
     if (starting_r || (group_load && !row_total[LEVELS])) begin
       row_r  <= next_row;
-      mask_r <= i_rows[next_row];
+      mask_r <= next_mask;
     end else if (group_load) begin
       mask_r <= mask_left;
     end
