@@ -367,7 +367,10 @@ whether the top layer's UP edge goes to B (``top_open``).
 
 Inside the decoder, amb_grow reads and writes the node store of amb_graph,
 asks amb_root for the activity of each frontier node's cluster, and sends
-fused-edge reports to amb_root in canonical order, up to LANES a cycle.
+fused-edge reports to amb_root in canonical order, up to LANES a cycle. It
+scans the frontier with amb_grow_iter, finds the far end of every slot of a
+scanned group with amb_grow_slots, and shares the node store's eight ports
+among the lanes with amb_grow_ports.
 amb_root applies them in lane order, and sends each tree edge (node and slot)
 to amb_peel.
 
