@@ -135,6 +135,8 @@ module tb_env
   int     sweep_target = 0;
   int     sweep_pass = 0;
   int     sweep_shift = 0;
+  int     sweep_nudge = 0;
+  longint sweep_offset = 0;
   bit     sweep_hit[int];
   int     sweep_tries[int];
   logic   disable_watch = 1'b0;
@@ -1050,7 +1052,7 @@ module tb_env
       end
       repeat (50) @(posedge clk);
     end else begin
-      while (cycle < origin + sweep_shift + sweep_first + sweep_target - sweep_latency
+      while (cycle < origin + sweep_shift + sweep_first + sweep_target - sweep_latency + sweep_nudge
              && cycle - origin <= watchdog) begin
         @(posedge clk);
       end
@@ -1135,6 +1137,7 @@ module tb_env
       placement = "abandoned, offset from the expected first entry";
     end
     if (!sweep_calibrate) sweep_hit[int'(offset)] = 1'b1;
+    sweep_offset = offset;
 
     // A request answered OK proves the commit, so the window's trace must be there
     for (int k = 0; k < 2000 && !sequencer.all_answered(); k++) @(posedge clk);
@@ -1187,6 +1190,10 @@ module tb_env
       sweep_tries[sweep_target] = tries + 1;
       sweep_shift = tries % 16;
       run_experiment(0);
+
+      // Move the disable by the last miss, since the write's latency depends on the APB phase
+      if (sweep_offset < sweep_target) sweep_nudge++;
+      else if (sweep_offset > sweep_target) sweep_nudge--;
     end
     missing = 0;
     text = "";
