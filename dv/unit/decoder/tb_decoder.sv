@@ -36,6 +36,16 @@ module tb_decoder;
   logic                        busy;
   logic                        init_done;
 
+  tb_grow_rate #(
+      .LANES(`DEC_LANES)
+  ) u_grow_rate (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_phase(u_dut.u_grow.phase_r),
+      .i_take (u_dut.u_grow.scan_take),
+      .i_lane (u_dut.u_grow.scan_lane)
+  );
+
   amb_decoder #(
       .TYPE (stab_type_e'(`DEC_TYPE)),
       .LANES(`DEC_LANES)
@@ -400,6 +410,7 @@ module tb_decoder;
 
   // Report cycles by window kind and check the budgets
   task automatic report_timing();
+    u_grow_rate.report("decoder");
     foreach (kind_windows[name]) begin
       int    sorted_cycles[$];
       int    p99;

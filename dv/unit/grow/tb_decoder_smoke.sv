@@ -55,6 +55,16 @@ module tb_decoder_smoke;
   int unsigned                 arrival;
   int                          received      [     $];
 
+  tb_grow_rate #(
+      .LANES(LANES)
+  ) u_grow_rate (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_phase(u_dut.u_grow.phase_r),
+      .i_take (u_dut.u_grow.scan_take),
+      .i_lane (u_dut.u_grow.scan_lane)
+  );
+
   amb_decoder #(
       .TYPE (TYPE),
       .LANES(LANES)
@@ -279,6 +289,7 @@ module tb_decoder_smoke;
     end
     $fclose(fd);
 
+    u_grow_rate.report("tb_decoder_smoke");
     $display(
         "tb_decoder_smoke: mean cycles per window by phase: scrub %0d zero %0d activity %0d growth %0d drain %0d peel %0d",
         phase_total[0] / windows, phase_total[1] / windows, phase_total[2] / windows,
