@@ -14,28 +14,28 @@ module tb_cover
   import tb_pkg::*;
   import tb_cover_pkg::*;
 #(
-  parameter string PREFIX = ""
+    parameter string PREFIX = ""
 ) (
-  input logic        clk,
-  input logic        rst_n,
-  input logic        s_tvalid,
-  input logic        s_tready,
-  input logic [31:0] s_tdata,
-  input logic        s_tlast,
-  input logic        stall,
-  input logic [2:0]  stall_reason,
-  input logic        ff_req_valid,
-  input logic        ff_req_ready,
-  input logic        ff_rsp_valid,
-  input logic        ff_rsp_ready,
-  input logic        trace_x_valid,
-  input logic [1:0]  trace_x_kind,
-  input logic [31:0] trace_x_round,
-  input logic [6:0]  trace_x_index,
-  input logic        trace_z_valid,
-  input logic [1:0]  trace_z_kind,
-  input logic [31:0] trace_z_round,
-  input logic [6:0]  trace_z_index
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_tvalid,
+    input logic        s_tready,
+    input logic [31:0] s_tdata,
+    input logic        s_tlast,
+    input logic        stall,
+    input logic [ 2:0] stall_reason,
+    input logic        ff_req_valid,
+    input logic        ff_req_ready,
+    input logic        ff_rsp_valid,
+    input logic        ff_rsp_ready,
+    input logic        trace_x_valid,
+    input logic [ 1:0] trace_x_kind,
+    input logic [31:0] trace_x_round,
+    input logic [ 6:0] trace_x_index,
+    input logic        trace_z_valid,
+    input logic [ 1:0] trace_z_kind,
+    input logic [31:0] trace_z_round,
+    input logic [ 6:0] trace_z_index
 );
 
   localparam int SYND_BITS = 128;
@@ -54,16 +54,16 @@ module tb_cover
   logic                 idle;
   int                   distance = 0;
   int                   word_index = 0;
-  logic [31:0]          header;
+  logic [         31:0] header;
   int                   frame_round;
   logic [SYND_BITS-1:0] synd;
   logic [SYND_BITS-1:0] prev_synd;
   int                   prev_round = -1;
   int                   top_round = -1;
-  bit                   lost_rounds[int];
-  int                   flip_run[SYND_BITS];
+  bit                   lost_rounds                [int];
+  int                   flip_run                   [SYND_BITS];
   int                   longest_run = 0;
-  int                   time_rounds[2][$];
+  int                   time_rounds                [        2] [$];
   int                   outstanding = 0;
   int                   quiet = TRAFFIC_CYCLES;
 
@@ -76,13 +76,13 @@ module tb_cover
   logic                 boundary_cluster = 1'b0;
   logic                 depth_stall;
 
-  assign idle = !rst_n || stall_reason == REASON_DISABLED;
+  assign idle        = !rst_n || stall_reason == REASON_DISABLED;
   assign depth_stall = stall && stall_reason == REASON_DEPTH;
 
   // Take the instance number from a prefix such as "i2_"
   initial begin
     if (PREFIX.len() >= 2 && PREFIX[1] >= "0" && PREFIX[1] < 8'("0" + MAX_INSTANCES)) begin
-      instance_id = int'(PREFIX[1] - "0");
+      instance_id          = int'(PREFIX[1] - "0");
       present[instance_id] = 1'b1;
     end
   end
@@ -116,11 +116,11 @@ module tb_cover
 
   task automatic end_frame();
     logic [SYND_BITS-1:0] flips;
-    int bits;
+    int                   bits;
     if (header[31:24] != FRAME_MAGIC) return;
     if (header[3:0] != FRAME_ROUND && header[3:0] != FRAME_FINAL) return;
     distance = int'(header[11:8]);
-    bits = distance * distance - 1;
+    bits     = distance * distance - 1;
 
     // Mark the rounds that a later round overtook
     for (int round = top_round + 1; round < frame_round; round++) lost_rounds[round] = 1'b1;
@@ -134,14 +134,14 @@ module tb_cover
       else flip_run[a] = 0;
       if (flip_run[a] > longest_run) longest_run = flip_run[a];
     end
-    prev_synd = synd;
+    prev_synd  = synd;
     prev_round = frame_round;
   endtask
 
   task automatic clear_experiment();
     word_index = 0;
     prev_round = -1;
-    top_round = -1;
+    top_round  = -1;
     lost_rounds.delete();
     foreach (flip_run[a]) flip_run[a] = 0;
     time_rounds[0].delete();
@@ -149,7 +149,7 @@ module tb_cover
   endtask
 
   always @(posedge clk) begin
-    lost_in_buffer <= 1'b0;
+    lost_in_buffer   <= 1'b0;
     boundary_cluster <= 1'b0;
 
     // Follow the experiment on the stream
@@ -158,7 +158,7 @@ module tb_cover
     end else if (s_tvalid && s_tready) begin
       if (word_index == 0) begin
         header = s_tdata;
-        synd = '0;
+        synd   = '0;
       end else if (word_index == 1) begin
         frame_round = int'(s_tdata);
       end else if (word_index - 2 < SYND_BITS / 32) begin
@@ -205,7 +205,7 @@ module tb_cover
     else if (quiet < TRAFFIC_CYCLES) quiet <= quiet + 1;
     if (instance_id >= 0) begin
       decoding[instance_id] <= rst_n && (!stall || stall_reason >= REASON_DEPTH);
-      neighbours_decoding <= others_decoding();
+      neighbours_decoding   <= others_decoding();
     end
   end
 
@@ -222,32 +222,31 @@ module tb_cover
   cover property (@(posedge clk) disable iff (!rst_n) $rose(depth_stall) && outstanding > 0);
 
   cover_reset_beside_decoding :
-  cover property (@(posedge clk)
-      $fell(rst_n) && quiet < TRAFFIC_CYCLES && neighbours_decoding);
+  cover property (@(posedge clk) $fell(rst_n) && quiet < TRAFFIC_CYCLES && neighbours_decoding);
 
 endmodule
 
 bind tb_env tb_cover #(
-  .PREFIX(PREFIX)
+    .PREFIX(PREFIX)
 ) cover_points (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .s_tvalid     (s_tvalid),
-  .s_tready     (s_tready),
-  .s_tdata      (s_tdata),
-  .s_tlast      (s_tlast),
-  .stall        (stall),
-  .stall_reason (stall_reason),
-  .ff_req_valid (ff_req_valid),
-  .ff_req_ready (ff_req_ready),
-  .ff_rsp_valid (ff_rsp_valid),
-  .ff_rsp_ready (ff_rsp_ready),
-  .trace_x_valid(trace_x_valid),
-  .trace_x_kind (trace_x_kind),
-  .trace_x_round(trace_x_round),
-  .trace_x_index(trace_x_index),
-  .trace_z_valid(trace_z_valid),
-  .trace_z_kind (trace_z_kind),
-  .trace_z_round(trace_z_round),
-  .trace_z_index(trace_z_index)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_tvalid     (s_tvalid),
+    .s_tready     (s_tready),
+    .s_tdata      (s_tdata),
+    .s_tlast      (s_tlast),
+    .stall        (stall),
+    .stall_reason (stall_reason),
+    .ff_req_valid (ff_req_valid),
+    .ff_req_ready (ff_req_ready),
+    .ff_rsp_valid (ff_rsp_valid),
+    .ff_rsp_ready (ff_rsp_ready),
+    .trace_x_valid(trace_x_valid),
+    .trace_x_kind (trace_x_kind),
+    .trace_x_round(trace_x_round),
+    .trace_x_index(trace_x_index),
+    .trace_z_valid(trace_z_valid),
+    .trace_z_kind (trace_z_kind),
+    .trace_z_round(trace_z_round),
+    .trace_z_index(trace_z_index)
 );

@@ -3,207 +3,207 @@
 module tb_env
   import tb_pkg::*;
 #(
-  parameter string PREFIX = "",
-  parameter real PCLK_PERIOD_NS = 40.0,
-  parameter real CLK_PERIOD_NS = 12.5
+    parameter string PREFIX         = "",
+    parameter real   PCLK_PERIOD_NS = 40.0,
+    parameter real   CLK_PERIOD_NS  = 12.5
 ) (
-  input  logic        clk,
-  input  logic        pclk,
-  input  logic        presetn,
-  output logic        rst_n,
-  output logic        apb_reset_req,
+    input  logic clk,
+    input  logic pclk,
+    input  logic presetn,
+    output logic rst_n,
+    output logic apb_reset_req,
 
-  // Syndrome stream
-  output logic        s_tvalid,
-  input  logic        s_tready,
-  output logic [31:0] s_tdata,
-  output logic        s_tlast,
+    // Syndrome stream
+    output logic        s_tvalid,
+    input  logic        s_tready,
+    output logic [31:0] s_tdata,
+    output logic        s_tlast,
 
-  // Sequencer
-  output logic        tinj_req,
-  input  logic        tinj_grant,
-  input  logic [2:0]  throttle_level,
-  input  logic        stall,
-  input  logic [2:0]  stall_reason,
-  input  logic        patch_lost,
-  output logic        ff_req_valid,
-  input  logic        ff_req_ready,
-  output logic [31:0] ff_req_round,
-  output logic        ff_req_basis,
-  output logic        ff_req_raw,
-  output logic [7:0]  ff_req_tag,
-  input  logic        ff_rsp_valid,
-  output logic        ff_rsp_ready,
-  input  logic [7:0]  ff_rsp_tag,
-  input  logic        ff_rsp_outcome,
-  input  logic [1:0]  ff_rsp_status,
+    // Sequencer
+    output logic        tinj_req,
+    input  logic        tinj_grant,
+    input  logic [ 2:0] throttle_level,
+    input  logic        stall,
+    input  logic [ 2:0] stall_reason,
+    input  logic        patch_lost,
+    output logic        ff_req_valid,
+    input  logic        ff_req_ready,
+    output logic [31:0] ff_req_round,
+    output logic        ff_req_basis,
+    output logic        ff_req_raw,
+    output logic [ 7:0] ff_req_tag,
+    input  logic        ff_rsp_valid,
+    output logic        ff_rsp_ready,
+    input  logic [ 7:0] ff_rsp_tag,
+    input  logic        ff_rsp_outcome,
+    input  logic [ 1:0] ff_rsp_status,
 
-  // Trace
-  input  logic        trace_x_valid,
-  input  logic [1:0]  trace_x_kind,
-  input  logic [31:0] trace_x_round,
-  input  logic [6:0]  trace_x_index,
-  input  logic        trace_z_valid,
-  input  logic [1:0]  trace_z_kind,
-  input  logic [31:0] trace_z_round,
-  input  logic [6:0]  trace_z_index,
+    // Trace
+    input logic        trace_x_valid,
+    input logic [ 1:0] trace_x_kind,
+    input logic [31:0] trace_x_round,
+    input logic [ 6:0] trace_x_index,
+    input logic        trace_z_valid,
+    input logic [ 1:0] trace_z_kind,
+    input logic [31:0] trace_z_round,
+    input logic [ 6:0] trace_z_index,
 
-  // Interrupt and the instance's view of the APB bus
-  input  logic        irq,
-  input  logic        bus_pready,
-  input  logic        bus_pslverr,
+    // Interrupt and the instance's view of the APB bus
+    input logic irq,
+    input logic bus_pready,
+    input logic bus_pslverr,
 
-  // Port of the shared APB master
-  output logic        apb_req,
-  output logic        apb_write,
-  output logic [11:0] apb_addr,
-  output logic [31:0] apb_wdata,
-  output logic [3:0]  apb_strb,
-  output logic [1:0]  apb_start,
-  input  logic        apb_done,
-  input  logic [31:0] apb_rdata,
-  input  logic        apb_slverr,
-  input  logic        apb_aborted,
-  input  logic        apb_in_access,
+    // Port of the shared APB master
+    output logic        apb_req,
+    output logic        apb_write,
+    output logic [11:0] apb_addr,
+    output logic [31:0] apb_wdata,
+    output logic [ 3:0] apb_strb,
+    output logic [ 1:0] apb_start,
+    input  logic        apb_done,
+    input  logic [31:0] apb_rdata,
+    input  logic        apb_slverr,
+    input  logic        apb_aborted,
+    input  logic        apb_in_access,
 
-  output logic        finished
+    output logic finished
 );
 
   localparam int STRICT_CYCLES = 100;
   localparam int READY_POLLS = 400;
 
-  string  name;
-  longint cycle = 0;
-  int     frames_sent;
+  string         name;
+  longint        cycle = 0;
+  int            frames_sent;
 
   // Test and experiment settings
-  string       scenario = "plain";
-  logic        enable_during_init = 1'b0;
-  int          experiments = 0;
-  longint      cfg[string];
-  logic [11:0] write_addr[$];
-  logic [31:0] write_data[$];
-  logic [11:0] check_addr[$];
-  logic [31:0] check_value[$];
-  logic [31:0] check_mask[$];
-  string       check_name[$];
+  string         scenario = "plain";
+  logic          enable_during_init = 1'b0;
+  int            experiments = 0;
+  longint        cfg                       [string];
+  logic   [11:0] write_addr                [$];
+  logic   [31:0] write_data                [$];
+  logic   [11:0] check_addr                [$];
+  logic   [31:0] check_value               [$];
+  logic   [31:0] check_mask                [$];
+  string         check_name                [$];
 
   // Reset monitor
-  longint last_reset_edge = -1;
-  longint reset_start = 0;
-  logic   disabled_phase = 1'b0;
+  longint        last_reset_edge = -1;
+  longint        reset_start = 0;
+  logic          disabled_phase = 1'b0;
 
   // Measurements
-  longint origin = 0;
-  longint depth_estimate = 0;
-  longint cross_cycle = -1;
-  longint level_cycle = -1;
-  longint early_level_cycle = -1;
-  longint release_cycle = -1;
-  longint level_zero_cycle = -1;
-  longint burst_end_cycle = -1;
-  int     poll_peak = 0;
-  longint poll_cycle[$];
-  int     poll_depth_value[$];
-  logic   measuring = 1'b0;
-  longint throttle_rise = 64;
-  int     burst_end_round = -1;
-  logic   polling = 1'b0;
-  int     stall_reasons[8];
+  longint        origin = 0;
+  longint        depth_estimate = 0;
+  longint        cross_cycle = -1;
+  longint        level_cycle = -1;
+  longint        early_level_cycle = -1;
+  longint        release_cycle = -1;
+  longint        level_zero_cycle = -1;
+  longint        burst_end_cycle = -1;
+  int            poll_peak = 0;
+  longint        poll_cycle                [$];
+  int            poll_depth_value          [$];
+  logic          measuring = 1'b0;
+  longint        throttle_rise = 64;
+  int            burst_end_round = -1;
+  logic          polling = 1'b0;
+  int            stall_reasons             [8];
 
   // Patch lost and link start
-  logic   lost_watch = 1'b0;
-  logic   link_watch = 1'b0;
-  longint lost_cycle = -1;
-  string  lost_failure = "";
-  logic   lost_read_done = 1'b0;
-  int     frames_at_loss = 0;
-  logic [31:0] frames_ok_at_loss = '0;
-  logic   enable_watch = 1'b0;
-  longint enable_cycle = -1;
-  longint first_frame_cycle = -1;
-  longint link_release_cycle = -1;
-  longint no_link_cycles = 0;
-  longint held_request_cycles = 0;
-  string  link_failure = "";
+  logic          lost_watch = 1'b0;
+  logic          link_watch = 1'b0;
+  longint        lost_cycle = -1;
+  string         lost_failure = "";
+  logic          lost_read_done = 1'b0;
+  int            frames_at_loss = 0;
+  logic   [31:0] frames_ok_at_loss = '0;
+  logic          enable_watch = 1'b0;
+  longint        enable_cycle = -1;
+  longint        first_frame_cycle = -1;
+  longint        link_release_cycle = -1;
+  longint        no_link_cycles = 0;
+  longint        held_request_cycles = 0;
+  string         link_failure = "";
 
   // Disable sweep over one window's trace, with cycles counted from the enable
-  logic   sweep_calibrate = 1'b0;
-  longint sweep_first = -1;
-  longint sweep_end = -1;
-  longint sweep_latency = 12;
-  int     sweep_target = 0;
-  int     sweep_pass = 0;
-  int     sweep_shift = 0;
-  int     sweep_nudge = 0;
-  longint sweep_offset = 0;
-  bit     sweep_hit[int];
-  int     sweep_tries[int];
-  logic   disable_watch = 1'b0;
-  longint disable_effect = -1;
+  logic          sweep_calibrate = 1'b0;
+  longint        sweep_first = -1;
+  longint        sweep_end = -1;
+  longint        sweep_latency = 12;
+  int            sweep_target = 0;
+  int            sweep_pass = 0;
+  int            sweep_shift = 0;
+  int            sweep_nudge = 0;
+  longint        sweep_offset = 0;
+  bit            sweep_hit                 [int];
+  int            sweep_tries               [int];
+  logic          disable_watch = 1'b0;
+  longint        disable_effect = -1;
 
   tb_readout #(
-    .NAME($sformatf("%sreadout", PREFIX))
+      .NAME($sformatf("%sreadout", PREFIX))
   ) readout (
-    .clk        (clk),
-    .cycle      (cycle),
-    .tvalid     (s_tvalid),
-    .tready     (s_tready),
-    .tdata      (s_tdata),
-    .tlast      (s_tlast),
-    .frames_sent(frames_sent)
+      .clk        (clk),
+      .cycle      (cycle),
+      .tvalid     (s_tvalid),
+      .tready     (s_tready),
+      .tdata      (s_tdata),
+      .tlast      (s_tlast),
+      .frames_sent(frames_sent)
   );
 
   tb_sequencer #(
-    .NAME($sformatf("%ssequencer", PREFIX))
+      .NAME($sformatf("%ssequencer", PREFIX))
   ) sequencer (
-    .clk           (clk),
-    .cycle         (cycle),
-    .frames_sent   (frames_sent),
-    .tinj_req      (tinj_req),
-    .tinj_grant    (tinj_grant),
-    .throttle_level(throttle_level),
-    .stall         (stall),
-    .stall_reason  (stall_reason),
-    .ff_req_valid  (ff_req_valid),
-    .ff_req_ready  (ff_req_ready),
-    .ff_req_round  (ff_req_round),
-    .ff_req_basis  (ff_req_basis),
-    .ff_req_raw    (ff_req_raw),
-    .ff_req_tag    (ff_req_tag),
-    .ff_rsp_valid  (ff_rsp_valid),
-    .ff_rsp_ready  (ff_rsp_ready),
-    .ff_rsp_tag    (ff_rsp_tag),
-    .ff_rsp_outcome(ff_rsp_outcome),
-    .ff_rsp_status (ff_rsp_status)
+      .clk           (clk),
+      .cycle         (cycle),
+      .frames_sent   (frames_sent),
+      .tinj_req      (tinj_req),
+      .tinj_grant    (tinj_grant),
+      .throttle_level(throttle_level),
+      .stall         (stall),
+      .stall_reason  (stall_reason),
+      .ff_req_valid  (ff_req_valid),
+      .ff_req_ready  (ff_req_ready),
+      .ff_req_round  (ff_req_round),
+      .ff_req_basis  (ff_req_basis),
+      .ff_req_raw    (ff_req_raw),
+      .ff_req_tag    (ff_req_tag),
+      .ff_rsp_valid  (ff_rsp_valid),
+      .ff_rsp_ready  (ff_rsp_ready),
+      .ff_rsp_tag    (ff_rsp_tag),
+      .ff_rsp_outcome(ff_rsp_outcome),
+      .ff_rsp_status (ff_rsp_status)
   );
 
   tb_scoreboard #(
-    .NAME($sformatf("%sscoreboard", PREFIX))
+      .NAME($sformatf("%sscoreboard", PREFIX))
   ) scoreboard (
-    .clk          (clk),
-    .cycle        (cycle),
-    .trace_x_valid(trace_x_valid),
-    .trace_x_kind (trace_x_kind),
-    .trace_x_round(trace_x_round),
-    .trace_x_index(trace_x_index),
-    .trace_z_valid(trace_z_valid),
-    .trace_z_kind (trace_z_kind),
-    .trace_z_round(trace_z_round),
-    .trace_z_index(trace_z_index)
+      .clk          (clk),
+      .cycle        (cycle),
+      .trace_x_valid(trace_x_valid),
+      .trace_x_kind (trace_x_kind),
+      .trace_x_round(trace_x_round),
+      .trace_x_index(trace_x_index),
+      .trace_z_valid(trace_z_valid),
+      .trace_z_kind (trace_z_kind),
+      .trace_z_round(trace_z_round),
+      .trace_z_index(trace_z_index)
   );
 
   initial begin
-    name = (PREFIX == "") ? "env" : PREFIX.substr(0, PREFIX.len() - 2);
-    rst_n = 1'b0;
+    name          = (PREFIX == "") ? "env" : PREFIX.substr(0, PREFIX.len() - 2);
+    rst_n         = 1'b0;
     apb_reset_req = 1'b0;
-    apb_req = 1'b0;
-    apb_write = 1'b0;
-    apb_addr = '0;
-    apb_wdata = '0;
-    apb_strb = '0;
-    apb_start = START_NOW;
-    finished = 1'b0;
+    apb_req       = 1'b0;
+    apb_write     = 1'b0;
+    apb_addr      = '0;
+    apb_wdata     = '0;
+    apb_strb      = '0;
+    apb_start     = START_NOW;
+    finished      = 1'b0;
     foreach (stall_reasons[k]) stall_reasons[k] = 0;
   end
 
@@ -216,28 +216,34 @@ module tb_env
                             output logic [31:0] read_data, output logic slverr,
                             output logic aborted);
     apb_write = write;
-    apb_addr = address;
+    apb_addr  = address;
     apb_wdata = data;
-    apb_strb = strobes;
+    apb_strb  = strobes;
     apb_start = start;
-    apb_req = 1'b1;
+    apb_req   = 1'b1;
     wait (apb_done === 1'b1);
     read_data = apb_rdata;
-    slverr = apb_slverr;
-    aborted = apb_aborted;
-    apb_req = 1'b0;
+    slverr    = apb_slverr;
+    aborted   = apb_aborted;
+    apb_req   = 1'b0;
     wait (apb_done === 1'b0);
   endtask
 
   task automatic write_reg(logic [11:0] address, logic [31:0] data, logic [3:0] strobes = 4'hF,
                            logic expect_error = 1'b0);
     logic [31:0] unused;
-    logic slverr;
-    logic aborted;
+    logic        slverr;
+    logic        aborted;
     apb_access(1'b1, address, data, strobes, START_NOW, unused, slverr, aborted);
     if (aborted || slverr !== expect_error) begin
-      error(name, $sformatf("write 0x%08h to 0x%03h: PSLVERR %0b, expected %0b%s", data, address,
-                            slverr, expect_error, aborted ? " (aborted)" : ""));
+      error(name, $sformatf(
+            "write 0x%08h to 0x%03h: PSLVERR %0b, expected %0b%s",
+            data,
+            address,
+            slverr,
+            expect_error,
+            aborted ? " (aborted)" : ""
+            ));
     end
   endtask
 
@@ -246,8 +252,8 @@ module tb_env
     logic aborted;
     apb_access(1'b0, address, 32'd0, 4'h0, START_NOW, data, slverr, aborted);
     if (aborted || slverr !== 1'b0) begin
-      error(name, $sformatf("read of 0x%03h: PSLVERR %0b%s", address, slverr,
-                            aborted ? " (aborted)" : ""));
+      error(name, $sformatf(
+            "read of 0x%03h: PSLVERR %0b%s", address, slverr, aborted ? " (aborted)" : ""));
     end
   endtask
 
@@ -256,17 +262,23 @@ module tb_env
     logic [31:0] data;
     read_reg(address, data);
     if ((data & mask) !== (expected & mask)) begin
-      error(name, $sformatf("%s (0x%03h) reads 0x%08h, expected 0x%08h under mask 0x%08h", what,
-                            address, data, expected, mask));
+      error(name, $sformatf(
+            "%s (0x%03h) reads 0x%08h, expected 0x%08h under mask 0x%08h",
+            what,
+            address,
+            data,
+            expected,
+            mask
+            ));
     end
   endtask
 
   // Poll STATUS until the core answers and its initialization pass has ended
   task automatic wait_ready(logic try_enable = 1'b0);
     logic [31:0] data;
-    logic slverr;
-    logic aborted;
-    logic tried;
+    logic        slverr;
+    logic        aborted;
+    logic        tried;
     tried = 1'b0;
     for (int poll = 0; poll < READY_POLLS; poll++) begin
       apb_access(1'b0, REG_STATUS, 32'd0, 4'h0, START_NOW, data, slverr, aborted);
@@ -278,9 +290,11 @@ module tb_env
       if (!aborted && !slverr && !data[STATUS_INITIALIZING]) begin
         $display("[%s] core ready at cycle %0d", name, cycle);
         if (try_enable && !tried) begin
-          error(name, "the initialization pass was never seen, so enabling during it was not tried");
+          error(name,
+                "the initialization pass was never seen, so enabling during it was not tried");
         end
-        if (data[STATUS_ENABLED]) error(name, "instance enabled by a write during the initialization pass");
+        if (data[STATUS_ENABLED])
+          error(name, "instance enabled by a write during the initialization pass");
         return;
       end
     end
@@ -345,14 +359,14 @@ module tb_env
   // Stimulus files
 
   task automatic read_config(string path);
-    int fd;
-    int code;
-    string key;
-    longint value;
-    logic [31:0] address;
-    logic [31:0] data;
-    logic [31:0] mask;
-    string label;
+    int            fd;
+    int            code;
+    string         key;
+    longint        value;
+    logic   [31:0] address;
+    logic   [31:0] data;
+    logic   [31:0] mask;
+    string         label;
     cfg.delete();
     write_addr.delete();
     write_data.delete();
@@ -379,7 +393,7 @@ module tb_env
         check_mask.push_back(mask);
         check_name.push_back(label);
       end else begin
-        code = $fscanf(fd, "%d", value);
+        code     = $fscanf(fd, "%d", value);
         cfg[key] = value;
       end
     end
@@ -391,8 +405,8 @@ module tb_env
   endfunction
 
   task automatic read_test(string path);
-    int fd;
-    int code;
+    int    fd;
+    int    code;
     string key;
     string value;
     fd = $fopen(path, "r");
@@ -413,14 +427,14 @@ module tb_env
   // Resets in mid-traffic
 
   task automatic core_reset_action(int experiment);
-    logic [31:0] data;
-    logic slverr;
-    logic aborted;
-    logic in_flight_done;
-    int low_cycles;
-    int access;
-    int delay;
-    string access_name;
+    logic  [31:0] data;
+    logic         slverr;
+    logic         aborted;
+    logic         in_flight_done;
+    int           low_cycles;
+    int           access;
+    int           delay;
+    string        access_name;
     low_cycles = int'(setting("reset_cycles", 13));
     delay = int'(setting("reset_delay", 1));
     access = int'(setting("reset_access", 1));
@@ -438,8 +452,9 @@ module tb_env
             apb_access(1'b0, REG_ID, 32'd0, 4'h0, START_NOW, data, slverr, aborted);
           end
           in_flight_done = 1'b1;
-          $display("[%s] cycle %0d: access in flight ended with PSLVERR %0b data 0x%08h, %0d cycles after the reset started",
-                   name, cycle, slverr, data, cycle - reset_start);
+          $display(
+              "[%s] cycle %0d: access in flight ended with PSLVERR %0b data 0x%08h, %0d cycles after the reset started",
+              name, cycle, slverr, data, cycle - reset_start);
         end
       join_none
       wait (apb_in_access === 1'b1);
@@ -471,30 +486,42 @@ module tb_env
       reset_time = $realtime;
       wait (in_flight_done);
       if ($realtime - reset_time > 5 * PCLK_PERIOD_NS + CLK_PERIOD_NS) begin
-        error(name, $sformatf("%s in flight at the core reset ended %0t after the reset started, expected within five pclk cycles",
-                              access_name, $realtime - reset_time));
+        error(name, $sformatf(
+              "%s in flight at the core reset ended %0t after the reset started, expected within five pclk cycles",
+              access_name,
+              $realtime - reset_time
+              ));
       end
       if (aborted || !((slverr === 1'b1 && data === 32'd0)
           || (slverr === 1'b0 && (access == 1 || data === ID_VALUE)))) begin
-        error(name, $sformatf("%s in flight at the core reset: PSLVERR %0b data 0x%08h, expected PSLVERR 1 data 0, or OKAY with the register value",
-                              access_name, slverr, data));
+        error(name, $sformatf(
+              "%s in flight at the core reset: PSLVERR %0b data 0x%08h, expected PSLVERR 1 data 0, or OKAY with the register value",
+              access_name,
+              slverr,
+              data
+              ));
       end
     end
 
     // Access in the first pclk cycle after the reset ends
     @(posedge clk);
     if (rst_n === 1'b1) begin
-      $display("[%s] cycle %0d: the %s in flight outlasted the %0d-cycle core reset, so this reset has no first-cycle access",
-               name, cycle, access_name, low_cycles);
+      $display(
+          "[%s] cycle %0d: the %s in flight outlasted the %0d-cycle core reset, so this reset has no first-cycle access",
+          name, cycle, access_name, low_cycles);
     end else begin
       apb_access(1'b0, REG_ID, 32'd0, 4'h0, START_AFTER_CORE_RESET, data, slverr, aborted);
       if (aborted || !((slverr === 1'b1 && data === 32'd0)
           || (slverr === 1'b0 && data === ID_VALUE))) begin
-        error(name, $sformatf("read in the first pclk cycle after the core reset: PSLVERR %0b data 0x%08h, expected PSLVERR 1 data 0, or OKAY with the ID",
-                              slverr, data));
+        error(name, $sformatf(
+              "read in the first pclk cycle after the core reset: PSLVERR %0b data 0x%08h, expected PSLVERR 1 data 0, or OKAY with the ID",
+              slverr,
+              data
+              ));
       end else begin
-        $display("[%s] cycle %0d: read in the first pclk cycle after the reset ended with PSLVERR %0b",
-                 name, cycle, slverr);
+        $display(
+            "[%s] cycle %0d: read in the first pclk cycle after the reset ended with PSLVERR %0b",
+            name, cycle, slverr);
       end
     end
 
@@ -505,14 +532,14 @@ module tb_env
 
   task automatic apb_reset_action();
     logic [31:0] data;
-    logic slverr;
-    logic aborted;
-    logic in_flight_done;
-    logic irq_before;
-    int low_cycles;
-    low_cycles = int'(setting("reset_cycles", 5));
+    logic        slverr;
+    logic        aborted;
+    logic        in_flight_done;
+    logic        irq_before;
+    int          low_cycles;
+    low_cycles     = int'(setting("reset_cycles", 5));
     in_flight_done = 1'b0;
-    irq_before = irq;
+    irq_before     = irq;
 
     // Start a write and reset the APB side while it waits for the core
     fork
@@ -533,8 +560,12 @@ module tb_env
     for (int k = 0; k < low_cycles; k++) begin
       @(posedge pclk);
       if (k > 0 && (bus_pready !== 1'b1 || bus_pslverr !== 1'b0 || irq !== 1'b0)) begin
-        error(name, $sformatf("in APB reset: PREADY %0b PSLVERR %0b irq %0b, expected 1 0 0",
-                              bus_pready, bus_pslverr, irq));
+        error(name, $sformatf(
+              "in APB reset: PREADY %0b PSLVERR %0b irq %0b, expected 1 0 0",
+              bus_pready,
+              bus_pslverr,
+              irq
+              ));
       end
     end
     wait (in_flight_done);
@@ -551,8 +582,11 @@ module tb_env
     join_none
     apb_access(1'b0, REG_THROTTLE_4, 32'd0, 4'h0, START_AFTER_APB_RESET, data, slverr, aborted);
     if (aborted || slverr !== 1'b0 || data !== 32'h0088_0099) begin
-      error(name, $sformatf("read in the first pclk cycle after the APB reset: PSLVERR %0b data 0x%08h, expected PSLVERR 0 data 0x00880099",
-                            slverr, data));
+      error(name, $sformatf(
+            "read in the first pclk cycle after the APB reset: PSLVERR %0b data 0x%08h, expected PSLVERR 0 data 0x00880099",
+            slverr,
+            data
+            ));
     end
 
     // The interrupt comes back once both sides are out of reset
@@ -567,8 +601,8 @@ module tb_env
   // Error responses and byte strobes
   task automatic check_register_access();
     logic [31:0] data;
-    logic slverr;
-    logic aborted;
+    logic        slverr;
+    logic        aborted;
     $display("[%s] cycle %0d: register access checks", name, cycle);
     write_reg(REG_ID, 32'h1234_5678, 4'hF, 1'b1);
     check_reg(REG_ID, ID_VALUE, 32'hFFFF_FFFF, "ID after a write");
@@ -589,16 +623,21 @@ module tb_env
     // A feed-forward request while disabled is answered LOST
     begin
       logic [7:0] tag;
-      logic outcome;
+      logic       outcome;
       logic [1:0] status;
-      logic answered;
+      logic       answered;
       disabled_phase = 1'b0;
       sequencer.lone_request(32'd5, 8'hA5, tag, outcome, status, answered);
       repeat (4) @(posedge clk);
       disabled_phase = 1'b1;
       if (!answered || tag !== 8'hA5 || outcome !== 1'b0 || status !== 2'd1) begin
-        error(name, $sformatf("request while disabled: answered %0b tag 0x%02h outcome %0b status %0d, expected tag 0xa5 outcome 0 status 1 (LOST)",
-                              answered, tag, outcome, status));
+        error(name, $sformatf(
+              "request while disabled: answered %0b tag 0x%02h outcome %0b status %0d, expected tag 0xa5 outcome 0 status 1 (LOST)",
+              answered,
+              tag,
+              outcome,
+              status
+              ));
       end
     end
 
@@ -654,7 +693,9 @@ module tb_env
         depth_estimate -= trace_x_index;
       end
       if (cross_cycle >= 0 && level_cycle < 0 && throttle_level >= 1) level_cycle = cycle;
-      if (burst_end_cycle < 0 && burst_end_round >= 0 && readout.round_accept.exists(burst_end_round)) begin
+      if (burst_end_cycle < 0 && burst_end_round >= 0 && readout.round_accept.exists(
+              burst_end_round
+          )) begin
         burst_end_cycle = readout.round_accept[burst_end_round];
       end
       if (burst_end_cycle >= 0 && level_cycle >= 0 && level_zero_cycle < 0 && throttle_level == 0) begin
@@ -686,8 +727,12 @@ module tb_env
         end
         if (cycle > lost_cycle + 8 && s_tready !== 1'b1) text = {text, " tready low"};
         if (text != "" && text != lost_failure) begin
-          error(name, $sformatf("cycle %0d, patch lost since %0d:%s, expected stall reason LOST and tready high",
-                                cycle, lost_cycle, text));
+          error(name, $sformatf(
+                "cycle %0d, patch lost since %0d:%s, expected stall reason LOST and tready high",
+                cycle,
+                lost_cycle,
+                text
+                ));
         end
         lost_failure = text;
       end
@@ -701,8 +746,8 @@ module tb_env
           text = $sformatf(" stall %0b reason %0d", stall, stall_reason);
         end
         if (text != "" && text != link_failure) begin
-          error(name, $sformatf("cycle %0d, no round yet:%s, expected stall reason NO_LINK", cycle,
-                                text));
+          error(name, $sformatf(
+                "cycle %0d, no round yet:%s, expected stall reason NO_LINK", cycle, text));
         end
         link_failure = text;
       end
@@ -729,9 +774,9 @@ module tb_env
   // Poll QUEUE_DEPTH and keep the curve in a file beside the stimulus
   task automatic poll_depth(string path);
     logic [31:0] data;
-    logic slverr;
-    logic aborted;
-    int fd;
+    logic        slverr;
+    logic        aborted;
+    int          fd;
     fd = $fopen(path, "w");
     while (polling) begin
       apb_access(1'b0, REG_QUEUE_DEPTH, 32'd0, 4'h0, START_NOW, data, slverr, aborted);
@@ -751,9 +796,9 @@ module tb_env
   endfunction
 
   task automatic report_rate(int d, longint final_round);
-    longint latency[$];
+    longint latency     [$];
     longint sum;
-    real mean;
+    real    mean;
     longint target;
     longint final_first;
 
@@ -775,12 +820,13 @@ module tb_env
         error(name, $sformatf("no window of type %0d could be timed", t));
         continue;
       end
-      mean = real'(sum) / latency.size();
+      mean   = real'(sum) / latency.size();
       target = setting("target_decode", 0);
-      metric(t == 0 ? "window_cycles_x_mean" : "window_cycles_z_mean", mean, "cycles",
-             $sformatf(" over %0d windows, last frame to marker (target %0d)", latency.size(), target));
+      metric(t == 0 ? "window_cycles_x_mean" : "window_cycles_z_mean", mean, "cycles", $sformatf(
+             " over %0d windows, last frame to marker (target %0d)", latency.size(), target));
       if (target > 0 && mean > target) begin
-        error(name, $sformatf("mean window cycles of type %0d is %0.1f, target %0d", t, mean, target));
+        error(name, $sformatf("mean window cycles of type %0d is %0.1f, target %0d", t, mean, target
+              ));
       end
     end
 
@@ -792,7 +838,7 @@ module tb_env
       longint last_round;
       longint begin_cycle;
       if (sequencer.response_status[j] != FF_OK) continue;
-      round = sequencer.request_round[j];
+      round      = sequencer.request_round[j];
       last_round = (round >= final_first) ? final_round : (round / d) * d + 2 * d - 1;
       if (!readout.round_accept.exists(int'(last_round))) continue;
       begin_cycle = readout.round_accept[int'(last_round)];
@@ -804,50 +850,64 @@ module tb_env
     end else begin
       int index;
       latency.sort();
-      index = (latency.size() * 99 + 99) / 100 - 1;
+      index  = (latency.size() * 99 + 99) / 100 - 1;
       target = setting("target_ff_p99", 0);
-      metric("ff_latency_p99", real'(latency[index]), "cycles",
-             $sformatf(" over %0d responses, max %0d (target %0d)", latency.size(), latency[$], target));
+      metric("ff_latency_p99", real'(latency[index]), "cycles", $sformatf(
+             " over %0d responses, max %0d (target %0d)", latency.size(), latency[$], target));
       if (target > 0 && latency[index] > target) begin
-        error(name, $sformatf("99th-percentile feed-forward latency %0d, target %0d", latency[index],
-                              target));
+        error(name, $sformatf(
+              "99th-percentile feed-forward latency %0d, target %0d", latency[index], target));
       end
     end
   endtask
 
   task automatic report_burst(logic [31:0] depth_register);
     longint target;
-    real rounds;
-    int round_period;
+    real    rounds;
+    int     round_period;
     round_period = 80;
-    metric("queue_peak", real'(depth_register[24:16]), "rounds",
-           $sformatf(" from QUEUE_DEPTH, polled peak %0d (target below %0d)", poll_peak,
-                     setting("target_peak", 192)));
+    metric("queue_peak", real'(depth_register[24:16]), "rounds", $sformatf(
+           " from QUEUE_DEPTH, polled peak %0d (target below %0d)",
+           poll_peak,
+           setting(
+               "target_peak", 192
+           )
+           ));
     if (depth_register[24:16] >= setting("target_peak", 192)) begin
-      error(name, $sformatf("queue peak %0d, target below %0d", depth_register[24:16],
-                            setting("target_peak", 192)));
+      error(name, $sformatf(
+            "queue peak %0d, target below %0d", depth_register[24:16], setting("target_peak", 192)
+            ));
     end
 
     // Throttle reaction from the last word of the frame that brings depth to RISE
     if (cross_cycle < 0 || level_cycle < 0) begin
-      error(name, $sformatf("throttle reaction not measured: crossing at %0d, level 1 at %0d",
-                            cross_cycle, level_cycle));
+      error(name, $sformatf(
+            "throttle reaction not measured: crossing at %0d, level 1 at %0d",
+            cross_cycle,
+            level_cycle
+            ));
     end else begin
       longint reaction;
       longint allowance;
-      reaction = level_cycle - cross_cycle;
-      target = setting("target_reaction", 8);
+      reaction  = level_cycle - cross_cycle;
+      target    = setting("target_reaction", 8);
       allowance = setting("ingest_allowance", 15);
-      metric("throttle_reaction_from_frame", real'(reaction), "cycles",
-             $sformatf(" (target %0d from the depth crossing, plus %0d for the frame's own ingest)",
-                       target, allowance));
+      metric("throttle_reaction_from_frame", real'(reaction), "cycles", $sformatf(
+             " (target %0d from the depth crossing, plus %0d for the frame's own ingest)",
+             target,
+             allowance
+             ));
       if (early_level_cycle >= 0) begin
-        error(name, $sformatf("throttle level was already up when depth reached RISE, cycle %0d",
-                              early_level_cycle));
+        error(name, $sformatf(
+              "throttle level was already up when depth reached RISE, cycle %0d", early_level_cycle
+              ));
       end
       if (reaction > target + allowance) begin
-        error(name, $sformatf("level 1 rose %0d cycles after the frame that reached RISE, bound %0d",
-                              reaction, target + allowance));
+        error(name, $sformatf(
+              "level 1 rose %0d cycles after the frame that reached RISE, bound %0d",
+              reaction,
+              target + allowance
+              ));
       end
     end
 
@@ -865,14 +925,16 @@ module tb_env
       end
     end
     if (burst_end_cycle < 0 || release_cycle < 0) begin
-      error(name, $sformatf("release not measured: burst end %0d, release %0d", burst_end_cycle,
-                            release_cycle));
+      error(name, $sformatf(
+            "release not measured: burst end %0d, release %0d", burst_end_cycle, release_cycle));
     end else begin
       rounds = real'(release_cycle - burst_end_cycle) / round_period;
       target = setting("target_release", 400);
-      metric("release_rounds", rounds, "rounds",
-             $sformatf(" after the burst, level 0 after %0.1f (target %0d)",
-                       real'(level_zero_cycle - burst_end_cycle) / round_period, target));
+      metric("release_rounds", rounds, "rounds", $sformatf(
+             " after the burst, level 0 after %0.1f (target %0d)",
+             real'(level_zero_cycle - burst_end_cycle) / round_period,
+             target
+             ));
       if (rounds > target) begin
         error(name, $sformatf("depth released after %0.1f rounds, target %0d", rounds, target));
       end
@@ -890,13 +952,24 @@ module tb_env
       target = prefix ? scoreboard.windows_seen[t] : scoreboard.expected_windows(t);
       if (scoreboard.windows_seen[t] < target || scoreboard.windows_matched[t] < target
           || scoreboard.windows_syndrome_ok[t] < target) begin
-        error(name, $sformatf("type %0d: %0d windows seen, %0d matched, %0d syndrome-checked, %0d expected",
-                              t, scoreboard.windows_seen[t], scoreboard.windows_matched[t],
-                              scoreboard.windows_syndrome_ok[t], target));
+        error(name, $sformatf(
+              "type %0d: %0d windows seen, %0d matched, %0d syndrome-checked, %0d expected",
+              t,
+              scoreboard.windows_seen[t],
+              scoreboard.windows_matched[t],
+              scoreboard.windows_syndrome_ok[t],
+              target
+              ));
       end
       if (prefix && scoreboard.windows_seen[t] < setting("min_windows", 0)) begin
-        error(name, $sformatf("type %0d: %0d windows committed before the loss, at least %0d needed for the check",
-                              t, scoreboard.windows_seen[t], setting("min_windows", 0)));
+        error(name, $sformatf(
+              "type %0d: %0d windows committed before the loss, at least %0d needed for the check",
+              t,
+              scoreboard.windows_seen[t],
+              setting(
+                  "min_windows", 0
+              )
+              ));
       end
     end
     if (prefix) begin
@@ -904,8 +977,11 @@ module tb_env
       $display("[%s] %0d of the model's %0d windows committed before the loss", name,
                scoreboard.windows_seen[0], scoreboard.expected_windows(0));
       if (scoreboard.windows_seen[0] != scoreboard.windows_seen[1]) begin
-        error(name, $sformatf("%0d X windows and %0d Z windows committed", scoreboard.windows_seen[0],
-                              scoreboard.windows_seen[1]));
+        error(name, $sformatf(
+              "%0d X windows and %0d Z windows committed",
+              scoreboard.windows_seen[0],
+              scoreboard.windows_seen[1]
+              ));
       end
       last_round = 32'hFFFF_FFFF;
       if (scoreboard.windows_seen[0] > 0) begin
@@ -923,31 +999,46 @@ module tb_env
     read_reg(REG_FRAMES_OK, frames_ok);
     read_reg(REG_WINDOWS, windows);
     read_reg(REG_QUEUE_DEPTH, depth);
-    $display("[%s] after the loss: FRAMES_OK %0d, WINDOWS %0d, depth %0d, peak %0d, %0d frames sent after it",
-             name, frames_ok, windows, depth[8:0], depth[24:16], readout.frame_count - frames_at_loss);
+    $display(
+        "[%s] after the loss: FRAMES_OK %0d, WINDOWS %0d, depth %0d, peak %0d, %0d frames sent after it",
+        name, frames_ok, windows, depth[8:0], depth[24:16], readout.frame_count - frames_at_loss);
     if (readout.frame_count > 0 && frames_at_loss >= readout.frame_count) begin
       error(name, "no frame was sent after the loss, so discarding was not exercised");
     end
     if (frames_ok !== frames_ok_at_loss) begin
-      error(name, $sformatf("FRAMES_OK went from %0d after the loss to %0d, frames discarded while lost must not count",
-                            frames_ok_at_loss, frames_ok));
+      error(name, $sformatf(
+            "FRAMES_OK went from %0d after the loss to %0d, frames discarded while lost must not count",
+            frames_ok_at_loss,
+            frames_ok
+            ));
     end
     if (frames_ok < setting("min_frames_ok", 0)) begin
-      error(name, $sformatf("FRAMES_OK %0d, the first window needs at least %0d", frames_ok,
-                            setting("min_frames_ok", 0)));
+      error(name, $sformatf(
+            "FRAMES_OK %0d, the first window needs at least %0d",
+            frames_ok,
+            setting(
+                "min_frames_ok", 0
+            )
+            ));
     end
-    if (depth[8:0] !== 9'd0) error(name, $sformatf("QUEUE_DEPTH %0d after the loss, expected 0", depth[8:0]));
+    if (depth[8:0] !== 9'd0)
+      error(name, $sformatf("QUEUE_DEPTH %0d after the loss, expected 0", depth[8:0]));
     if (windows !== 32'(scoreboard.windows_seen[0])) begin
-      error(name, $sformatf("WINDOWS %0d, but %0d markers were seen", windows,
-                            scoreboard.windows_seen[0]));
+      error(name, $sformatf(
+            "WINDOWS %0d, but %0d markers were seen", windows, scoreboard.windows_seen[0]));
     end
 
     // The overflowing frame is counted: 256 held, d released per window, and one more
     if (setting("overflow_checks", 0) != 0) begin
-      if (depth[24:16] !== 9'd256) error(name, $sformatf("peak depth %0d, expected 256", depth[24:16]));
+      if (depth[24:16] !== 9'd256)
+        error(name, $sformatf("peak depth %0d, expected 256", depth[24:16]));
       if (frames_ok !== 32'd257 + 32'(d) * windows) begin
-        error(name, $sformatf("FRAMES_OK %0d, expected 256 held + %0d released + 1 = %0d", frames_ok,
-                              32'(d) * windows, 32'd257 + 32'(d) * windows));
+        error(name, $sformatf(
+              "FRAMES_OK %0d, expected 256 held + %0d released + 1 = %0d",
+              frames_ok,
+              32'(d) * windows,
+              32'd257 + 32'(d) * windows
+              ));
       end
     end
   endtask
@@ -956,21 +1047,28 @@ module tb_env
   task automatic check_link_start();
     longint start_timeout;
     start_timeout = setting("start_timeout", 80000);
-    enable_watch = 1'b0;
-    $display("[%s] NO_LINK checked in %0d cycles, T request held in %0d; from the enable: first frame %0d, release %0d, patch lost %0d",
-             name, no_link_cycles, held_request_cycles, first_frame_cycle - enable_cycle,
-             link_release_cycle - enable_cycle, lost_cycle - enable_cycle);
-    if (held_request_cycles == 0) error(name, "no T-injection request was held while the link was down");
+    enable_watch  = 1'b0;
+    $display(
+        "[%s] NO_LINK checked in %0d cycles, T request held in %0d; from the enable: first frame %0d, release %0d, patch lost %0d",
+        name, no_link_cycles, held_request_cycles, first_frame_cycle - enable_cycle,
+        link_release_cycle - enable_cycle, lost_cycle - enable_cycle);
+    if (held_request_cycles == 0)
+      error(name, "no T-injection request was held while the link was down");
     if (setting("expect_lost", 0) != 0) begin
       if (enable_cycle < 0 || lost_cycle < enable_cycle + start_timeout - 4
           || lost_cycle > enable_cycle + start_timeout + 8) begin
-        error(name, $sformatf("patch lost %0d cycles after the stall reason left DISABLED, expected START_TIMEOUT %0d",
-                              lost_cycle - enable_cycle, start_timeout));
+        error(name, $sformatf(
+              "patch lost %0d cycles after the stall reason left DISABLED, expected START_TIMEOUT %0d",
+              lost_cycle - enable_cycle,
+              start_timeout
+              ));
       end
     end else if (first_frame_cycle < 0 || link_release_cycle < 0
                  || link_release_cycle - first_frame_cycle > 40) begin
-      error(name, $sformatf("stall reason NO_LINK ended %0d cycles after the first frame, bound 40",
-                            link_release_cycle - first_frame_cycle));
+      error(name, $sformatf(
+            "stall reason NO_LINK ended %0d cycles after the first frame, bound 40",
+            link_release_cycle - first_frame_cycle
+            ));
     end
   endtask
 
@@ -979,13 +1077,16 @@ module tb_env
     forever begin
       @(posedge clk);
       if (readout.all_sent() && sequencer.issued >= sequencer.request_count
-          && scoreboard.windows_seen[0] >= scoreboard.expected_windows(0)
-          && scoreboard.windows_seen[1] >= scoreboard.expected_windows(1)) begin
+          && scoreboard.windows_seen[0] >= scoreboard.expected_windows(
+              0
+          ) && scoreboard.windows_seen[1] >= scoreboard.expected_windows(
+              1
+          )) begin
         break;
       end
       if (cycle - origin > watchdog) begin
-        error(name, $sformatf("watchdog after %0d cycles before the disable: %s", watchdog,
-                              end_state()));
+        error(name, $sformatf(
+              "watchdog after %0d cycles before the disable: %s", watchdog, end_state()));
         break;
       end
     end
@@ -1002,22 +1103,29 @@ module tb_env
     check_reg(REG_FF_REQUESTS, 32'(sequencer.request_accept.size()), 32'hFFFF_FFFF, "FF_REQUESTS");
     $display("[%s] cycle %0d: disabling with %0d feed-forward requests pending", name, cycle,
              sequencer.outstanding());
-    if (sequencer.outstanding() == 0) error(name, "no feed-forward request was pending at the disable");
+    if (sequencer.outstanding() == 0)
+      error(name, "no feed-forward request was pending at the disable");
 
     // Pending requests are answered at the disable
     write_reg(REG_CTRL, 32'h0);
     for (int k = 0; k < 2000 && !sequencer.all_answered(); k++) @(posedge clk);
     if (!sequencer.all_answered()) begin
-      error(name, $sformatf("%0d of %0d responses 2000 cycles after the disable", sequencer.responses,
-                            sequencer.expect_tag.size()));
+      error(name, $sformatf(
+            "%0d of %0d responses 2000 cycles after the disable",
+            sequencer.responses,
+            sequencer.expect_tag.size()
+            ));
     end
     check_reg(REG_STATUS, 32'h0000_00A0, 32'h0000_01FD, "STATUS after the disable");
     repeat (100) @(posedge clk);
     measuring = 1'b0;
     check_windows();
     if (sequencer.responses != sequencer.expect_tag.size()) begin
-      error(name, $sformatf("%0d feed-forward responses, %0d expected", sequencer.responses,
-                            sequencer.expect_tag.size()));
+      error(name, $sformatf(
+            "%0d feed-forward responses, %0d expected",
+            sequencer.responses,
+            sequencer.expect_tag.size()
+            ));
     end
     disabled_phase = 1'b1;
     $display("[%s] experiment %0d: disabled mid-run, %0d windows per type checked, %0d responses",
@@ -1033,15 +1141,15 @@ module tb_env
 
   // Disable at a chosen cycle around one window's trace. A committed window must finish it.
   task automatic trace_disable_action(int experiment, longint watchdog);
-    int w;
-    int request;
+    int     w;
+    int     request;
     longint issue;
     longint first;
     longint last;
     longint offset;
-    logic completed[2];
-    string placement;
-    w = int'(setting("disable_window", 1));
+    logic   completed [2];
+    string  placement;
+    w       = int'(setting("disable_window", 1));
     request = int'(setting("commit_request", 0));
 
     // Wait for the window's markers when calibrating, else for the chosen cycle
@@ -1058,14 +1166,14 @@ module tb_env
       end
     end
     if (cycle - origin > watchdog) begin
-      error(name, $sformatf("watchdog after %0d cycles before the disable: %s", watchdog,
-                            end_state()));
+      error(name, $sformatf(
+            "watchdog after %0d cycles before the disable: %s", watchdog, end_state()));
     end
 
     // Clear CTRL.ENABLE and see it at the stall reason
     disable_effect = -1;
-    disable_watch = 1'b1;
-    issue = cycle;
+    disable_watch  = 1'b1;
+    issue          = cycle;
     write_reg(REG_CTRL, 32'h0);
     for (int k = 0; k < 400 && disable_effect < 0; k++) @(posedge clk);
     disable_watch = 1'b0;
@@ -1079,29 +1187,45 @@ module tb_env
     for (int t = 0; t < 2; t++) begin
       completed[t] = scoreboard.windows_seen[t] > w;
       if (scoreboard.windows_seen[t] < w) begin
-        error(name, $sformatf("type %0d: %0d windows committed before window %0d was disabled",
-                              t, scoreboard.windows_seen[t], w));
+        error(name, $sformatf(
+              "type %0d: %0d windows committed before window %0d was disabled",
+              t,
+              scoreboard.windows_seen[t],
+              w
+              ));
       end
       if (scoreboard.open_entries(t) != 0) begin
-        error(name, $sformatf("type %0d: %0d trace entries of window %0d and no marker %0d cycles after the disable",
-                              t, scoreboard.open_entries(t), scoreboard.windows_seen[t],
-                              setting("drain_cycles", 600)));
+        error(name, $sformatf(
+              "type %0d: %0d trace entries of window %0d and no marker %0d cycles after the disable",
+              t,
+              scoreboard.open_entries(
+                  t
+              ),
+              scoreboard.windows_seen[t],
+              setting(
+                  "drain_cycles", 600
+              )
+              ));
       end
       if (scoreboard.windows_matched[t] != scoreboard.windows_seen[t]
           || scoreboard.windows_syndrome_ok[t] != scoreboard.windows_seen[t]) begin
-        error(name, $sformatf("type %0d: %0d windows seen, %0d matched, %0d syndrome-checked", t,
-                              scoreboard.windows_seen[t], scoreboard.windows_matched[t],
-                              scoreboard.windows_syndrome_ok[t]));
+        error(name, $sformatf(
+              "type %0d: %0d windows seen, %0d matched, %0d syndrome-checked",
+              t,
+              scoreboard.windows_seen[t],
+              scoreboard.windows_matched[t],
+              scoreboard.windows_syndrome_ok[t]
+              ));
       end
     end
     if (completed[0] != completed[1]) begin
-      error(name, $sformatf("window %0d committed on the %s port only", w,
-                            completed[0] ? "X" : "Z"));
+      error(name, $sformatf("window %0d committed on the %s port only", w, completed[0] ? "X" : "Z"
+            ));
     end
 
     // Place the disable against the window's first entry, or its expected one if abandoned
     first = -1;
-    last = -1;
+    last  = -1;
     for (int t = 0; t < 2; t++) begin
       if (scoreboard.window_start[t].size() > w
           && (first < 0 || scoreboard.window_start[t][w] < first)) begin
@@ -1117,23 +1241,27 @@ module tb_env
         error(name, $sformatf("window %0d did not commit before the calibration disable", w));
       end else begin
         sweep_first = first - origin;
-        sweep_end = last - origin;
+        sweep_end   = last - origin;
       end
       sweep_latency = disable_effect - issue;
-      offset = disable_effect - first;
-      placement = "after the markers";
+      offset        = disable_effect - first;
+      placement     = "after the markers";
     end else if (first >= 0 && last < 0) begin
-      offset = disable_effect - first;
+      offset    = disable_effect - first;
       placement = "committed, trace cut off";
     end else if (first >= 0) begin
-      offset = disable_effect - first;
+      offset    = disable_effect - first;
       placement = "committed";
       if (last - first > sweep_end - sweep_first + 8) begin
-        error(name, $sformatf("window %0d took %0d cycles from its first entry to its last marker, %0d without the disable",
-                              w, last - first, sweep_end - sweep_first));
+        error(name, $sformatf(
+              "window %0d took %0d cycles from its first entry to its last marker, %0d without the disable",
+              w,
+              last - first,
+              sweep_end - sweep_first
+              ));
       end
     end else begin
-      offset = disable_effect - (origin + sweep_shift + sweep_first);
+      offset    = disable_effect - (origin + sweep_shift + sweep_first);
       placement = "abandoned, offset from the expected first entry";
     end
     if (!sweep_calibrate) sweep_hit[int'(offset)] = 1'b1;
@@ -1142,41 +1270,47 @@ module tb_env
     // A request answered OK proves the commit, so the window's trace must be there
     for (int k = 0; k < 2000 && !sequencer.all_answered(); k++) @(posedge clk);
     if (!sequencer.all_answered()) begin
-      error(name, $sformatf("%0d of %0d responses after the disable", sequencer.responses,
-                            sequencer.expect_tag.size()));
+      error(
+          name, $sformatf(
+          "%0d of %0d responses after the disable", sequencer.responses, sequencer.expect_tag.size()
+          ));
     end else if (request < sequencer.responses && sequencer.response_status[request] == FF_OK
                  && !(completed[0] && completed[1])) begin
-      error(name, $sformatf("the request for a round of window %0d was answered OK, but the window's trace never left",
-                            w));
+      error(name, $sformatf(
+            "the request for a round of window %0d was answered OK, but the window's trace never left",
+            w
+            ));
     end
     check_reg(REG_STATUS, 32'h0000_00A0, 32'h0000_01FD, "STATUS after the disable");
-    measuring = 1'b0;
+    measuring      = 1'b0;
     disabled_phase = 1'b1;
-    $display("[%s] pass %0d: disable %0d cycles from window %0d's first trace entry (target %0d, frames delayed %0d), %s; window trace %0d to %0d after the frames' start",
-             name, sweep_pass, offset, w, sweep_calibrate ? offset : sweep_target,
-             sweep_calibrate ? 0 : sweep_shift, placement,
-             first < 0 ? -1 : first - origin - sweep_shift, last < 0 ? -1 : last - origin - sweep_shift);
+    $display(
+        "[%s] pass %0d: disable %0d cycles from window %0d's first trace entry (target %0d, frames delayed %0d), %s; window trace %0d to %0d after the frames' start",
+        name, sweep_pass, offset, w, sweep_calibrate ? offset : sweep_target,
+        sweep_calibrate ? 0 : sweep_shift, placement, first < 0 ? -1 : first - origin - sweep_shift,
+        last < 0 ? -1 : last - origin - sweep_shift);
   endtask
 
   // Run the first experiment once to time its window, then once per disable cycle
   task automatic trace_disable_sweep();
-    int low;
-    int high;
-    int limit;
-    int missing;
+    int    low;
+    int    high;
+    int    limit;
+    int    missing;
     string text;
     sweep_hit.delete();
-    sweep_pass = 0;
-    sweep_shift = 0;
+    sweep_pass      = 0;
+    sweep_shift     = 0;
     sweep_calibrate = 1'b1;
     run_experiment(0);
     sweep_calibrate = 1'b0;
     if (sweep_first < 0) return;
-    low = -int'(setting("sweep_before", 12));
-    high = int'(sweep_end - sweep_first) + int'(setting("sweep_after", 2));
+    low   = -int'(setting("sweep_before", 12));
+    high  = int'(sweep_end - sweep_first) + int'(setting("sweep_after", 2));
     limit = 3 * (high - low + 1) + 10;
-    $display("[%s] window trace from cycle %0d to %0d after the enable; disable from offset %0d to %0d, at most %0d passes",
-             name, sweep_first, sweep_end, low, high, limit);
+    $display(
+        "[%s] window trace from cycle %0d to %0d after the enable; disable from offset %0d to %0d, at most %0d passes",
+        name, sweep_first, sweep_end, low, high, limit);
     sweep_tries.delete();
     for (sweep_pass = 1; sweep_pass <= limit; sweep_pass++) begin
       int tries;
@@ -1186,9 +1320,9 @@ module tb_env
 
       // Delay the frames of a missed target by a few core cycles. The APB clock admits
       // the write on its own edges, which fall on about one core cycle in three.
-      tries = sweep_tries.exists(sweep_target) ? sweep_tries[sweep_target] : 0;
+      tries                     = sweep_tries.exists(sweep_target) ? sweep_tries[sweep_target] : 0;
       sweep_tries[sweep_target] = tries + 1;
-      sweep_shift = tries % 16;
+      sweep_shift               = tries % 16;
       run_experiment(0);
 
       // Move the disable by the last miss, since the write's latency depends on the APB phase
@@ -1196,7 +1330,7 @@ module tb_env
       else if (sweep_offset > sweep_target) sweep_nudge--;
     end
     missing = 0;
-    text = "";
+    text    = "";
     for (int offset = low; offset <= high; offset++) begin
       if (!sweep_hit.exists(offset)) begin
         missing++;
@@ -1211,40 +1345,52 @@ module tb_env
   // One experiment
 
   function automatic string end_state();
-    return $sformatf("frames %0d of %0d, responses %0d of %0d, windows X %0d Z %0d of %0d, final %0b%0b, patch_lost %0b",
-                     readout.frame_index, readout.frame_count, sequencer.responses,
-                     sequencer.expect_tag.size(), scoreboard.windows_seen[0],
-                     scoreboard.windows_seen[1], scoreboard.expected_windows(0),
-                     scoreboard.final_seen[0], scoreboard.final_seen[1], patch_lost);
+    return $sformatf(
+        "frames %0d of %0d, responses %0d of %0d, windows X %0d Z %0d of %0d, final %0b%0b, patch_lost %0b",
+        readout.frame_index,
+        readout.frame_count,
+        sequencer.responses,
+        sequencer.expect_tag.size(),
+        scoreboard.windows_seen[0],
+        scoreboard.windows_seen[1],
+        scoreboard.expected_windows(
+            0
+        ),
+        scoreboard.final_seen[0],
+        scoreboard.final_seen[1],
+        patch_lost
+    );
   endfunction
 
   task automatic run_experiment(int experiment);
-    string base;
-    int d;
-    int init_basis;
-    int final_basis;
-    longint final_round;
-    longint expect_lost;
-    longint watchdog;
-    string action;
-    logic [31:0] data;
-    logic [31:0] depth_register;
-    int errors_before;
+    string         base;
+    int            d;
+    int            init_basis;
+    int            final_basis;
+    longint        final_round;
+    longint        expect_lost;
+    longint        watchdog;
+    string         action;
+    logic   [31:0] data;
+    logic   [31:0] depth_register;
+    int            errors_before;
 
-    base = $sformatf("%se%0d", PREFIX, experiment);
+    base          = $sformatf("%se%0d", PREFIX, experiment);
     errors_before = error_count;
     read_config({base, ".cfg"});
-    d = int'(setting("distance", 11));
-    init_basis = int'(setting("init_basis", 0));
+    d           = int'(setting("distance", 11));
+    init_basis  = int'(setting("init_basis", 0));
     final_basis = int'(setting("final_basis", 0));
     final_round = setting("final_round", -1);
     expect_lost = setting("expect_lost", 0);
-    watchdog = setting("watchdog", 400000);
-    case (setting("action", 0))
-      1: action = "core_reset";
-      2: action = "apb_reset";
-      3: action = "disable";
-      4: action = "trace_disable";
+    watchdog    = setting("watchdog", 400000);
+    case (setting(
+        "action", 0
+    ))
+      1:       action = "core_reset";
+      2:       action = "apb_reset";
+      3:       action = "disable";
+      4:       action = "trace_disable";
       default: action = "none";
     endcase
     $display("[%s] experiment %0d: d=%0d init basis %0d final basis %0d final round %0d, action %s",
@@ -1270,42 +1416,42 @@ module tb_env
 
     // Start the models and enable
     scoreboard.start(init_basis, final_basis, final_round);
-    sequencer.start(setting("tinj", 1) != 0, int'(setting("tinj_idle", 40)),
-                    int'(setting("rsp_stall_percent", 20)), int'(setting("spacing_1", 80)),
-                    int'(setting("spacing_2", 160)), int'(setting("spacing_3", 320)),
-                    int'(setting("spacing_4", 640)));
-    depth_estimate = 0;
-    throttle_rise = setting("throttle_rise", 64);
-    burst_end_round = int'(setting("burst_end_round", -1));
-    cross_cycle = -1;
-    level_cycle = -1;
+    sequencer.start(setting("tinj", 1) != 0, int'(setting("tinj_idle", 40)), int'(setting(
+                    "rsp_stall_percent", 20)), int'(setting("spacing_1", 80)), int'(setting(
+                    "spacing_2", 160)), int'(setting("spacing_3", 320)), int'(setting(
+                    "spacing_4", 640)));
+    depth_estimate    = 0;
+    throttle_rise     = setting("throttle_rise", 64);
+    burst_end_round   = int'(setting("burst_end_round", -1));
+    cross_cycle       = -1;
+    level_cycle       = -1;
     early_level_cycle = -1;
-    release_cycle = -1;
-    level_zero_cycle = -1;
-    burst_end_cycle = -1;
-    poll_peak = 0;
+    release_cycle     = -1;
+    level_zero_cycle  = -1;
+    burst_end_cycle   = -1;
+    poll_peak         = 0;
     poll_cycle.delete();
     poll_depth_value.delete();
     foreach (stall_reasons[k]) stall_reasons[k] = 0;
-    lost_watch = setting("lost_checks", 0) != 0;
-    link_watch = setting("measure", 0) == 5;
-    lost_cycle = -1;
-    lost_failure = "";
-    lost_read_done = !lost_watch;
-    first_frame_cycle = -1;
-    link_release_cycle = -1;
-    no_link_cycles = 0;
-    held_request_cycles = 0;
-    link_failure = "";
-    disabled_phase = 1'b0;
-    enable_cycle = -1;
-    enable_watch = 1'b1;
+    lost_watch             = setting("lost_checks", 0) != 0;
+    link_watch             = setting("measure", 0) == 5;
+    lost_cycle             = -1;
+    lost_failure           = "";
+    lost_read_done         = !lost_watch;
+    first_frame_cycle      = -1;
+    link_release_cycle     = -1;
+    no_link_cycles         = 0;
+    held_request_cycles    = 0;
+    link_failure           = "";
+    disabled_phase         = 1'b0;
+    enable_cycle           = -1;
+    enable_watch           = 1'b1;
     sequencer.lost_allowed = setting("lost_allowed", 0) != 0;
     write_reg(REG_CTRL, 32'h1);
-    origin = cycle;
+    origin            = cycle;
     sequencer.enabled = 1'b1;
-    readout.start(origin + ((action == "trace_disable") ? sweep_shift : 0),
-                  int'(setting("gap_percent", 10)));
+    readout.start(origin + ((action == "trace_disable") ? sweep_shift : 0), int'(setting(
+                  "gap_percent", 10)));
     measuring = 1'b1;
     if (setting("measure", 0) == 2) begin
       polling = 1'b1;
@@ -1366,21 +1512,21 @@ module tb_env
     if (tinj_req) sequencer.withdraw_injection();
     repeat (100) @(posedge clk);
     measuring = 1'b0;
-    $display("[%s] experiment %0d ended at cycle %0d after %0d cycles: %s", name, experiment, cycle,
-             cycle - origin, end_state());
+    $display("[%s] experiment %0d ended at cycle %0d after %0d cycles: %s", name, experiment,
+             cycle, cycle - origin, end_state());
 
     // Final outcome and state
     if (setting("final_valid", 0) != 0) begin
-      check_reg(REG_FINAL_OUTCOME,
-                32'h1 | (32'(setting("final_basis_out", 0)) << 1)
-                | (32'(setting("final_outcome", 0)) << 2) | (32'(setting("final_raw", 0)) << 3),
-                32'hF, "FINAL_OUTCOME");
+      check_reg(REG_FINAL_OUTCOME, 32'h1 | (32'(setting("final_basis_out", 0)) << 1) | (32'(setting(
+                "final_outcome", 0)) << 2) | (32'(setting("final_raw", 0)) << 3), 32'hF,
+                "FINAL_OUTCOME");
     end
     if (setting("logical", -1) >= 0) begin
       read_reg(REG_FINAL_OUTCOME, data);
       if (data[2] !== setting("logical", 0)) begin
-        error(name, $sformatf("logical error: final outcome %0d, prepared state %0d", data[2],
-                              setting("logical", 0)));
+        error(name, $sformatf(
+              "logical error: final outcome %0d, prepared state %0d", data[2], setting("logical", 0)
+              ));
       end
     end
     if (expect_lost == 0) begin
@@ -1396,14 +1542,18 @@ module tb_env
     check_reg(REG_FF_REQUESTS, 32'(sequencer.request_accept.size()), 32'hFFFF_FFFF, "FF_REQUESTS");
     read_reg(REG_DECODE_TIME, data);
     read_reg(REG_QUEUE_DEPTH, depth_register);
-    $display("[%s] DECODE_TIME average %0d maximum %0d, queue peak %0d, %0d grants, stall in %0d cycles",
-             name, data[15:0], data[31:16], depth_register[24:16], sequencer.grants,
-             sequencer.stall_cycles);
+    $display(
+        "[%s] DECODE_TIME average %0d maximum %0d, queue peak %0d, %0d grants, stall in %0d cycles",
+        name, data[15:0], data[31:16], depth_register[24:16], sequencer.grants,
+        sequencer.stall_cycles);
 
     check_windows();
     if (sequencer.responses != sequencer.expect_tag.size()) begin
-      error(name, $sformatf("%0d feed-forward responses, %0d expected", sequencer.responses,
-                            sequencer.expect_tag.size()));
+      error(name, $sformatf(
+            "%0d feed-forward responses, %0d expected",
+            sequencer.responses,
+            sequencer.expect_tag.size()
+            ));
     end
     if (lost_watch) check_after_loss(d);
     lost_watch = 1'b0;
@@ -1419,9 +1569,10 @@ module tb_env
     if (setting("measure", 0) == 1) report_rate(d, final_round);
     if (setting("measure", 0) == 2) report_burst(depth_register);
     if (setting("measure", 0) == 3) begin
-      $display("[%s] stall with a feed-forward request outstanding in %0d cycles, reasons DEPTH %0d TIME %0d",
-               name, sequencer.stall_with_request, stall_reasons[REASON_DEPTH],
-               stall_reasons[REASON_TIME]);
+      $display(
+          "[%s] stall with a feed-forward request outstanding in %0d cycles, reasons DEPTH %0d TIME %0d",
+          name, sequencer.stall_with_request, stall_reasons[REASON_DEPTH],
+          stall_reasons[REASON_TIME]);
       if (sequencer.stall_with_request == 0) begin
         error(name, "stall never rose while a feed-forward request was outstanding");
       end
@@ -1439,7 +1590,8 @@ module tb_env
     repeat (8) @(posedge clk);
     disabled_phase = 1'b1;
     $display("[%s] experiment %0d: %0d windows per type checked, %0d responses, %0d errors", name,
-             experiment, scoreboard.windows_seen[0], sequencer.responses, error_count - errors_before);
+             experiment, scoreboard.windows_seen[0], sequencer.responses,
+             error_count - errors_before);
   endtask
 
   // Test flow

@@ -37,14 +37,59 @@ package tb_pkg;
   // Reset values of the writable registers and of the idle status
   localparam int RESET_VALUES = 25;
   localparam logic [11:0] RESET_ADDR[RESET_VALUES] = '{
-      12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h024,
-      12'h028, 12'h02C, 12'h030, 12'h034, 12'h038, 12'h03C, 12'h040, 12'h044, 12'h048,
-      12'h04C, 12'h050, 12'h054, 12'h058, 12'h05C, 12'h060, 12'h064};
+      12'h000,
+      12'h004,
+      12'h008,
+      12'h010,
+      12'h014,
+      12'h018,
+      12'h01C,
+      12'h020,
+      12'h024,
+      12'h028,
+      12'h02C,
+      12'h030,
+      12'h034,
+      12'h038,
+      12'h03C,
+      12'h040,
+      12'h044,
+      12'h048,
+      12'h04C,
+      12'h050,
+      12'h054,
+      12'h058,
+      12'h05C,
+      12'h060,
+      12'h064
+  };
   localparam logic [31:0] RESET_DATA[RESET_VALUES] = '{
-      32'h414D_4251, 32'd0, 32'h0000_000B, 32'd0, 32'd0, 32'hFFFF_FFFF, 32'd0, 32'd80,
-      32'd240, 32'd80000, 32'd8, 32'd12000, 32'd1408, 32'd128, 32'h00A0_00E0, 32'd8000,
-      32'h0030_0040, 32'h0050_0060, 32'h0070_0080, 32'h0090_00A0, 32'd80, 32'd160, 32'd320,
-      32'd640, 32'h0003_0050};
+      32'h414D_4251,
+      32'd0,
+      32'h0000_000B,
+      32'd0,
+      32'd0,
+      32'hFFFF_FFFF,
+      32'd0,
+      32'd80,
+      32'd240,
+      32'd80000,
+      32'd8,
+      32'd12000,
+      32'd1408,
+      32'd128,
+      32'h00A0_00E0,
+      32'd8000,
+      32'h0030_0040,
+      32'h0050_0060,
+      32'h0070_0080,
+      32'h0090_00A0,
+      32'd80,
+      32'd160,
+      32'd320,
+      32'd640,
+      32'h0003_0050
+  };
 
   // Trace kinds
   localparam logic [1:0] KIND_SPACE = 2'd0;
@@ -89,10 +134,10 @@ package tb_pkg;
 
   function automatic string kind_name(logic [1:0] kind);
     case (kind)
-      KIND_SPACE: return "SPACE";
-      KIND_TIME: return "TIME";
+      KIND_SPACE:  return "SPACE";
+      KIND_TIME:   return "TIME";
       KIND_MARKER: return "MARKER";
-      default: return "KIND3";
+      default:     return "KIND3";
     endcase
   endfunction
 

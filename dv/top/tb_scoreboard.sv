@@ -3,71 +3,71 @@
 module tb_scoreboard
   import tb_pkg::*;
 #(
-  parameter string NAME = "scoreboard"
+    parameter string NAME = "scoreboard"
 ) (
-  input  logic        clk,
-  input  longint      cycle,
-  input  logic        trace_x_valid,
-  input  logic [1:0]  trace_x_kind,
-  input  logic [31:0] trace_x_round,
-  input  logic [6:0]  trace_x_index,
-  input  logic        trace_z_valid,
-  input  logic [1:0]  trace_z_kind,
-  input  logic [31:0] trace_z_round,
-  input  logic [6:0]  trace_z_index
+    input logic          clk,
+    input longint        cycle,
+    input logic          trace_x_valid,
+    input logic   [ 1:0] trace_x_kind,
+    input logic   [31:0] trace_x_round,
+    input logic   [ 6:0] trace_x_index,
+    input logic          trace_z_valid,
+    input logic   [ 1:0] trace_z_kind,
+    input logic   [31:0] trace_z_round,
+    input logic   [ 6:0] trace_z_index
 );
 
   localparam int MAX_DATA = 121;
 
   // Code geometry: the stabilizers of each type that hold a data qubit
-  int          distance = 3;
-  int          data_count = 9;
-  int          ancilla_count = 4;
-  int          holder_count[2][MAX_DATA];
-  int          holder[2][MAX_DATA][2];
+  int                distance = 3;
+  int                data_count = 9;
+  int                ancilla_count = 4;
+  int                holder_count       [2] [   MAX_DATA];
+  int                holder             [2] [   MAX_DATA] [2];
 
   // Experiment shape
-  int          init_type = 1;
-  int          measured_type = 1;
-  longint      final_round = -1;
+  int                init_type = 1;
+  int                measured_type = 1;
+  longint            final_round = -1;
 
   // Expected windows per type, entries stored flat
-  int          expect_first[2][$];
-  int          expect_count[2][$];
-  int          expect_offset[2][$];
-  int          expect_size[2][$];
-  trace_key_t  expect_entry[2][$];
-  logic [63:0] events[2][longint];
+  int                expect_first       [2] [          $];
+  int                expect_count       [2] [          $];
+  int                expect_offset      [2] [          $];
+  int                expect_size        [2] [          $];
+  trace_key_t        expect_entry       [2] [          $];
+  logic       [63:0] events             [2] [longint];
 
   // Observed state
-  logic        running = 1'b0;
-  logic        armed = 1'b0;
-  bit          current[2][trace_key_t];
-  trace_key_t  current_order[2][$];
-  logic [63:0] flips[2][longint];
-  longint      next_first[2];
-  int          windows_seen[2];
-  int          windows_matched[2];
-  int          windows_syndrome_ok[2];
-  longint      marker_cycle[2][$];
-  int          marker_first[2][$];
-  int          marker_count[2][$];
-  logic        final_seen[2];
-  longint      entries_seen = 0;
-  longint      window_start[2][$];
-  logic        window_open[2];
+  logic              running = 1'b0;
+  logic              armed = 1'b0;
+  bit                current            [2] [trace_key_t];
+  trace_key_t        current_order      [2] [          $];
+  logic       [63:0] flips              [2] [longint];
+  longint            next_first         [2];
+  int                windows_seen       [2];
+  int                windows_matched    [2];
+  int                windows_syndrome_ok[2];
+  longint            marker_cycle       [2] [          $];
+  int                marker_first       [2] [          $];
+  int                marker_count       [2] [          $];
+  logic              final_seen         [2];
+  longint            entries_seen = 0;
+  longint            window_start       [2] [          $];
+  logic              window_open        [2];
 
   initial begin
     for (int t = 0; t < 2; t++) begin
-      next_first[t] = 0;
-      windows_seen[t] = 0;
-      windows_matched[t] = 0;
+      next_first[t]          = 0;
+      windows_seen[t]        = 0;
+      windows_matched[t]     = 0;
       windows_syndrome_ok[t] = 0;
-      final_seen[t] = 1'b0;
-      window_open[t] = 1'b0;
+      final_seen[t]          = 1'b0;
+      window_open[t]         = 1'b0;
       for (int q = 0; q < MAX_DATA; q++) begin
         holder_count[t][q] = 0;
-        holder[t][q] = '{0, 0};
+        holder[t][q]       = '{0, 0};
       end
     end
   end
@@ -80,8 +80,8 @@ module tb_scoreboard
     int a;
     int n;
     int q;
-    distance = d;
-    data_count = d * d;
+    distance      = d;
+    data_count    = d * d;
     ancilla_count = (d * d - 1) / 2;
     for (int k = 0; k < 2; k++) begin
       for (int j = 0; j < MAX_DATA; j++) holder_count[k][j] = 0;
@@ -109,11 +109,11 @@ module tb_scoreboard
 
   // Detection events: type, round, ancilla mask in hex
   task automatic load_events(string path);
-    int fd;
-    int code;
-    int t;
-    longint round;
-    logic [63:0] mask;
+    int            fd;
+    int            code;
+    int            t;
+    longint        round;
+    logic   [63:0] mask;
     events[0].delete();
     events[1].delete();
     fd = $fopen(path, "r");
@@ -131,16 +131,16 @@ module tb_scoreboard
 
   // Expected windows: W type first count entries, then C kind round index per entry
   task automatic load_trace(string path);
-    int fd;
-    int code;
-    string tag;
-    int t;
-    int first;
-    int count;
-    int size;
-    int kind;
+    int     fd;
+    int     code;
+    string  tag;
+    int     t;
+    int     first;
+    int     count;
+    int     size;
+    int     kind;
     longint round;
-    int index;
+    int     index;
     for (int k = 0; k < 2; k++) begin
       expect_first[k].delete();
       expect_count[k].delete();
@@ -173,9 +173,9 @@ module tb_scoreboard
   endtask
 
   task automatic start(int init_basis, int final_basis, longint final_at);
-    init_type = (init_basis == 0) ? 1 : 0;
+    init_type     = (init_basis == 0) ? 1 : 0;
     measured_type = (final_basis == 0) ? 1 : 0;
-    final_round = final_at;
+    final_round   = final_at;
     for (int t = 0; t < 2; t++) begin
       current[t].delete();
       current_order[t].delete();
@@ -183,16 +183,16 @@ module tb_scoreboard
       marker_cycle[t].delete();
       marker_first[t].delete();
       marker_count[t].delete();
-      next_first[t] = 0;
-      windows_seen[t] = 0;
-      windows_matched[t] = 0;
+      next_first[t]          = 0;
+      windows_seen[t]        = 0;
+      windows_matched[t]     = 0;
       windows_syndrome_ok[t] = 0;
-      final_seen[t] = 1'b0;
+      final_seen[t]          = 1'b0;
       window_start[t].delete();
       window_open[t] = 1'b0;
     end
     entries_seen = 0;
-    running = 1'b1;
+    running      = 1'b1;
   endtask
 
   // Stop comparing, as after a core reset; later entries are errors
@@ -237,23 +237,35 @@ module tb_scoreboard
   // Compare a window's entries with the model as sets
   task automatic compare_window(int t, int w, int first, int count);
     bit expected[trace_key_t];
-    bit seen[trace_key_t];
+    bit seen    [trace_key_t];
     int missing;
     int extra;
     if (w >= expect_first[t].size()) begin
-      error(NAME, $sformatf("type %0d: window %0d at round %0d beyond the %0d expected", t, w,
-                            first, expect_first[t].size()));
+      error(NAME, $sformatf(
+            "type %0d: window %0d at round %0d beyond the %0d expected",
+            t,
+            w,
+            first,
+            expect_first[t].size()
+            ));
       return;
     end
     if (first != expect_first[t][w] || count != expect_count[t][w]) begin
-      error(NAME, $sformatf("type %0d window %0d: marker round %0d count %0d, expected %0d count %0d",
-                            t, w, first, count, expect_first[t][w], expect_count[t][w]));
+      error(NAME, $sformatf(
+            "type %0d window %0d: marker round %0d count %0d, expected %0d count %0d",
+            t,
+            w,
+            first,
+            count,
+            expect_first[t][w],
+            expect_count[t][w]
+            ));
     end
     for (int k = 0; k < expect_size[t][w]; k++) begin
-      expected[expect_entry[t][expect_offset[t][w] + k]] = 1'b1;
+      expected[expect_entry[t][expect_offset[t][w]+k]] = 1'b1;
     end
     missing = 0;
-    extra = 0;
+    extra   = 0;
     foreach (expected[key]) begin
       if (!current[t].exists(key)) begin
         missing++;
@@ -274,8 +286,15 @@ module tb_scoreboard
     if (missing == 0 && extra == 0 && first == expect_first[t][w] && count == expect_count[t][w]) begin
       windows_matched[t]++;
     end else begin
-      error(NAME, $sformatf("type %0d window %0d (rounds %0d to %0d): %0d missing, %0d unexpected",
-                            t, w, first, first + count - 1, missing, extra));
+      error(NAME, $sformatf(
+            "type %0d window %0d (rounds %0d to %0d): %0d missing, %0d unexpected",
+            t,
+            w,
+            first,
+            first + count - 1,
+            missing,
+            extra
+            ));
     end
   endtask
 
@@ -288,18 +307,28 @@ module tb_scoreboard
       logic [63:0] got;
       logic [63:0] want;
       nodes = layer_nodes(t, r);
-      got = flips[t].exists(r) ? flips[t][r] : '0;
-      want = events[t].exists(r) ? events[t][r] : '0;
+      got   = flips[t].exists(r) ? flips[t][r] : '0;
+      want  = events[t].exists(r) ? events[t][r] : '0;
       if (((got ^ want) & nodes) != '0) begin
         wrong++;
         if (wrong <= 4) begin
-          error(NAME, $sformatf("type %0d window %0d round %0d: corrections flip%s, events%s", t, w,
-                                r, mask_list(got & nodes), mask_list(want & nodes)));
+          error(NAME, $sformatf(
+                "type %0d window %0d round %0d: corrections flip%s, events%s",
+                t,
+                w,
+                r,
+                mask_list(
+                    got & nodes
+                ),
+                mask_list(
+                    want & nodes
+                )
+                ));
         end
       end
       if ((want & ~nodes) != '0) begin
-        error(NAME, $sformatf("type %0d round %0d: events on absent nodes%s", t, r,
-                              mask_list(want & ~nodes)));
+        error(NAME, $sformatf(
+              "type %0d round %0d: events on absent nodes%s", t, r, mask_list(want & ~nodes)));
       end
       flips[t].delete(r);
     end
@@ -310,8 +339,8 @@ module tb_scoreboard
     trace_key_t key;
     key = trace_key(kind, round, index);
     if (!running) begin
-      error(NAME, $sformatf("cycle %0d: type %0d trace entry %s outside an experiment", cycle, t,
-                            key_text(key)));
+      error(NAME, $sformatf(
+            "cycle %0d: type %0d trace entry %s outside an experiment", cycle, t, key_text(key)));
       return;
     end
     entries_seen++;
@@ -349,18 +378,24 @@ module tb_scoreboard
 
         // Check round contiguity
         if (round != next_first[t]) begin
-          error(NAME, $sformatf("type %0d window %0d: first round %0d, expected %0d", t, w, round,
-                                next_first[t]));
+          error(NAME, $sformatf(
+                "type %0d window %0d: first round %0d, expected %0d", t, w, round, next_first[t]));
         end
         if (final_round >= 0 && longint'(round) + index - 1 > final_round) begin
-          error(NAME, $sformatf("type %0d window %0d: rounds %0d to %0d pass the FINAL round %0d", t,
-                                w, round, round + index - 1, final_round));
+          error(NAME, $sformatf(
+                "type %0d window %0d: rounds %0d to %0d pass the FINAL round %0d",
+                t,
+                w,
+                round,
+                round + index - 1,
+                final_round
+                ));
         end
         if (final_round >= 0 && longint'(round) + index - 1 == final_round) begin
           final_seen[t] = 1'b1;
         end else if (index != distance) begin
-          error(NAME, $sformatf("type %0d window %0d: %0d rounds committed by a normal window", t, w,
-                                index));
+          error(NAME, $sformatf(
+                "type %0d window %0d: %0d rounds committed by a normal window", t, w, index));
         end
         next_first[t] = longint'(round) + index;
 

@@ -3,87 +3,87 @@
 module tb_sequencer
   import tb_pkg::*;
 #(
-  parameter string NAME = "sequencer"
+    parameter string NAME = "sequencer"
 ) (
-  input  logic        clk,
-  input  longint      cycle,
-  input  int          frames_sent,
-  output logic        tinj_req,
-  input  logic        tinj_grant,
-  input  logic [2:0]  throttle_level,
-  input  logic        stall,
-  input  logic [2:0]  stall_reason,
-  output logic        ff_req_valid,
-  input  logic        ff_req_ready,
-  output logic [31:0] ff_req_round,
-  output logic        ff_req_basis,
-  output logic        ff_req_raw,
-  output logic [7:0]  ff_req_tag,
-  input  logic        ff_rsp_valid,
-  output logic        ff_rsp_ready,
-  input  logic [7:0]  ff_rsp_tag,
-  input  logic        ff_rsp_outcome,
-  input  logic [1:0]  ff_rsp_status
+    input  logic          clk,
+    input  longint        cycle,
+    input  int            frames_sent,
+    output logic          tinj_req,
+    input  logic          tinj_grant,
+    input  logic   [ 2:0] throttle_level,
+    input  logic          stall,
+    input  logic   [ 2:0] stall_reason,
+    output logic          ff_req_valid,
+    input  logic          ff_req_ready,
+    output logic   [31:0] ff_req_round,
+    output logic          ff_req_basis,
+    output logic          ff_req_raw,
+    output logic   [ 7:0] ff_req_tag,
+    input  logic          ff_rsp_valid,
+    output logic          ff_rsp_ready,
+    input  logic   [ 7:0] ff_rsp_tag,
+    input  logic          ff_rsp_outcome,
+    input  logic   [ 1:0] ff_rsp_status
 );
 
   // Requests and expected responses
-  int          request_count = 0;
-  int          after_frame[$];
-  int          request_round[$];
-  logic        request_basis[$];
-  logic        request_raw[$];
-  logic [7:0]  request_tag[$];
-  logic [7:0]  expect_tag[$];
-  logic        expect_outcome[$];
-  logic [1:0]  expect_status[$];
+  int            request_count = 0;
+  int            after_frame             [$];
+  int            request_round           [$];
+  logic          request_basis           [$];
+  logic          request_raw             [$];
+  logic   [ 7:0] request_tag             [$];
+  logic   [ 7:0] expect_tag              [$];
+  logic          expect_outcome          [$];
+  logic   [ 1:0] expect_status           [$];
 
   // Results
-  longint      request_accept[$];
-  longint      response_first_valid[$];
-  longint      response_cycle[$];
-  logic [1:0]  response_status[$];
-  int          responses = 0;
-  int          issued = 0;
-  longint      grants = 0;
-  longint      stall_with_request = 0;
-  longint      stall_cycles = 0;
+  longint        request_accept          [$];
+  longint        response_first_valid    [$];
+  longint        response_cycle          [$];
+  logic   [ 1:0] response_status         [$];
+  int            responses = 0;
+  int            issued = 0;
+  longint        grants = 0;
+  longint        stall_with_request = 0;
+  longint        stall_cycles = 0;
 
   // Settings
-  logic        running = 1'b0;
-  logic        checking = 1'b0;
-  logic        tinj_enable = 1'b0;
-  logic        withdraw = 1'b0;
-  logic        final_gate = 1'b0;
-  logic        enabled = 1'b0;
-  logic        lost_allowed = 1'b0;
-  int          tinj_idle_max = 40;
-  int          ready_stall_percent = 0;
-  int          spacing[5] = '{0, 80, 160, 320, 640};
+  logic          running = 1'b0;
+  logic          checking = 1'b0;
+  logic          tinj_enable = 1'b0;
+  logic          withdraw = 1'b0;
+  logic          final_gate = 1'b0;
+  logic          enabled = 1'b0;
+  logic          lost_allowed = 1'b0;
+  int            tinj_idle_max = 40;
+  int            ready_stall_percent = 0;
+  int            spacing                 [5] = '{0, 80, 160, 320, 640};
 
   // T-injection state
-  int          tinj_wait = 0;
-  longint      last_grant = -1000000;
-  logic [2:0]  level_before = 3'd0;
-  logic        request_before = 1'b0;
+  int            tinj_wait = 0;
+  longint        last_grant = -1000000;
+  logic   [ 2:0] level_before = 3'd0;
+  logic          request_before = 1'b0;
 
   // Single request outside an experiment
-  logic        lone_active = 1'b0;
-  logic        lone_valid = 1'b0;
-  logic [31:0] lone_round = '0;
-  logic [7:0]  lone_tag = '0;
+  logic          lone_active = 1'b0;
+  logic          lone_valid = 1'b0;
+  logic   [31:0] lone_round = '0;
+  logic   [ 7:0] lone_tag = '0;
 
   // Response state
-  logic        rsp_pending = 1'b0;
-  logic [10:0] rsp_held = '0;
-  longint      rsp_valid_since = -1;
+  logic          rsp_pending = 1'b0;
+  logic   [10:0] rsp_held = '0;
+  longint        rsp_valid_since = -1;
 
   initial begin
-    tinj_req = 1'b0;
+    tinj_req     = 1'b0;
     ff_req_valid = 1'b0;
     ff_req_round = '0;
     ff_req_basis = 1'b0;
-    ff_req_raw = 1'b0;
-    ff_req_tag = '0;
+    ff_req_raw   = 1'b0;
+    ff_req_tag   = '0;
     ff_rsp_ready = 1'b0;
   end
 
@@ -103,7 +103,7 @@ module tb_sequencer
     request_raw.delete();
     request_tag.delete();
     request_count = 0;
-    fd = $fopen(path, "r");
+    fd            = $fopen(path, "r");
     if (fd == 0) begin
       error(NAME, $sformatf("cannot open %s", path));
       return;
@@ -148,27 +148,27 @@ module tb_sequencer
 
   task automatic start(logic tinj, int idle_max, int ready_stall, int spacing_1, int spacing_2,
                        int spacing_3, int spacing_4);
-    tinj_enable = tinj;
-    tinj_idle_max = idle_max;
+    tinj_enable         = tinj;
+    tinj_idle_max       = idle_max;
     ready_stall_percent = ready_stall;
-    spacing = '{0, spacing_1, spacing_2, spacing_3, spacing_4};
+    spacing             = '{0, spacing_1, spacing_2, spacing_3, spacing_4};
     request_accept.delete();
     response_first_valid.delete();
     response_cycle.delete();
     response_status.delete();
-    responses = 0;
-    issued = 0;
-    grants = 0;
+    responses          = 0;
+    issued             = 0;
+    grants             = 0;
     stall_with_request = 0;
-    stall_cycles = 0;
-    tinj_wait = $urandom_range(tinj_idle_max);
-    last_grant = -1000000;
-    withdraw = 1'b0;
-    final_gate = 1'b0;
-    enabled = 1'b0;
-    lost_allowed = 1'b0;
-    running = 1'b1;
-    checking = 1'b1;
+    stall_cycles       = 0;
+    tinj_wait          = $urandom_range(tinj_idle_max);
+    last_grant         = -1000000;
+    withdraw           = 1'b0;
+    final_gate         = 1'b0;
+    enabled            = 1'b0;
+    lost_allowed       = 1'b0;
+    running            = 1'b1;
+    checking           = 1'b1;
   endtask
 
   // Requests wait for the enable, and one after frame -1 for the final commit
@@ -192,10 +192,10 @@ module tb_sequencer
 
   // Forget every request, as the sequencer must after a core reset
   task automatic abort();
-    running = 1'b0;
+    running     = 1'b0;
     tinj_enable = 1'b0;
-    withdraw = 1'b1;
-    issued = request_count;
+    withdraw    = 1'b1;
+    issued      = request_count;
     expect_tag.delete();
     expect_outcome.delete();
     expect_status.delete();
@@ -206,21 +206,21 @@ module tb_sequencer
   task automatic lone_request(input logic [31:0] round, input logic [7:0] tag,
                               output logic [7:0] response_tag, output logic response_outcome,
                               output logic [1:0] response_status, output logic answered);
-    lone_round = round;
-    lone_tag = tag;
+    lone_round  = round;
+    lone_tag    = tag;
     lone_active = 1'b1;
-    lone_valid = 1'b1;
-    answered = 1'b0;
+    lone_valid  = 1'b1;
+    answered    = 1'b0;
     for (int k = 0; k < 4000 && !answered; k++) begin
       @(posedge clk);
       if (ff_rsp_valid === 1'b1 && ff_rsp_ready) begin
-        response_tag = ff_rsp_tag;
+        response_tag     = ff_rsp_tag;
         response_outcome = ff_rsp_outcome;
-        response_status = ff_rsp_status;
-        answered = 1'b1;
+        response_status  = ff_rsp_status;
+        answered         = 1'b1;
       end
     end
-    lone_valid = 1'b0;
+    lone_valid  = 1'b0;
     lone_active = 1'b0;
   endtask
 
@@ -235,14 +235,14 @@ module tb_sequencer
   // T-injection requests held until granted
   always @(posedge clk) begin
     if (checking && tinj_grant === 1'b1) begin
-      int level;
+      int     level;
       longint gap;
       if (!request_before) begin
         error(NAME, $sformatf("cycle %0d: grant without a request", cycle));
       end
       if (stall !== 1'b0) begin
-        error(NAME, $sformatf("cycle %0d: grant while stall is high (reason %0d)", cycle,
-                              stall_reason));
+        error(NAME, $sformatf(
+              "cycle %0d: grant while stall is high (reason %0d)", cycle, stall_reason));
       end
 
       // Check the spacing of the lower of the levels around the grant
@@ -252,13 +252,14 @@ module tb_sequencer
       if (gap < 2) begin
         error(NAME, $sformatf("cycle %0d: grant in the cycle after a grant", cycle));
       end else if (gap < spacing[level]) begin
-        error(NAME, $sformatf("cycle %0d: grant %0d cycles after the previous one at level %0d",
-                              cycle, gap, level));
+        error(NAME, $sformatf(
+              "cycle %0d: grant %0d cycles after the previous one at level %0d", cycle, gap, level
+              ));
       end
       last_grant = cycle;
       grants++;
     end
-    level_before <= throttle_level;
+    level_before   <= throttle_level;
     request_before <= tinj_req;
 
     if (stall === 1'b1) stall_cycles++;
@@ -292,14 +293,14 @@ module tb_sequencer
       ff_req_valid <= 1'b1;
       ff_req_round <= lone_round;
       ff_req_basis <= 1'b0;
-      ff_req_raw <= 1'b1;
-      ff_req_tag <= lone_tag;
+      ff_req_raw   <= 1'b1;
+      ff_req_tag   <= lone_tag;
     end else if (running && issued < request_count && request_due(issued)) begin
       ff_req_valid <= 1'b1;
       ff_req_round <= request_round[issued];
       ff_req_basis <= request_basis[issued];
-      ff_req_raw <= request_raw[issued];
-      ff_req_tag <= request_tag[issued];
+      ff_req_raw   <= request_raw[issued];
+      ff_req_tag   <= request_tag[issued];
     end else begin
       ff_req_valid <= 1'b0;
     end
@@ -311,7 +312,7 @@ module tb_sequencer
   // Feed-forward responses in request order
   always @(posedge clk) begin
     if (lone_active) begin
-      rsp_pending = 1'b0;
+      rsp_pending     = 1'b0;
       rsp_valid_since = -1;
     end else if (checking && ff_rsp_valid === 1'b1) begin
       if (rsp_valid_since < 0) rsp_valid_since = cycle;
@@ -321,12 +322,16 @@ module tb_sequencer
         error(NAME, $sformatf("cycle %0d: response changed while waiting for ready", cycle));
       end
       rsp_pending = 1'b1;
-      rsp_held = {ff_rsp_tag, ff_rsp_outcome, ff_rsp_status};
+      rsp_held    = {ff_rsp_tag, ff_rsp_outcome, ff_rsp_status};
 
       if (ff_rsp_ready) begin
         if (responses >= expect_tag.size()) begin
-          error(NAME, $sformatf("cycle %0d: response tag %0d beyond the %0d expected", cycle,
-                                ff_rsp_tag, expect_tag.size()));
+          error(NAME, $sformatf(
+                "cycle %0d: response tag %0d beyond the %0d expected",
+                cycle,
+                ff_rsp_tag,
+                expect_tag.size()
+                ));
         end else if (lost_allowed && ff_rsp_tag === expect_tag[responses]
                      && ff_rsp_status === FF_LOST && ff_rsp_outcome === 1'b0) begin
           // A disable that races the commit may answer any request LOST
@@ -334,8 +339,15 @@ module tb_sequencer
                      || ff_rsp_outcome !== expect_outcome[responses]) begin
           error(NAME, $sformatf(
                 "cycle %0d: response %0d is tag %0d outcome %0d status %0d, expected tag %0d outcome %0d status %0d",
-                cycle, responses, ff_rsp_tag, ff_rsp_outcome, ff_rsp_status, expect_tag[responses],
-                expect_outcome[responses], expect_status[responses]));
+                cycle,
+                responses,
+                ff_rsp_tag,
+                ff_rsp_outcome,
+                ff_rsp_status,
+                expect_tag[responses],
+                expect_outcome[responses],
+                expect_status[responses]
+                ));
         end
         if (responses >= request_accept.size()) begin
           error(NAME, $sformatf("cycle %0d: response without an accepted request", cycle));
@@ -344,14 +356,14 @@ module tb_sequencer
         response_cycle.push_back(cycle);
         response_status.push_back(ff_rsp_status);
         responses++;
-        rsp_pending = 1'b0;
+        rsp_pending     = 1'b0;
         rsp_valid_since = -1;
       end
     end else begin
       if (checking && rsp_pending) begin
         error(NAME, $sformatf("cycle %0d: response valid dropped before ready", cycle));
       end
-      rsp_pending = 1'b0;
+      rsp_pending     = 1'b0;
       rsp_valid_since = -1;
     end
     ff_rsp_ready <= lone_active || (running && ($urandom_range(99) >= ready_stall_percent));

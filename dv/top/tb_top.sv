@@ -22,8 +22,8 @@ module tb_top;
   logic        pwrite;
   logic [11:0] paddr;
   logic [31:0] pwdata;
-  logic [3:0]  pstrb;
-  logic [2:0]  pprot;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
   logic [31:0] prdata;
   logic        pready;
   logic        pslverr;
@@ -31,8 +31,8 @@ module tb_top;
   logic        apb_write;
   logic [11:0] apb_addr;
   logic [31:0] apb_wdata;
-  logic [3:0]  apb_strb;
-  logic [1:0]  apb_start;
+  logic [ 3:0] apb_strb;
+  logic [ 1:0] apb_start;
   logic        apb_done;
   logic [31:0] apb_rdata;
   logic        apb_slverr;
@@ -46,29 +46,29 @@ module tb_top;
   logic        s_tlast;
   logic        tinj_req;
   logic        tinj_grant;
-  logic [2:0]  throttle_level;
+  logic [ 2:0] throttle_level;
   logic        stall;
-  logic [2:0]  stall_reason;
+  logic [ 2:0] stall_reason;
   logic        patch_lost;
   logic        ff_req_valid;
   logic        ff_req_ready;
   logic [31:0] ff_req_round;
   logic        ff_req_basis;
   logic        ff_req_raw;
-  logic [7:0]  ff_req_tag;
+  logic [ 7:0] ff_req_tag;
   logic        ff_rsp_valid;
   logic        ff_rsp_ready;
-  logic [7:0]  ff_rsp_tag;
+  logic [ 7:0] ff_rsp_tag;
   logic        ff_rsp_outcome;
-  logic [1:0]  ff_rsp_status;
+  logic [ 1:0] ff_rsp_status;
   logic        trace_x_valid;
-  logic [1:0]  trace_x_kind;
+  logic [ 1:0] trace_x_kind;
   logic [31:0] trace_x_round;
-  logic [6:0]  trace_x_index;
+  logic [ 6:0] trace_x_index;
   logic        trace_z_valid;
-  logic [1:0]  trace_z_kind;
+  logic [ 1:0] trace_z_kind;
   logic [31:0] trace_z_round;
-  logic [6:0]  trace_z_index;
+  logic [ 6:0] trace_z_index;
   logic        irq;
   logic        finished;
 
@@ -87,134 +87,134 @@ module tb_top;
   assign presetn = presetn_pulse && !apb_reset_req;
 
   amb_qec dut (
-    .i_clk           (clk),
-    .i_rst_n         (rst_n),
-    .i_pclk          (pclk),
-    .i_presetn       (presetn),
-    .i_psel          (psel),
-    .i_penable       (penable),
-    .i_pwrite        (pwrite),
-    .i_paddr         (paddr),
-    .i_pwdata        (pwdata),
-    .i_pstrb         (pstrb),
-    .i_pprot         (pprot),
-    .o_prdata        (prdata),
-    .o_pready        (pready),
-    .o_pslverr       (pslverr),
-    .i_s_tvalid      (s_tvalid),
-    .o_s_tready      (s_tready),
-    .i_s_tdata       (s_tdata),
-    .i_s_tlast       (s_tlast),
-    .i_tinj_req      (tinj_req),
-    .o_tinj_grant    (tinj_grant),
-    .o_throttle_level(throttle_level),
-    .o_stall         (stall),
-    .o_stall_reason  (stall_reason),
-    .o_patch_lost    (patch_lost),
-    .i_ff_req_valid  (ff_req_valid),
-    .o_ff_req_ready  (ff_req_ready),
-    .i_ff_req_round  (ff_req_round),
-    .i_ff_req_basis  (ff_req_basis),
-    .i_ff_req_raw    (ff_req_raw),
-    .i_ff_req_tag    (ff_req_tag),
-    .o_ff_rsp_valid  (ff_rsp_valid),
-    .i_ff_rsp_ready  (ff_rsp_ready),
-    .o_ff_rsp_tag    (ff_rsp_tag),
-    .o_ff_rsp_outcome(ff_rsp_outcome),
-    .o_ff_rsp_status (ff_rsp_status),
-    .o_trace_x_valid (trace_x_valid),
-    .o_trace_x_kind  (trace_x_kind),
-    .o_trace_x_round (trace_x_round),
-    .o_trace_x_index (trace_x_index),
-    .o_trace_z_valid (trace_z_valid),
-    .o_trace_z_kind  (trace_z_kind),
-    .o_trace_z_round (trace_z_round),
-    .o_trace_z_index (trace_z_index),
-    .o_irq           (irq)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_pclk          (pclk),
+      .i_presetn       (presetn),
+      .i_psel          (psel),
+      .i_penable       (penable),
+      .i_pwrite        (pwrite),
+      .i_paddr         (paddr),
+      .i_pwdata        (pwdata),
+      .i_pstrb         (pstrb),
+      .i_pprot         (pprot),
+      .o_prdata        (prdata),
+      .o_pready        (pready),
+      .o_pslverr       (pslverr),
+      .i_s_tvalid      (s_tvalid),
+      .o_s_tready      (s_tready),
+      .i_s_tdata       (s_tdata),
+      .i_s_tlast       (s_tlast),
+      .i_tinj_req      (tinj_req),
+      .o_tinj_grant    (tinj_grant),
+      .o_throttle_level(throttle_level),
+      .o_stall         (stall),
+      .o_stall_reason  (stall_reason),
+      .o_patch_lost    (patch_lost),
+      .i_ff_req_valid  (ff_req_valid),
+      .o_ff_req_ready  (ff_req_ready),
+      .i_ff_req_round  (ff_req_round),
+      .i_ff_req_basis  (ff_req_basis),
+      .i_ff_req_raw    (ff_req_raw),
+      .i_ff_req_tag    (ff_req_tag),
+      .o_ff_rsp_valid  (ff_rsp_valid),
+      .i_ff_rsp_ready  (ff_rsp_ready),
+      .o_ff_rsp_tag    (ff_rsp_tag),
+      .o_ff_rsp_outcome(ff_rsp_outcome),
+      .o_ff_rsp_status (ff_rsp_status),
+      .o_trace_x_valid (trace_x_valid),
+      .o_trace_x_kind  (trace_x_kind),
+      .o_trace_x_round (trace_x_round),
+      .o_trace_x_index (trace_x_index),
+      .o_trace_z_valid (trace_z_valid),
+      .o_trace_z_kind  (trace_z_kind),
+      .o_trace_z_round (trace_z_round),
+      .o_trace_z_index (trace_z_index),
+      .o_irq           (irq)
   );
 
   tb_apb_master #(
-    .PORTS (1),
-    .ADDR_W(12)
+      .PORTS (1),
+      .ADDR_W(12)
   ) apb (
-    .pclk       (pclk),
-    .presetn    (presetn),
-    .psel       (psel),
-    .penable    (penable),
-    .pwrite     (pwrite),
-    .paddr      (paddr),
-    .pwdata     (pwdata),
-    .pstrb      (pstrb),
-    .pprot      (pprot),
-    .prdata     (prdata),
-    .pready     (pready),
-    .pslverr    (pslverr),
-    .core_rst_n (rst_n),
-    .req        (apb_req),
-    .req_write  (apb_write),
-    .req_addr   (apb_addr),
-    .req_wdata  (apb_wdata),
-    .req_strb   (apb_strb),
-    .req_start  (apb_start),
-    .done       (apb_done),
-    .rsp_rdata  (apb_rdata),
-    .rsp_slverr (apb_slverr),
-    .rsp_aborted(apb_aborted),
-    .in_access  (apb_in_access)
+      .pclk       (pclk),
+      .presetn    (presetn),
+      .psel       (psel),
+      .penable    (penable),
+      .pwrite     (pwrite),
+      .paddr      (paddr),
+      .pwdata     (pwdata),
+      .pstrb      (pstrb),
+      .pprot      (pprot),
+      .prdata     (prdata),
+      .pready     (pready),
+      .pslverr    (pslverr),
+      .core_rst_n (rst_n),
+      .req        (apb_req),
+      .req_write  (apb_write),
+      .req_addr   (apb_addr),
+      .req_wdata  (apb_wdata),
+      .req_strb   (apb_strb),
+      .req_start  (apb_start),
+      .done       (apb_done),
+      .rsp_rdata  (apb_rdata),
+      .rsp_slverr (apb_slverr),
+      .rsp_aborted(apb_aborted),
+      .in_access  (apb_in_access)
   );
 
   tb_env #(
-    .PREFIX("")
+      .PREFIX("")
   ) env (
-    .clk           (clk),
-    .pclk          (pclk),
-    .presetn       (presetn),
-    .rst_n         (rst_n),
-    .apb_reset_req (apb_reset_req),
-    .s_tvalid      (s_tvalid),
-    .s_tready      (s_tready),
-    .s_tdata       (s_tdata),
-    .s_tlast       (s_tlast),
-    .tinj_req      (tinj_req),
-    .tinj_grant    (tinj_grant),
-    .throttle_level(throttle_level),
-    .stall         (stall),
-    .stall_reason  (stall_reason),
-    .patch_lost    (patch_lost),
-    .ff_req_valid  (ff_req_valid),
-    .ff_req_ready  (ff_req_ready),
-    .ff_req_round  (ff_req_round),
-    .ff_req_basis  (ff_req_basis),
-    .ff_req_raw    (ff_req_raw),
-    .ff_req_tag    (ff_req_tag),
-    .ff_rsp_valid  (ff_rsp_valid),
-    .ff_rsp_ready  (ff_rsp_ready),
-    .ff_rsp_tag    (ff_rsp_tag),
-    .ff_rsp_outcome(ff_rsp_outcome),
-    .ff_rsp_status (ff_rsp_status),
-    .trace_x_valid (trace_x_valid),
-    .trace_x_kind  (trace_x_kind),
-    .trace_x_round (trace_x_round),
-    .trace_x_index (trace_x_index),
-    .trace_z_valid (trace_z_valid),
-    .trace_z_kind  (trace_z_kind),
-    .trace_z_round (trace_z_round),
-    .trace_z_index (trace_z_index),
-    .irq           (irq),
-    .bus_pready    (pready),
-    .bus_pslverr   (pslverr),
-    .apb_req       (apb_req),
-    .apb_write     (apb_write),
-    .apb_addr      (apb_addr),
-    .apb_wdata     (apb_wdata),
-    .apb_strb      (apb_strb),
-    .apb_start     (apb_start),
-    .apb_done      (apb_done),
-    .apb_rdata     (apb_rdata),
-    .apb_slverr    (apb_slverr),
-    .apb_aborted   (apb_aborted),
-    .apb_in_access (apb_in_access),
-    .finished      (finished)
+      .clk           (clk),
+      .pclk          (pclk),
+      .presetn       (presetn),
+      .rst_n         (rst_n),
+      .apb_reset_req (apb_reset_req),
+      .s_tvalid      (s_tvalid),
+      .s_tready      (s_tready),
+      .s_tdata       (s_tdata),
+      .s_tlast       (s_tlast),
+      .tinj_req      (tinj_req),
+      .tinj_grant    (tinj_grant),
+      .throttle_level(throttle_level),
+      .stall         (stall),
+      .stall_reason  (stall_reason),
+      .patch_lost    (patch_lost),
+      .ff_req_valid  (ff_req_valid),
+      .ff_req_ready  (ff_req_ready),
+      .ff_req_round  (ff_req_round),
+      .ff_req_basis  (ff_req_basis),
+      .ff_req_raw    (ff_req_raw),
+      .ff_req_tag    (ff_req_tag),
+      .ff_rsp_valid  (ff_rsp_valid),
+      .ff_rsp_ready  (ff_rsp_ready),
+      .ff_rsp_tag    (ff_rsp_tag),
+      .ff_rsp_outcome(ff_rsp_outcome),
+      .ff_rsp_status (ff_rsp_status),
+      .trace_x_valid (trace_x_valid),
+      .trace_x_kind  (trace_x_kind),
+      .trace_x_round (trace_x_round),
+      .trace_x_index (trace_x_index),
+      .trace_z_valid (trace_z_valid),
+      .trace_z_kind  (trace_z_kind),
+      .trace_z_round (trace_z_round),
+      .trace_z_index (trace_z_index),
+      .irq           (irq),
+      .bus_pready    (pready),
+      .bus_pslverr   (pslverr),
+      .apb_req       (apb_req),
+      .apb_write     (apb_write),
+      .apb_addr      (apb_addr),
+      .apb_wdata     (apb_wdata),
+      .apb_strb      (apb_strb),
+      .apb_start     (apb_start),
+      .apb_done      (apb_done),
+      .apb_rdata     (apb_rdata),
+      .apb_slverr    (apb_slverr),
+      .apb_aborted   (apb_aborted),
+      .apb_in_access (apb_in_access),
+      .finished      (finished)
   );
 
   // Verdict
