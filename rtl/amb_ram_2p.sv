@@ -3,6 +3,8 @@
 module amb_ram_2p #(
     parameter  int unsigned WORDS  = 256,
     parameter  int unsigned WIDTH  = 32,
+    // Build from macros whatever the size
+    parameter  bit          MACRO  = 1'b0,
     localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
     input  logic              i_clk,
@@ -22,7 +24,7 @@ module amb_ram_2p #(
 
 `ifdef SYNTHESIS
   localparam int unsigned FLOP_BITS_MAX = 4096;
-  localparam bit MACRO_BUILD = (WORDS * WIDTH > FLOP_BITS_MAX);
+  localparam bit MACRO_BUILD = MACRO || (WORDS * WIDTH > FLOP_BITS_MAX);
 `else
   localparam bit MACRO_BUILD = 1'b0;
 `endif
@@ -351,13 +353,29 @@ module amb_ram_2p #(
     end
 `endif
   end else begin : g_array
-    logic [WIDTH-1:0] memory_r   [WORDS];
-    logic [WIDTH-1:0] a_rdata_r;
-    logic [WIDTH-1:0] b_rdata_r;
-    logic             same_word;
-    logic             a_collides;
-    logic             b_collides;
+    logic [ WIDTH-1:0] memory_r   [WORDS];
+    logic [ WIDTH-1:0] a_rdata_r;
+    logic [ WIDTH-1:0] b_rdata_r;
+    logic              a_in_range;
+    logic              b_in_range;
+    logic [ADDR_W-1:0] a_word;
+    logic [ADDR_W-1:0] b_word;
+    logic              same_word;
+    logic              a_collides;
+    logic              b_collides;
 
+    // Keep every index inside the array. An address past the end writes nothing and reads
+    // zero, and the assertions below flag it in simulation.
+    if (WORDS < (1 << ADDR_W)) begin : g_partial
+      assign a_in_range = (i_a_addr <= ADDR_W'(WORDS - 1));
+      assign b_in_range = (i_b_addr <= ADDR_W'(WORDS - 1));
+    end else begin : g_full
+      assign a_in_range = 1'b1;
+      assign b_in_range = 1'b1;
+    end
+
+    assign a_word    = a_in_range ? i_a_addr : '0;
+    assign b_word    = b_in_range ? i_b_addr : '0;
     assign same_word = (i_a_addr == i_b_addr);
 
 `ifdef SYNTHESIS
@@ -370,17 +388,17 @@ module amb_ram_2p #(
 
     // Write in a plain always block, because the power-up fill also writes the array
     always @(posedge i_clk) begin
-      if (a_write && !(b_write && same_word)) begin
-        memory_r[i_a_addr] <= (memory_r[i_a_addr] & ~i_a_wmask) | (i_a_wdata & i_a_wmask);
+      if (a_write && a_in_range && !(b_write && same_word)) begin
+        memory_r[a_word] <= (memory_r[a_word] & ~i_a_wmask) | (i_a_wdata & i_a_wmask);
       end
-      if (b_write) begin
-        memory_r[i_b_addr] <= (memory_r[i_b_addr] & ~i_b_wmask) | (i_b_wdata & i_b_wmask);
+      if (b_write && b_in_range) begin
+        memory_r[b_word] <= (memory_r[b_word] & ~i_b_wmask) | (i_b_wdata & i_b_wmask);
       end
 `ifndef SYNTHESIS
       // Only an illegal double write reaches this line, and the assertion below flags it
       /* verilator coverage_off */
-      if (a_write && b_write && same_word) begin
-        memory_r[i_a_addr] <= (memory_r[i_a_addr] & ~(i_a_wmask | i_b_wmask)) | ('x & (i_a_wmask | i_b_wmask));
+      if (a_write && b_write && same_word && a_in_range) begin
+        memory_r[a_word] <= (memory_r[a_word] & ~(i_a_wmask | i_b_wmask)) | ('x & (i_a_wmask | i_b_wmask));
       end
       /* verilator coverage_on */
 `endif
@@ -389,10 +407,10 @@ module amb_ram_2p #(
     // Read, with unknown data where the other port writes the same word
     always_ff @(posedge i_clk) begin
       if (a_read) begin
-        a_rdata_r <= a_collides ? 'x : memory_r[i_a_addr];
+        a_rdata_r <= a_collides ? 'x : a_in_range ? memory_r[a_word] : '0;
       end
       if (b_read) begin
-        b_rdata_r <= b_collides ? 'x : memory_r[i_b_addr];
+        b_rdata_r <= b_collides ? 'x : b_in_range ? memory_r[b_word] : '0;
       end
     end
 

@@ -13,3 +13,6 @@ lint_off -rule PINCONNECTEMPTY
 
 // APB protection is accepted and ignored, as the interface specification allows
 lint_off -rule UNUSEDSIGNAL -file "*rtl/amb_qec.sv" -match "*i_pprot*"
+
+// The macro choice of a RAM applies to synthesis alone, because simulation runs the array model
+lint_off -rule UNUSEDPARAM -file "*rtl/amb_ram_2p.sv" -match "*'MACRO'*"
