@@ -2,14 +2,19 @@
 
 module amb_peel
   import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
-  import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_UP, amb_pkg::SLOT_DOWN;
+  import amb_pkg::SLOT_UP;
   import amb_pkg::EPOCH_W, amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT;
   import amb_pkg::BOUNDARY_NODE, amb_pkg::stab_type_e, amb_pkg::TYPE_X;
   import amb_pkg::window_shape_t, amb_pkg::correction_t;
+  import amb_peel_pkg::PEEL_BANKS, amb_peel_pkg::PEEL_BANK_W, amb_peel_pkg::PEEL_PORTS;
+  import amb_peel_pkg::DEGREE_W, amb_peel_pkg::FOREST_W, amb_peel_pkg::forest_t;
+  import amb_peel_pkg::forest_write_t, amb_peel_pkg::node_map_t;
+  import amb_peel_pkg::opposite, amb_peel_pkg::default_forest, amb_peel_pkg::current_forest;
+  import amb_peel_pkg::newest, amb_peel_pkg::node_bit;
 #(
     parameter  stab_type_e  TYPE        = TYPE_X,
     parameter  int unsigned LANES       = amb_pkg::LANES,
-    localparam int unsigned BANKS       = 4,
+    localparam int unsigned BANKS       = PEEL_BANKS,
     localparam int unsigned BANK_WORDS  = NODE_COUNT / BANKS,
     localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS)
 ) (
@@ -46,47 +51,11 @@ module amb_peel
     output logic                                           o_build_idle
 );
 
-  localparam int unsigned PORTS = 2;
-  localparam int unsigned DEGREE_W = 3;
-  localparam int unsigned TREE_FIFO_DEPTH = 4;
+  localparam int unsigned PORTS = PEEL_PORTS;
   localparam int unsigned CORR_FIFO_DEPTH = 4;
-  localparam int unsigned BANK_W = 2;
-  localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int unsigned BANK_W = PEEL_BANK_W;
   localparam int unsigned READ_PORT = 1;
   localparam int unsigned WRITE_PORT = 0;
-
-  // Count one more use of a bank port
-  function automatic logic [BANKS-1:0][1:0] count_use(logic [BANKS-1:0][1:0] used,
-                                                      logic [BANK_W-1:0] bank);
-    logic [BANKS-1:0][1:0] result;
-    result = used;
-    for (int b = 0; b < BANKS; b++) begin
-      if (BANK_W'(b) == bank) begin
-        result[b] = used[b] + 1'b1;
-      end
-    end
-    return result;
-  endfunction
-
-  typedef struct packed {
-    logic [EPOCH_W-1:0]  epoch;
-    logic [DEGREE_W-1:0] degree;
-    logic [SLOT_W-1:0]   slots;
-    logic                defect;
-  } forest_t;
-  localparam int unsigned FOREST_W = $bits(forest_t);
-
-  typedef struct packed {
-    logic [NODE_W-1:0] node;
-    logic [SLOT_W-1:0] slot;
-    logic [NODE_W-1:0] other;
-  } edge_t;
-
-  typedef struct packed {
-    logic              valid;
-    logic [NODE_W-1:0] node;
-    forest_t           data;
-  } update_t;
 
   typedef enum logic [2:0] {
     PEEL_IDLE   = 3'd0,
@@ -96,147 +65,98 @@ module amb_peel
     PEEL_FLUSH  = 3'd4
   } peel_phase_e;
 
-  function automatic logic [SLOT_W-1:0] opposite(logic [SLOT_W-1:0] slot);
-    if (slot < SLOT_W'(SPACE_SLOTS)) begin
-      return SLOT_W'(SPACE_SLOTS - 1) - slot;
-    end
-    return (slot == SLOT_DOWN) ? SLOT_UP : SLOT_DOWN;
-  endfunction
-
-  function automatic forest_t default_forest(logic [EPOCH_W-1:0] epoch, logic defect);
-    forest_t entry;
-    entry.epoch  = epoch;
-    entry.degree = '0;
-    entry.slots  = '0;
-    entry.defect = defect;
-    return entry;
-  endfunction
-
-  // Newest value of a node: this cycle's and last cycle's writes over the read data
-  function automatic forest_t newest(logic [NODE_W-1:0] node, forest_t read, update_t [3:0] writes);
-    forest_t result;
-    result = read;
-    for (int k = 3; k >= 0; k--) begin
-      if (writes[k].valid && writes[k].node == node) begin
-        result = writes[k].data;
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [NODE_W-1:0] node_of(logic [LAYER_W-1:0] layer, logic [ANC_W-1:0] a);
-    return {layer, a};
-  endfunction
-
   // Forest RAM ports
-  logic        [      BANKS-1:0][    PORTS-1:0]                  ram_en;
-  logic        [      BANKS-1:0][    PORTS-1:0]                  ram_we;
-  logic        [      BANKS-1:0][    PORTS-1:0][BANK_ADDR_W-1:0] ram_addr;
-  logic        [      BANKS-1:0][    PORTS-1:0][   FOREST_W-1:0] ram_wdata;
-  logic        [      BANKS-1:0][    PORTS-1:0][   FOREST_W-1:0] ram_rdata;
-  forest_t     [      BANKS-1:0][    PORTS-1:0]                  ram_entry;
+  logic          [      BANKS-1:0][ PORTS-1:0]                  ram_en;
+  logic          [      BANKS-1:0][ PORTS-1:0]                  ram_we;
+  logic          [      BANKS-1:0][ PORTS-1:0][BANK_ADDR_W-1:0] ram_addr;
+  forest_t       [      BANKS-1:0][ PORTS-1:0]                  ram_wdata;
+  forest_t       [      BANKS-1:0][ PORTS-1:0]                  ram_rdata;
+  logic                                                         maintain;
 
-  peel_phase_e                                                   phase_r;
-  logic        [    LAYER_W-1:0]                                 first_layer;
-  logic        [    LAYER_W-1:0]                                 top_layer;
-  logic                                                          top_open_r;
-  logic        [ MAX_LAYERS-1:0][ANC_SLOTS-1:0]                  leaf_map_r;
-  logic        [ MAX_LAYERS-1:0][ANC_SLOTS-1:0]                  peeled_r;
+  peel_phase_e                                                  phase_r;
+  logic          [    LAYER_W-1:0]                              first_layer;
+  logic          [    LAYER_W-1:0]                              top_layer;
+  logic                                                         top_open_r;
+  node_map_t                                                    leaf_map;
+  node_map_t                                                    peeled_r;
 
-  // Tree edge FIFO and build pipeline
-  logic                                                          tree_fifo_valid;
-  logic                                                          tree_fifo_take;
-  logic        [      LANES-1:0]                                 tree_fifo_lane;
-  edge_t       [      LANES-1:0]                                 tree_fifo_edge;
-  edge_t       [      LANES-1:0]                                 tree_in;
-  logic        [      LANES-1:0]                                 tree_done_r;
-  logic        [      LANES-1:0]                                 tree_left;
-  logic        [     LANE_W-1:0]                                 tree_pick;
-  logic                                                          tree_pick_valid;
-  edge_t                                                         tree_picked;
-  logic        [            1:0]                                 build_grant_port;
-  logic                                                          build_read;
-  logic                                                          build_wait_r;
-  logic                                                          build_modify_r;
-  edge_t                                                         build_edge_wait_r;
-  edge_t                                                         build_edge_modify_r;
-  logic        [            1:0][   BANK_W-1:0]                  build_bank_r;
-  logic        [            1:0]                                 build_port_r;
-  forest_t     [            1:0]                                 build_data_r;
-  update_t     [            1:0]                                 build_write;
-  update_t     [            1:0]                                 build_last_r;
-  update_t     [            1:0]                                 build_older_r;
+  // Build
+  logic          [      BANKS-1:0][ PORTS-1:0]                  build_en;
+  logic          [      BANKS-1:0][ PORTS-1:0]                  build_we;
+  logic          [      BANKS-1:0][ PORTS-1:0][BANK_ADDR_W-1:0] build_addr;
+  forest_t       [      BANKS-1:0][ PORTS-1:0]                  build_wdata;
+  logic                                                         build_idle;
 
   // Scan
-  logic                                                          scan_start;
-  logic        [      BANKS-1:0]                                 scan_busy;
-  logic        [      BANKS-1:0][    PORTS-1:0]                  scan_read_en;
-  logic        [      BANKS-1:0][    PORTS-1:0][BANK_ADDR_W-1:0] scan_read_word;
-  logic        [      BANKS-1:0][    PORTS-1:0]                  scan_read_leaf;
-  logic        [      BANKS-1:0][    PORTS-1:0][     SLOT_W-1:0] scan_read_slot;
-  logic        [      BANKS-1:0][    PORTS-1:0]                  scan_read_defect;
-  logic        [      BANKS-1:0][    PORTS-1:0]                  scan_push_valid;
-  logic        [      BANKS-1:0][    PORTS-1:0][     NODE_W-1:0] scan_push_node;
-  logic        [      BANKS-1:0][    PORTS-1:0][     SLOT_W-1:0] scan_push_slot;
-  logic        [      BANKS-1:0][    PORTS-1:0]                  scan_push_defect;
+  logic                                                         scan_start;
+  logic          [      BANKS-1:0]                              scan_busy;
+  logic          [      BANKS-1:0][ PORTS-1:0]                  scan_read_en;
+  logic          [      BANKS-1:0][ PORTS-1:0][BANK_ADDR_W-1:0] scan_read_word;
+  logic          [      BANKS-1:0][ PORTS-1:0]                  scan_push_valid;
+  logic          [      BANKS-1:0][ PORTS-1:0][     NODE_W-1:0] scan_push_node;
+  logic          [      BANKS-1:0][ PORTS-1:0][     SLOT_W-1:0] scan_push_slot;
+  logic          [      BANKS-1:0][ PORTS-1:0]                  scan_push_defect;
 
   // Leaf lanes, one per bank of the leaf
-  logic        [      BANKS-1:0][          1:0]                  push_valid;
-  logic        [      BANKS-1:0][          1:0][     NODE_W-1:0] push_node;
-  logic        [      BANKS-1:0][          1:0][     SLOT_W-1:0] push_slot;
-  logic        [      BANKS-1:0][          1:0]                  push_defect;
-  logic                                                          pop_enable;
-  logic        [      BANKS-1:0]                                 req_valid;
-  logic        [      BANKS-1:0]                                 req_take;
-  logic        [      BANKS-1:0][   NODE_W-1:0]                  req_node;
-  logic        [      BANKS-1:0][   SLOT_W-1:0]                  req_slot;
-  logic        [      BANKS-1:0]                                 req_defect;
-  logic        [      BANKS-1:0][   NODE_W-1:0]                  req_other;
-  correction_t [      BANKS-1:0]                                 req_corr;
-  logic        [      BANKS-1:0]                                 req_anchor;
-  logic        [      BANKS-1:0]                                 lane_empty;
+  logic          [      BANKS-1:0][       1:0]                  push_valid;
+  logic          [      BANKS-1:0][       1:0][     NODE_W-1:0] push_node;
+  logic          [      BANKS-1:0][       1:0][     SLOT_W-1:0] push_slot;
+  logic          [      BANKS-1:0][       1:0]                  push_defect;
+  logic                                                         pop_enable;
+  logic          [      BANKS-1:0]                              req_valid;
+  logic          [      BANKS-1:0]                              req_take;
+  logic          [      BANKS-1:0][NODE_W-1:0]                  req_node;
+  logic          [      BANKS-1:0][SLOT_W-1:0]                  req_slot;
+  logic          [      BANKS-1:0]                              req_defect;
+  logic          [      BANKS-1:0][NODE_W-1:0]                  req_other;
+  correction_t   [      BANKS-1:0]                              req_corr;
+  logic          [      BANKS-1:0]                              req_anchor;
+  logic          [      BANKS-1:0]                              lane_empty;
 
   // Peel arbitration
-  logic        [      BANKS-1:0]                                 req_live;
-  logic        [      BANKS-1:0]                                 req_blocked;
-  logic        [      BANKS-1:0]                                 req_boundary;
-  logic        [      BANKS-1:0]                                 read_found;
-  logic        [      BANKS-1:0][   BANK_W-1:0]                  read_lane;
-  logic        [      BANKS-1:0]                                 read_grant;
+  logic          [      BANKS-1:0]                              req_live;
+  logic          [      BANKS-1:0]                              req_blocked;
+  logic          [      BANKS-1:0]                              req_boundary;
+  logic          [      BANKS-1:0]                              read_found;
+  logic          [      BANKS-1:0][BANK_W-1:0]                  read_lane;
+  logic          [      BANKS-1:0]                              read_grant;
 
   // Peel pipeline, one per bank of the far end
-  logic        [      BANKS-1:0]                                 wait_valid_r;
-  logic        [      BANKS-1:0][   NODE_W-1:0]                  wait_other_r;
-  logic        [      BANKS-1:0][   SLOT_W-1:0]                  wait_slot_r;
-  logic        [      BANKS-1:0]                                 wait_defect_r;
-  logic        [      BANKS-1:0]                                 modify_valid_r;
-  logic        [      BANKS-1:0][   NODE_W-1:0]                  modify_other_r;
-  logic        [      BANKS-1:0][   SLOT_W-1:0]                  modify_slot_r;
-  logic        [      BANKS-1:0]                                 modify_defect_r;
-  forest_t     [      BANKS-1:0]                                 modify_data_r;
-  forest_t     [      BANKS-1:0]                                 peel_new;
-  update_t     [      BANKS-1:0]                                 peel_write;
-  update_t     [      BANKS-1:0]                                 peel_last_r;
-  update_t     [      BANKS-1:0]                                 peel_older_r;
+  logic          [      BANKS-1:0]                              wait_valid_r;
+  logic          [      BANKS-1:0][NODE_W-1:0]                  wait_other_r;
+  logic          [      BANKS-1:0][SLOT_W-1:0]                  wait_slot_r;
+  logic          [      BANKS-1:0]                              wait_defect_r;
+  logic          [      BANKS-1:0]                              modify_valid_r;
+  logic          [      BANKS-1:0][NODE_W-1:0]                  modify_other_r;
+  logic          [      BANKS-1:0][SLOT_W-1:0]                  modify_slot_r;
+  logic          [      BANKS-1:0]                              modify_defect_r;
+  forest_t       [      BANKS-1:0]                              modify_data_r;
+  forest_t       [      BANKS-1:0]                              peel_new;
+  forest_write_t [      BANKS-1:0]                              peel_write;
+  forest_write_t [      BANKS-1:0]                              peel_last_r;
+  forest_write_t [      BANKS-1:0]                              peel_older_r;
 
   // Scrub pipeline
-  logic                                                          scrub_read_r;
-  logic                                                          scrub_check_r;
-  logic        [BANK_ADDR_W-1:0]                                 scrub_word_read_r;
-  logic        [BANK_ADDR_W-1:0]                                 scrub_word_check_r;
-  logic        [    EPOCH_W-1:0]                                 scrub_epoch_read_r;
-  logic        [    EPOCH_W-1:0]                                 scrub_epoch_check_r;
-  forest_t     [      BANKS-1:0]                                 scrub_entry_r;
+  logic                                                         scrub_read_r;
+  logic                                                         scrub_check_r;
+  logic          [BANK_ADDR_W-1:0]                              scrub_word_read_r;
+  logic          [BANK_ADDR_W-1:0]                              scrub_word_check_r;
+  logic          [    EPOCH_W-1:0]                              scrub_epoch_read_r;
+  logic          [    EPOCH_W-1:0]                              scrub_epoch_check_r;
+  forest_t       [      BANKS-1:0]                              scrub_entry_r;
 
   // Corrections
-  logic        [      BANKS-1:0]                                 corr_push;
-  logic        [      BANKS-1:0]                                 corr_ready;
-  logic                                                          corr_busy;
+  logic          [      BANKS-1:0]                              corr_push;
+  logic          [      BANKS-1:0]                              corr_ready;
+  logic                                                         corr_busy;
 
+  // Build each bank from a macro although it is below the flop limit, because a flop array
+  // with two write ports costs far more area than one 512-word macro
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     amb_ram_2p #(
         .WORDS(BANK_WORDS),
-        .WIDTH(FOREST_W)
+        .WIDTH(FOREST_W),
+        .MACRO(1'b1)
     ) u_ram (
         .i_clk    (i_clk),
         .i_a_en   (ram_en[bank][0]),
@@ -287,12 +207,11 @@ module amb_peel
         .i_flush      (i_flush),
         .i_start      (scan_start),
         .i_enable     (phase_r == PEEL_SCAN),
-        .i_leaves     (leaf_map_r),
+        .i_epoch      (i_epoch),
+        .i_leaves     (leaf_map),
         .o_read_en    (scan_read_en[bank]),
         .o_read_word  (scan_read_word[bank]),
-        .i_read_leaf  (scan_read_leaf[bank]),
-        .i_read_slot  (scan_read_slot[bank]),
-        .i_read_defect(scan_read_defect[bank]),
+        .i_read_data  (ram_rdata[bank]),
         .o_push_valid (scan_push_valid[bank]),
         .o_push_node  (scan_push_node[bank]),
         .o_push_slot  (scan_push_slot[bank]),
@@ -301,19 +220,27 @@ module amb_peel
     );
   end
 
-  amb_fifo #(
-      .WIDTH(LANES * (1 + $bits(edge_t))),
-      .DEPTH(TREE_FIFO_DEPTH)
-  ) u_tree_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n && !i_flush),
-      .i_valid(i_tree_valid),
-      .o_ready(o_tree_ready),
-      .i_data ({i_tree_lane, tree_in}),
-      .o_valid(tree_fifo_valid),
-      .i_ready(tree_fifo_take),
-      .o_data ({tree_fifo_lane, tree_fifo_edge}),
-      .o_count()
+  amb_peel_build #(
+      .LANES(LANES)
+  ) u_build (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_epoch     (i_epoch),
+      .i_enable    (phase_r == PEEL_BUILD && !maintain),
+      .i_tree_valid(i_tree_valid),
+      .o_tree_ready(o_tree_ready),
+      .i_tree_lane (i_tree_lane),
+      .i_tree_node (i_tree_node),
+      .i_tree_slot (i_tree_slot),
+      .i_tree_other(i_tree_other),
+      .o_ram_en    (build_en),
+      .o_ram_we    (build_we),
+      .o_ram_addr  (build_addr),
+      .o_ram_wdata (build_wdata),
+      .i_ram_rdata (ram_rdata),
+      .o_leaves    (leaf_map),
+      .o_idle      (build_idle)
   );
 
   amb_peel_corr #(
@@ -331,45 +258,6 @@ module amb_peel
       .o_corr (o_corr),
       .o_busy (corr_busy)
   );
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      tree_in[lane] = '{
-          node: i_tree_node[lane],
-          slot: i_tree_slot[lane],
-          other: i_tree_other[lane]
-      };
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      for (int p = 0; p < PORTS; p++) begin
-        ram_entry[b][p] = ram_rdata[b][p];
-        if (ram_entry[b][p].epoch != i_epoch) begin
-          ram_entry[b][p] = default_forest(i_epoch, 1'b0);
-        end
-        scan_read_leaf[b][p]   = (ram_entry[b][p].degree == DEGREE_W'(1));
-        scan_read_slot[b][p]   = ram_entry[b][p].slots;
-        scan_read_defect[b][p] = ram_entry[b][p].defect;
-      end
-    end
-  end
-
-  // Build: one tree edge a cycle, lanes of a FIFO entry in order
-  always_comb begin
-    tree_left       = tree_fifo_valid ? (tree_fifo_lane & ~tree_done_r) : '0;
-    tree_pick       = '0;
-    tree_pick_valid = 1'b0;
-    tree_picked     = tree_fifo_edge[0];
-    for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (tree_left[lane]) begin
-        tree_pick       = LANE_W'(lane);
-        tree_pick_valid = 1'b1;
-        tree_picked     = tree_fifo_edge[lane];
-      end
-    end
-  end
 
   // Pick the read of each bank from the requests alone, so that the address does not wait for
   // the leaf checks. A candidate that then loses its checks leaves the port idle for a cycle.
@@ -395,13 +283,9 @@ module amb_peel
   // Check each leaf request
   always_comb begin
     for (int lane = 0; lane < BANKS; lane++) begin
-      logic [LAYER_W-1:0] layer;
-      logic [  ANC_W-1:0] a;
-      logic               granted;
-      layer = req_node[lane][NODE_W-1:ANC_W];
-      a = req_node[lane][ANC_W-1:0];
+      logic granted;
       // The root of an odd capped cluster stays, as B does, so the cut side is the one without it
-      req_live[lane] = !peeled_r[layer][a] && !req_anchor[lane];
+      req_live[lane] = !node_bit(peeled_r, req_node[lane]) && !req_anchor[lane];
 
       // A leaf whose own entry is still being updated by an earlier peel waits for that write
       req_blocked[lane]  = (wait_valid_r[lane] && wait_other_r[lane] == req_node[lane])
@@ -428,16 +312,16 @@ module amb_peel
   // Modify stage of a peel: the far end loses the edge and takes the defect
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      update_t [3:0] recent;
-      recent             = '0;
-      recent[1]          = peel_older_r[b];
-      recent[0]          = peel_last_r[b];
-      peel_new[b]        = newest(modify_other_r[b], modify_data_r[b], recent);
-      peel_new[b].epoch  = i_epoch;
+      forest_write_t [3:0] recent;
+      recent = '0;
+      recent[1] = peel_older_r[b];
+      recent[0] = peel_last_r[b];
+      peel_new[b] = newest(modify_other_r[b], current_forest(modify_data_r[b], i_epoch), recent);
+      peel_new[b].epoch = i_epoch;
       peel_new[b].degree = peel_new[b].degree - 1'b1;
-      peel_new[b].slots  = peel_new[b].slots ^ opposite(modify_slot_r[b]);
+      peel_new[b].slots = peel_new[b].slots ^ opposite(modify_slot_r[b]);
       peel_new[b].defect = peel_new[b].defect ^ modify_defect_r[b];
-      peel_write[b]      = '{valid: modify_valid_r[b], node: modify_other_r[b], data: peel_new[b]};
+      peel_write[b] = '{valid: modify_valid_r[b], node: modify_other_r[b], data: peel_new[b]};
     end
   end
 
@@ -459,25 +343,14 @@ module amb_peel
 
   assign pop_enable = (phase_r == PEEL_LEAVES);
 
+  assign maintain   = i_clear_valid || i_scrub_valid || scrub_check_r || (|i_set_valid);
+
   // Forest port use: maintenance, build, scan, then peel on fixed ports
   always_comb begin
-    logic    [ BANKS-1:0][1:0] used;
-    logic    [BANK_W-1:0]      bank;
-    logic    [BANK_W-1:0]      other_bank;
-    forest_t                   node_data;
-    forest_t                   other_data;
-    bank             = '0;
-    other_bank       = '0;
-    node_data        = '0;
-    other_data       = '0;
-    ram_en           = '0;
-    ram_we           = '0;
-    ram_addr         = '0;
-    ram_wdata        = '0;
-    build_write      = '0;
-    build_read       = 1'b0;
-    build_grant_port = '0;
-    used             = '0;
+    ram_en    = '0;
+    ram_we    = '0;
+    ram_addr  = '0;
+    ram_wdata = '0;
 
     if (i_clear_valid) begin
       for (int b = 0; b < BANKS; b++) begin
@@ -488,7 +361,7 @@ module amb_peel
         ram_wdata[b][0] = default_forest(i_epoch, 1'b0);
         ram_wdata[b][1] = default_forest(i_epoch, 1'b0);
       end
-    end else if (i_scrub_valid || scrub_check_r || (|i_set_valid)) begin
+    end else if (maintain) begin
       for (int b = 0; b < BANKS; b++) begin
         if (i_set_valid[b]) begin
           ram_en[b][0]    = 1'b1;
@@ -520,60 +393,10 @@ module amb_peel
         end
       end
     end else begin
-      // Modify stage of a tree edge: both ends gain the edge
-      if (build_modify_r) begin
-        node_data =
-            newest(build_edge_modify_r.node, build_data_r[0], {build_older_r, build_last_r});
-        node_data.epoch = i_epoch;
-        node_data.degree = node_data.degree + 1'b1;
-        node_data.slots = node_data.slots ^ build_edge_modify_r.slot;
-        build_write[0] = '{valid: 1'b1, node: build_edge_modify_r.node, data: node_data};
-        if (build_edge_modify_r.other != BOUNDARY_NODE) begin
-          other_data =
-              newest(build_edge_modify_r.other, build_data_r[1], {build_older_r, build_last_r});
-          other_data.epoch = i_epoch;
-          other_data.degree = other_data.degree + 1'b1;
-          other_data.slots = other_data.slots ^ opposite(build_edge_modify_r.slot);
-          build_write[1] = '{valid: 1'b1, node: build_edge_modify_r.other, data: other_data};
-        end
-      end
-
-      for (int k = 0; k < 2; k++) begin
-        bank = build_write[k].node[BANK_W-1:0];
-        if (build_write[k].valid) begin
-          ram_en[bank][used[bank][0]]    = 1'b1;
-          ram_we[bank][used[bank][0]]    = 1'b1;
-          ram_addr[bank][used[bank][0]]  = BANK_ADDR_W'(build_write[k].node >> BANK_W);
-          ram_wdata[bank][used[bank][0]] = build_write[k].data;
-          used                           = count_use(used, bank);
-        end
-      end
-
-      // Read both ends of the next tree edge when two ports are free
-      if (phase_r == PEEL_BUILD && tree_pick_valid) begin
-        bank       = tree_picked.node[BANK_W-1:0];
-        other_bank = tree_picked.other[BANK_W-1:0];
-        if (tree_picked.other == BOUNDARY_NODE) begin
-          if (used[bank] < 2'(PORTS)) begin
-            build_read = 1'b1;
-          end
-        end else if ((bank == other_bank) ? (used[bank] == '0)
-                     : (used[bank] < 2'(PORTS) && used[other_bank] < 2'(PORTS))) begin
-          build_read = 1'b1;
-        end
-        if (build_read) begin
-          ram_en[bank][used[bank][0]]   = 1'b1;
-          ram_addr[bank][used[bank][0]] = BANK_ADDR_W'(tree_picked.node >> BANK_W);
-          build_grant_port[0]           = used[bank][0];
-          used                          = count_use(used, bank);
-          if (tree_picked.other != BOUNDARY_NODE) begin
-            ram_en[other_bank][used[other_bank][0]]   = 1'b1;
-            ram_addr[other_bank][used[other_bank][0]] = BANK_ADDR_W'(tree_picked.other >> BANK_W);
-            build_grant_port[1]                       = used[other_bank][0];
-            used                                      = count_use(used, other_bank);
-          end
-        end
-      end
+      ram_en    = build_en;
+      ram_we    = build_we;
+      ram_addr  = build_addr;
+      ram_wdata = build_wdata;
 
       // Scan reads on both ports of each bank
       for (int b = 0; b < BANKS; b++) begin
@@ -587,62 +410,11 @@ module amb_peel
     end
   end
 
-  // Port of each build read, for the data capture
-  always_ff @(posedge i_clk) begin
-    if (build_read) begin
-      build_bank_r[0] <= tree_picked.node[BANK_W-1:0];
-      build_bank_r[1] <= tree_picked.other[BANK_W-1:0];
-      build_port_r    <= build_grant_port;
-    end
-  end
-
-  // Build pipeline registers
+  // Track the peeled nodes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      build_wait_r   <= 1'b0;
-      build_modify_r <= 1'b0;
-      tree_done_r    <= '0;
-      build_last_r   <= '0;
-      build_older_r  <= '0;
+      peeled_r <= '0;
     end else begin
-      build_wait_r   <= build_read;
-      build_modify_r <= build_wait_r;
-      build_last_r   <= build_write;
-      build_older_r  <= build_last_r;
-      if (tree_fifo_take) begin
-        tree_done_r <= '0;
-      end else if (build_read) begin
-        tree_done_r[tree_pick] <= 1'b1;
-      end
-    end
-  end
-
-  assign tree_fifo_take = tree_fifo_valid
-      && ((tree_left == '0) || (build_read && ((tree_left & ~(LANES'(1) << tree_pick)) == '0)));
-
-  always_ff @(posedge i_clk) begin
-    if (build_read) begin
-      build_edge_wait_r <= tree_picked;
-    end
-    build_edge_modify_r <= build_edge_wait_r;
-    if (build_wait_r) begin
-      build_data_r[0] <= ram_entry[build_bank_r[0]][build_port_r[0]];
-      build_data_r[1] <= ram_entry[build_bank_r[1]][build_port_r[1]];
-    end
-  end
-
-  // Track the leaves of the forest and the peeled nodes
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      leaf_map_r <= '0;
-      peeled_r   <= '0;
-    end else begin
-      for (int k = 0; k < 2; k++) begin
-        if (build_write[k].valid) begin
-          leaf_map_r[build_write[k].node[NODE_W-1:ANC_W]][build_write[k].node[ANC_W-1:0]] <=
-              (build_write[k].data.degree == DEGREE_W'(1));
-        end
-      end
       for (int lane = 0; lane < BANKS; lane++) begin
         if (req_take[lane] && req_live[lane]) begin
           peeled_r[req_node[lane][NODE_W-1:ANC_W]][req_node[lane][ANC_W-1:0]] <= 1'b1;
@@ -682,7 +454,7 @@ module amb_peel
       modify_slot_r[b]   <= wait_slot_r[b];
       modify_defect_r[b] <= wait_defect_r[b];
       if (wait_valid_r[b]) begin
-        modify_data_r[b] <= ram_entry[b][READ_PORT];
+        modify_data_r[b] <= ram_rdata[b][READ_PORT];
       end
     end
   end
@@ -762,7 +534,7 @@ module amb_peel
     end
   end
 
-  assign o_build_idle = !tree_fifo_valid && !build_wait_r && !build_modify_r;
+  assign o_build_idle = build_idle;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -771,16 +543,11 @@ module amb_peel
       i_start |-> phase_r == PEEL_BUILD && o_build_idle)
   else $error("peeling started with tree edges still arriving");
 
-  a_degree_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) build_write[0].valid |-> !$isunknown(
-      build_write[0].data
-  ))
-  else $error("forest write of unknown data");
-
-  a_leaf_degree :
+  // Maintenance takes every port, so it must never meet a build or a peel
+  a_maintain_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      build_write[0].valid |-> build_write[0].data.degree != '0)
-  else $error("forest degree wrapped");
+      maintain |-> build_idle && (phase_r == PEEL_IDLE || phase_r == PEEL_FLUSH))
+  else $error("forest maintenance during a build or peel");
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_checks
     a_peel_known :

@@ -255,7 +255,7 @@ module amb_peel_lane
       req_leaf_r   <= skid_head;
       req_other_r  <= head_other;
       req_corr_r   <= head_corr;
-      req_anchor_r <= i_anchor[skid_head.node[NODE_W-1:ANC_W]][skid_head.node[ANC_W-1:0]];
+      req_anchor_r <= amb_peel_pkg::node_bit(i_anchor, skid_head.node);
     end
   end
 

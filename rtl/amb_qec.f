@@ -17,9 +17,11 @@ amb_grow.sv
 amb_root_query.sv
 amb_root_resolve.sv
 amb_root.sv
+amb_peel_pkg.sv
 amb_peel_lane.sv
 amb_peel_corr.sv
 amb_peel_scan.sv
+amb_peel_build.sv
 amb_peel.sv
 amb_decoder.sv
 amb_frame.sv
