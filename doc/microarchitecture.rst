@@ -109,11 +109,14 @@ amb_ram_1p and amb_ram_2p
 Synchronous RAMs with one or two read/write ports, bit-mask writes, and read
 data one cycle after the address. Parameters WORDS and WIDTH. Arrays of more
 than 4,096 bits map to the kit's sg13g2_sram macros in synthesis (DLY tied
-to 1, BIST ports tied off inside the wrapper), smaller ones to flops. The
-simulation model returns X after a write and read of one address on the two
-ports of amb_ram_2p in the same cycle, and powers up with random contents.
+to 1, BIST ports tied off inside the wrapper), smaller ones to flops.
+amb_ram_2p also takes MACRO, which builds an array of any size from macros.
+The simulation model returns X after a write and read of one address on the
+two ports of amb_ram_2p in the same cycle, and powers up with random contents.
 Read data holds until the next read of that port. Two writes to one word in
-the same cycle are illegal, because the macros have no conflict handling.
+the same cycle are illegal, because the macros have no conflict handling. An
+address at or past WORDS is illegal too. The flop build of amb_ram_2p then
+writes nothing and reads zero, and the simulation model flags the access.
 Callers register read data before any logic wider than a mux.
 
 amb_sync and amb_fifo
@@ -336,10 +339,22 @@ change. Groups that only ask for activity take separate find slots
 since the last union saves repeated reads. A read of a word whose write is
 still buffered waits for the write.
 
-amb_peel builds the forest from the tree edges, queues each leaf by the bank
-of its node (amb_peel_lane), and peels up to four leaves a cycle, one far-end
-read per bank. Corrections leave through one FIFO per lane and a round-robin
-merge (amb_peel_corr).
+amb_peel keeps the forest in four banks, split like the other per-node RAMs.
+While growth runs, amb_peel_build takes the tree edges from amb_root one a
+cycle. It reads both ends of an edge, and two cycles later writes each end back
+with its tree degree raised by one and the edge's slot toggled in its XOR of
+tree slots. A write to the same node in either of the two cycles before is
+forwarded into that update. The build also keeps a flop map of the nodes of
+degree one. Once growth has ended, one amb_peel_scan per bank reads every node
+in that map and queues the true leaves by the bank of the node
+(amb_peel_lane). The engine then peels up to four leaves a cycle, one far-end
+read per bank, with the same forwarding. Corrections leave through one FIFO
+per lane and a round-robin merge (amb_peel_corr). The forest entry and the
+helper functions are in amb_peel_pkg.
+
+The forest banks are SRAM macros, so every forest read is captured through the
+bank and port mux alone. The window tag of the captured word is compared in the
+next stage, where a stale word reads as the default entry.
 
 .. list-table:: amb_window
    :header-rows: 1
@@ -532,7 +547,7 @@ index, so that four lanes can reach four nodes in one cycle.
    * - Forest
      - amb_peel, each
      - window tag, tree degree, XOR of tree slots, residual defect
-     - 4 banks of 352
+     - 4 banks of 352 x 10
    * - Leaf queues
      - amb_peel_lane, four per decoder
      - leaves of one bank
@@ -542,8 +557,10 @@ index, so that four lanes can reach four nodes in one cycle.
      - corrections held until the window commits
      - 1,408 x 14
 
-The window tags, the carried defects, the frontier bitmaps and the Pauli frame
-are flops.
+Each forest bank holds only 3,520 bits, but it is built from one 2P 512 x 16
+macro (MACRO set), because a flop array with two write ports is several times
+larger. The window tags, the carried defects, the frontier bitmaps, the
+forest's leaf and peeled maps and the Pauli frame are flops.
 
 Registers and crossing
 ----------------------
