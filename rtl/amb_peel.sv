@@ -345,7 +345,7 @@ module amb_peel
 
   assign maintain   = i_clear_valid || i_scrub_valid || scrub_check_r || (|i_set_valid);
 
-  // Forest port use: maintenance, build, scan, then peel on fixed ports
+  // Forest ports: maintenance, then peels, else the build and scan
   always_comb begin
     ram_en    = '0;
     ram_we    = '0;
