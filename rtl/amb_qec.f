@@ -16,6 +16,7 @@ amb_grow_iter.sv
 amb_grow.sv
 amb_root_query.sv
 amb_root_resolve.sv
+amb_root_banks.sv
 amb_root.sv
 amb_peel_lane.sv
 amb_peel_corr.sv

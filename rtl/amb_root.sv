@@ -53,9 +53,6 @@ module amb_root
   localparam logic [ADDR_W-1:0] BOUNDARY = ADDR_W'(BOUNDARY_INDEX);
   localparam int unsigned ENDS = 2 * LANES;
   localparam int unsigned WRITES = 2 * LANES;
-  localparam int unsigned REQS = WRITES + 2 * ENDS;
-  localparam int unsigned READ_BASE = WRITES;
-  localparam int unsigned COMPRESS_BASE = WRITES + ENDS;
 
   typedef struct packed {
     logic [EPOCH_W-1:0] epoch;
@@ -107,163 +104,136 @@ module amb_root
     return entry;
   endfunction
 
-  // RAM ports
-  logic       [      BANKS-1:0][      PORTS-1:0]                  ram_en;
-  logic       [      BANKS-1:0][      PORTS-1:0]                  ram_we;
-  logic       [      BANKS-1:0][      PORTS-1:0][BANK_ADDR_W-1:0] ram_addr;
-  logic       [      BANKS-1:0][      PORTS-1:0][    ENTRY_W-1:0] ram_wdata;
-  logic       [      BANKS-1:0][      PORTS-1:0][    ENTRY_W-1:0] ram_rdata;
+  // Bank read data
+  logic       [      BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] ram_rdata;
 
   // Find stage
-  logic                                                           find_valid_r;
-  logic       [      LANES-1:0]                                   find_lane_r;
-  logic       [      LANES-1:0]                                   find_query_r;
-  logic       [      LANES-1:0][     ADDR_W-1:0]                  find_node_r;
-  logic       [      LANES-1:0][     ADDR_W-1:0]                  find_other_r;
-  logic       [      LANES-1:0][     SLOT_W-1:0]                  find_slot_r;
-  end_state_e [       ENDS-1:0]                                   end_state_r;
-  end_state_e [       ENDS-1:0]                                   end_state_nxt;
-  logic       [       ENDS-1:0][     ADDR_W-1:0]                  end_ptr_r;
-  logic       [       ENDS-1:0][     ADDR_W-1:0]                  end_ptr_nxt;
-  logic       [       ENDS-1:0][     ADDR_W-1:0]                  end_start_r;
-  logic       [       ENDS-1:0]                                   end_hop_r;
-  logic       [       ENDS-1:0]                                   end_hop_nxt;
-  logic       [       ENDS-1:0]                                   end_deep_r;
-  logic       [       ENDS-1:0]                                   end_deep_nxt;
-  logic       [       ENDS-1:0][     BANK_W-1:0]                  end_bank_r;
-  logic       [       ENDS-1:0]                                   end_port_r;
-  logic       [       ENDS-1:0][     BANK_W-1:0]                  end_bank_nxt;
-  logic       [       ENDS-1:0]                                   end_port_nxt;
-  logic       [       ENDS-1:0][    ENTRY_W-1:0]                  end_data_r;
-  root_t      [       ENDS-1:0]                                   end_root_r;
-  root_t      [       ENDS-1:0]                                   end_root_nxt;
-  root_t      [       ENDS-1:0]                                   end_root_final;
-  entry_t     [       ENDS-1:0]                                   end_entry;
-  logic       [       ENDS-1:0]                                   end_found;
-  logic       [       ENDS-1:0]                                   end_done;
-  logic       [       ENDS-1:0]                                   end_wants_read;
-  logic       [       ENDS-1:0][     ADDR_W-1:0]                  end_read_addr;
-  logic       [       ENDS-1:0]                                   end_read_grant;
-  logic       [       ENDS-1:0][     BANK_W-1:0]                  end_grant_bank;
-  logic       [       ENDS-1:0]                                   end_grant_port;
-  logic       [       ENDS-1:0]                                   compress_want;
-  logic                                                           find_complete;
-  logic                                                           find_handoff;
-  logic                                                           find_load;
+  logic                                                       find_valid_r;
+  logic       [      LANES-1:0]                               find_lane_r;
+  logic       [      LANES-1:0]                               find_query_r;
+  logic       [      LANES-1:0][ ADDR_W-1:0]                  find_node_r;
+  logic       [      LANES-1:0][ ADDR_W-1:0]                  find_other_r;
+  logic       [      LANES-1:0][ SLOT_W-1:0]                  find_slot_r;
+  end_state_e [       ENDS-1:0]                               end_state_r;
+  end_state_e [       ENDS-1:0]                               end_state_nxt;
+  logic       [       ENDS-1:0][ ADDR_W-1:0]                  end_ptr_r;
+  logic       [       ENDS-1:0][ ADDR_W-1:0]                  end_ptr_nxt;
+  logic       [       ENDS-1:0][ ADDR_W-1:0]                  end_start_r;
+  logic       [       ENDS-1:0]                               end_hop_r;
+  logic       [       ENDS-1:0]                               end_hop_nxt;
+  logic       [       ENDS-1:0]                               end_deep_r;
+  logic       [       ENDS-1:0]                               end_deep_nxt;
+  logic       [       ENDS-1:0][ BANK_W-1:0]                  end_bank_r;
+  logic       [       ENDS-1:0]                               end_port_r;
+  logic       [       ENDS-1:0][ BANK_W-1:0]                  end_bank_nxt;
+  logic       [       ENDS-1:0]                               end_port_nxt;
+  logic       [       ENDS-1:0][ENTRY_W-1:0]                  end_data_r;
+  root_t      [       ENDS-1:0]                               end_root_r;
+  root_t      [       ENDS-1:0]                               end_root_nxt;
+  root_t      [       ENDS-1:0]                               end_root_final;
+  entry_t     [       ENDS-1:0]                               end_entry;
+  logic       [       ENDS-1:0]                               end_found;
+  logic       [       ENDS-1:0]                               end_done;
+  logic       [       ENDS-1:0]                               end_wants_read;
+  logic       [       ENDS-1:0][ ADDR_W-1:0]                  end_read_addr;
+  logic       [       ENDS-1:0]                               end_read_grant;
+  logic       [       ENDS-1:0][ BANK_W-1:0]                  end_grant_bank;
+  logic       [       ENDS-1:0]                               end_grant_port;
+  logic       [       ENDS-1:0]                               compress_want;
+  logic                                                       find_complete;
+  logic                                                       find_handoff;
+  logic                                                       find_load;
 
   // Resolve stage
-  logic                                                           resolve_valid_r;
-  logic       [      LANES-1:0]                                   resolve_lane_r;
-  logic       [      LANES-1:0]                                   resolve_query_r;
-  logic       [      LANES-1:0][     ADDR_W-1:0]                  resolve_node_r;
-  logic       [      LANES-1:0][     ADDR_W-1:0]                  resolve_other_r;
-  logic       [      LANES-1:0][     SLOT_W-1:0]                  resolve_slot_r;
-  root_t      [       ENDS-1:0]                                   resolve_root_r;
-  logic                                                           resolve_half_r;
-  logic                                                           resolve_first;
-  logic                                                           resolve_fire;
-  logic       [       ENDS-1:0][     ADDR_W-1:0]                  resolve_root_addr;
-  logic       [       ENDS-1:0][     ADDR_W-1:0]                  resolve_root_size;
-  logic       [       ENDS-1:0]                                   resolve_root_parity;
-  logic       [       ENDS-1:0]                                   resolve_root_capped;
-  logic       [     WRITES-1:0]                                   new_write_valid;
-  logic       [     WRITES-1:0][     ADDR_W-1:0]                  new_write_addr;
-  logic       [     WRITES-1:0][     ADDR_W-1:0]                  new_write_parent;
-  logic       [     WRITES-1:0][     ADDR_W-1:0]                  new_write_size;
-  logic       [     WRITES-1:0]                                   new_write_parity;
-  logic       [     WRITES-1:0]                                   new_write_capped;
-  logic       [      LANES-1:0]                                   lane_tree;
-  logic       [      LANES-1:0]                                   lane_active;
-  logic       [      LANES-1:0]                                   lane_capped_odd;
-  logic       [      LANES-1:0][     ADDR_W-1:0]                  lane_root;
-  write_t     [     WRITES-1:0]                                   write_new;
+  logic                                                       resolve_valid_r;
+  logic       [      LANES-1:0]                               resolve_lane_r;
+  logic       [      LANES-1:0]                               resolve_query_r;
+  logic       [      LANES-1:0][ ADDR_W-1:0]                  resolve_node_r;
+  logic       [      LANES-1:0][ ADDR_W-1:0]                  resolve_other_r;
+  logic       [      LANES-1:0][ SLOT_W-1:0]                  resolve_slot_r;
+  root_t      [       ENDS-1:0]                               resolve_root_r;
+  logic                                                       resolve_half_r;
+  logic                                                       resolve_first;
+  logic                                                       resolve_fire;
+  logic       [       ENDS-1:0][ ADDR_W-1:0]                  resolve_root_addr;
+  logic       [       ENDS-1:0][ ADDR_W-1:0]                  resolve_root_size;
+  logic       [       ENDS-1:0]                               resolve_root_parity;
+  logic       [       ENDS-1:0]                               resolve_root_capped;
+  logic       [     WRITES-1:0]                               new_write_valid;
+  logic       [     WRITES-1:0][ ADDR_W-1:0]                  new_write_addr;
+  logic       [     WRITES-1:0][ ADDR_W-1:0]                  new_write_parent;
+  logic       [     WRITES-1:0][ ADDR_W-1:0]                  new_write_size;
+  logic       [     WRITES-1:0]                               new_write_parity;
+  logic       [     WRITES-1:0]                               new_write_capped;
+  logic       [      LANES-1:0]                               lane_tree;
+  logic       [      LANES-1:0]                               lane_active;
+  logic       [      LANES-1:0]                               lane_capped_odd;
+  logic       [      LANES-1:0][ ADDR_W-1:0]                  lane_root;
+  write_t     [     WRITES-1:0]                               write_new;
 
-  // Port allocation
-  logic       [       REQS-1:0]                                   alloc_req;
-  logic       [       REQS-1:0][     BANK_W-1:0]                  alloc_bank;
-  logic       [       REQS-1:0][BANK_ADDR_W-1:0]                  alloc_word;
-  logic       [       REQS-1:0][    ENTRY_W-1:0]                  alloc_data;
-  logic       [       REQS-1:0][            1:0]                  alloc_rank;
-  logic       [       REQS-1:0]                                   alloc_grant;
-  logic       [       REQS-1:0]                                   alloc_port;
-  logic       [       ENDS-1:0]                                   read_blocked;
-  logic       [       ENDS-1:0]                                   compress_blocked;
-  logic       [       ENDS-1:0]                                   compress_valid_r;
-  logic       [       ENDS-1:0][     ADDR_W-1:0]                  compress_addr_r;
-  logic       [       ENDS-1:0][     ADDR_W-1:0]                  compress_root_r;
+  // Bank ports
+  logic       [       ENDS-1:0]                               compress_valid_r;
+  logic       [       ENDS-1:0][ ADDR_W-1:0]                  compress_addr_r;
+  logic       [       ENDS-1:0][ ADDR_W-1:0]                  compress_root_r;
+  logic       [       ENDS-1:0][ENTRY_W-1:0]                  compress_data;
+  logic       [     WRITES-1:0]                               write_valid;
+  logic       [     WRITES-1:0][ ADDR_W-1:0]                  write_addr;
+  logic       [     WRITES-1:0][ENTRY_W-1:0]                  write_data;
+  logic       [      BANKS-1:0][  PORTS-1:0]                  maint_en;
+  logic       [      BANKS-1:0][  PORTS-1:0]                  maint_we;
+  logic       [      BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] maint_word;
+  logic       [      BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] maint_data;
 
   // Write buffer
-  write_t     [     WRITES-1:0]                                   write_r;
-  logic       [     WRITES-1:0]                                   write_grant;
-  logic                                                           write_empty;
+  write_t     [     WRITES-1:0]                               write_r;
+  logic       [     WRITES-1:0]                               write_grant;
+  logic                                                       write_empty;
 
   // Query finds
-  logic                                                           req_query_group;
-  logic                                                           union_idle;
-  logic                                                           query_valid;
-  logic                                                           query_ready;
-  logic                                                           query_empty;
-  logic                                                           query_take;
-  entry_t     [      BANKS-1:0][      PORTS-1:0]                  ram_entry;
-  logic       [      BANKS-1:0][      PORTS-1:0]                  query_ram_en;
-  logic       [      BANKS-1:0][      PORTS-1:0][BANK_ADDR_W-1:0] query_ram_word;
-  logic       [      BANKS-1:0][      PORTS-1:0][    EPOCH_W-1:0] query_ram_epoch;
-  logic       [      BANKS-1:0][      PORTS-1:0][     ADDR_W-1:0] query_ram_parent;
-  logic       [      BANKS-1:0][      PORTS-1:0]                  query_ram_parity;
-  logic       [      BANKS-1:0][      PORTS-1:0]                  query_ram_capped;
-  logic                                                           query_res_valid;
-  logic       [      LANES-1:0]                                   query_res_lane;
-  logic       [      LANES-1:0][     ADDR_W-1:0]                  query_res_node;
-  logic       [      LANES-1:0][     ADDR_W-1:0]                  query_res_other;
-  logic       [      LANES-1:0][     SLOT_W-1:0]                  query_res_slot;
-  logic       [      LANES-1:0]                                   query_res_active;
-  logic       [      LANES-1:0]                                   query_res_capped_odd;
-  logic       [      LANES-1:0][     ADDR_W-1:0]                  query_res_root;
+  logic                                                       req_query_group;
+  logic                                                       union_idle;
+  logic                                                       query_valid;
+  logic                                                       query_ready;
+  logic                                                       query_empty;
+  logic                                                       query_take;
+  entry_t     [      BANKS-1:0][  PORTS-1:0]                  ram_entry;
+  logic       [      BANKS-1:0][  PORTS-1:0]                  query_ram_en;
+  logic       [      BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] query_ram_word;
+  logic       [      BANKS-1:0][  PORTS-1:0][    EPOCH_W-1:0] query_ram_epoch;
+  logic       [      BANKS-1:0][  PORTS-1:0][     ADDR_W-1:0] query_ram_parent;
+  logic       [      BANKS-1:0][  PORTS-1:0]                  query_ram_parity;
+  logic       [      BANKS-1:0][  PORTS-1:0]                  query_ram_capped;
+  logic                                                       query_res_valid;
+  logic       [      LANES-1:0]                               query_res_lane;
+  logic       [      LANES-1:0][ ADDR_W-1:0]                  query_res_node;
+  logic       [      LANES-1:0][ ADDR_W-1:0]                  query_res_other;
+  logic       [      LANES-1:0][ SLOT_W-1:0]                  query_res_slot;
+  logic       [      LANES-1:0]                               query_res_active;
+  logic       [      LANES-1:0]                               query_res_capped_odd;
+  logic       [      LANES-1:0][ ADDR_W-1:0]                  query_res_root;
 
   // Result register
-  logic                                                           res_valid_r;
-  logic       [      LANES-1:0]                                   res_lane_r;
-  logic       [      LANES-1:0]                                   res_query_r;
-  logic       [      LANES-1:0]                                   res_tree_r;
-  logic       [      LANES-1:0][     ADDR_W-1:0]                  res_node_r;
-  logic       [      LANES-1:0][     ADDR_W-1:0]                  res_other_r;
-  logic       [      LANES-1:0][     SLOT_W-1:0]                  res_slot_r;
-  logic       [      LANES-1:0]                                   res_active_r;
-  logic       [      LANES-1:0]                                   res_capped_odd_r;
-  logic       [      LANES-1:0][     ADDR_W-1:0]                  res_root_r;
+  logic                                                       res_valid_r;
+  logic       [      LANES-1:0]                               res_lane_r;
+  logic       [      LANES-1:0]                               res_query_r;
+  logic       [      LANES-1:0]                               res_tree_r;
+  logic       [      LANES-1:0][ ADDR_W-1:0]                  res_node_r;
+  logic       [      LANES-1:0][ ADDR_W-1:0]                  res_other_r;
+  logic       [      LANES-1:0][ SLOT_W-1:0]                  res_slot_r;
+  logic       [      LANES-1:0]                               res_active_r;
+  logic       [      LANES-1:0]                               res_capped_odd_r;
+  logic       [      LANES-1:0][ ADDR_W-1:0]                  res_root_r;
 
   // Scrub pipeline
-  logic                                                           scrub_read_r;
-  logic                                                           scrub_check_r;
-  logic       [BANK_ADDR_W-1:0]                                   scrub_word_read_r;
-  logic       [BANK_ADDR_W-1:0]                                   scrub_word_check_r;
-  logic       [    EPOCH_W-1:0]                                   scrub_epoch_read_r;
-  logic       [    EPOCH_W-1:0]                                   scrub_epoch_check_r;
-  logic       [      BANKS-1:0][    ENTRY_W-1:0]                  scrub_data_r;
-  entry_t     [      BANKS-1:0]                                   scrub_entry;
-  logic                                                           maintenance;
-
-  // Banks
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    amb_ram_2p #(
-        .WORDS(BANK_WORDS),
-        .WIDTH(ENTRY_W)
-    ) u_ram (
-        .i_clk    (i_clk),
-        .i_a_en   (ram_en[bank][0]),
-        .i_a_we   (ram_we[bank][0]),
-        .i_a_addr (ram_addr[bank][0]),
-        .i_a_wdata(ram_wdata[bank][0]),
-        .i_a_wmask({ENTRY_W{1'b1}}),
-        .o_a_rdata(ram_rdata[bank][0]),
-        .i_b_en   (ram_en[bank][1]),
-        .i_b_we   (ram_we[bank][1]),
-        .i_b_addr (ram_addr[bank][1]),
-        .i_b_wdata(ram_wdata[bank][1]),
-        .i_b_wmask({ENTRY_W{1'b1}}),
-        .o_b_rdata(ram_rdata[bank][1])
-    );
-  end
+  logic                                                       scrub_read_r;
+  logic                                                       scrub_check_r;
+  logic       [BANK_ADDR_W-1:0]                               scrub_word_read_r;
+  logic       [BANK_ADDR_W-1:0]                               scrub_word_check_r;
+  logic       [    EPOCH_W-1:0]                               scrub_epoch_read_r;
+  logic       [    EPOCH_W-1:0]                               scrub_epoch_check_r;
+  logic       [      BANKS-1:0][ENTRY_W-1:0]                  scrub_data_r;
+  entry_t     [      BANKS-1:0]                               scrub_entry;
+  logic                                                       maintenance;
 
   // Read entries of the find stage, stale epochs as defaults
   always_comb begin
@@ -304,153 +274,84 @@ module amb_root
       : (query_empty && (!find_valid_r || find_handoff));
   assign find_load = i_req_valid && o_req_ready && !req_query_group;
 
-  // Rank each request among the earlier ones on its bank, saturated at two
-  // A prefix scan keeps the port allocation a few gates deep for any number of requests.
-  function automatic logic [REQS-1:0][1:0] bank_rank(logic [REQS-1:0] req,
-                                                     logic [REQS-1:0][BANK_W-1:0] bank);
-    logic [REQS-1:0][1:0] rank;
-    logic [REQS-1:0][1:0] scan;
-    logic [REQS-1:0][1:0] step;
-    rank = '0;
+  // Maintenance accesses: clear, defect set, scrub read and rewrite
+  always_comb begin
+    maint_en   = '0;
+    maint_we   = '0;
+    maint_word = '0;
+    maint_data = '0;
     for (int b = 0; b < BANKS; b++) begin
-      for (int i = 0; i < REQS; i++) begin
-        scan[i] = {1'b0, req[i] && bank[i] == BANK_W'(b)};
-      end
-      for (int span = 1; span < REQS; span = 2 * span) begin
-        step = scan;
-        for (int i = span; i < REQS; i++) begin
-          step[i][0] = scan[i][0] | scan[i-span][0];
-          step[i][1] = scan[i][1] | scan[i-span][1] | (scan[i][0] & scan[i-span][0]);
+      if (i_clear_valid) begin
+        maint_en[b] = '1;
+        maint_we[b] = '1;
+        maint_word[b][0] = i_clear_word;
+        maint_word[b][1] = i_clear_word + BANK_ADDR_W'(BANK_WORDS / 2);
+        maint_data[b][0] = default_entry(node_of(i_clear_word, BANK_W'(b)), i_epoch, 1'b0);
+        maint_data[b][1] = default_entry(
+            node_of(i_clear_word + BANK_ADDR_W'(BANK_WORDS / 2), BANK_W'(b)), i_epoch, 1'b0);
+      end else begin
+        if (i_set_valid[b]) begin
+          maint_en[b][0]   = 1'b1;
+          maint_we[b][0]   = 1'b1;
+          maint_word[b][0] = word_of(i_set_node[b]);
+          maint_data[b][0] = default_entry(i_set_node[b], i_epoch, 1'b1);
+        end else if (scrub_check_r && (scrub_entry[b].epoch != i_epoch || scrub_epoch_check_r != i_epoch)) begin
+          maint_en[b][0]   = 1'b1;
+          maint_we[b][0]   = 1'b1;
+          maint_word[b][0] = scrub_word_check_r;
+          maint_data[b][0] = default_entry(node_of(scrub_word_check_r, BANK_W'(b)), i_epoch, 1'b0);
         end
-        scan = step;
-      end
-      for (int i = 1; i < REQS; i++) begin
-        if (bank[i] == BANK_W'(b)) begin
-          rank[i] = scan[i-1];
+        if (i_scrub_valid) begin
+          maint_en[b][1]   = 1'b1;
+          maint_word[b][1] = i_scrub_word;
         end
       end
     end
-    return rank;
-  endfunction
+  end
 
-  // Collect the requests: buffered writes, then reads, then compression
-  // A read or compression of a word with a buffered write waits, because a read and a write of
-  // one word in one cycle return unknown data and two writes are illegal.
+  // Buffered writes, find reads and compression share the bank ports
   always_comb begin
-    alloc_req  = '0;
-    alloc_bank = '0;
-    alloc_word = '0;
-    alloc_data = '0;
     for (int w = 0; w < WRITES; w++) begin
-      alloc_req[w]  = write_r[w].valid;
-      alloc_bank[w] = write_r[w].addr[BANK_W-1:0];
-      alloc_word[w] = word_of(write_r[w].addr);
-      alloc_data[w] = write_r[w].data;
+      write_valid[w] = write_r[w].valid;
+      write_addr[w]  = write_r[w].addr;
+      write_data[w]  = write_r[w].data;
     end
-
     for (int e = 0; e < ENDS; e++) begin
-      read_blocked[e] = 1'b0;
-      for (int w = 0; w < WRITES; w++) begin
-        if (write_r[w].valid && write_r[w].addr == end_read_addr[e]) begin
-          read_blocked[e] = 1'b1;
-        end
-      end
-      alloc_req[READ_BASE+e]  = find_valid_r && end_wants_read[e] && !read_blocked[e];
-      alloc_bank[READ_BASE+e] = end_read_addr[e][BANK_W-1:0];
-      alloc_word[READ_BASE+e] = word_of(end_read_addr[e]);
-    end
-
-    for (int e = 0; e < ENDS; e++) begin
-      compress_blocked[e] = 1'b0;
-      for (int w = 0; w < WRITES; w++) begin
-        if (write_r[w].valid && write_r[w].addr == compress_addr_r[e]) begin
-          compress_blocked[e] = 1'b1;
-        end
-      end
-      for (int j = 0; j < ENDS; j++) begin
-        if (find_valid_r && end_wants_read[j] && end_read_addr[j] == compress_addr_r[e]) begin
-          compress_blocked[e] = 1'b1;
-        end
-        if (j < e && compress_valid_r[j] && compress_addr_r[j] == compress_addr_r[e]) begin
-          compress_blocked[e] = 1'b1;
-        end
-      end
-      alloc_req[COMPRESS_BASE+e]  = compress_valid_r[e] && !compress_blocked[e] && !i_flush;
-      alloc_bank[COMPRESS_BASE+e] = compress_addr_r[e][BANK_W-1:0];
-      alloc_word[COMPRESS_BASE+e] = word_of(compress_addr_r[e]);
-      alloc_data[COMPRESS_BASE+e] = default_entry(compress_root_r[e], i_epoch, 1'b0);
+      compress_data[e] = default_entry(compress_root_r[e], i_epoch, 1'b0);
     end
   end
 
-  assign alloc_rank = bank_rank(alloc_req, alloc_bank);
-
-  always_comb begin
-    for (int i = 0; i < REQS; i++) begin
-      alloc_grant[i] = alloc_req[i] && !alloc_rank[i][1];
-      alloc_port[i]  = alloc_rank[i][0];
-    end
-    for (int w = 0; w < WRITES; w++) begin
-      write_grant[w] = alloc_grant[w] && !maintenance;
-    end
-    for (int e = 0; e < ENDS; e++) begin
-      end_read_grant[e] = alloc_grant[READ_BASE+e] && !maintenance;
-      end_grant_bank[e] = alloc_bank[READ_BASE+e];
-      end_grant_port[e] = alloc_port[READ_BASE+e];
-    end
-  end
-
-  // Drive the bank ports, maintenance alone while idle
-  always_comb begin
-    ram_en    = '0;
-    ram_we    = '0;
-    ram_addr  = '0;
-    ram_wdata = '0;
-
-    if (maintenance) begin
-      for (int b = 0; b < BANKS; b++) begin
-        if (i_clear_valid) begin
-          ram_en[b] = '1;
-          ram_we[b] = '1;
-          ram_addr[b][0] = i_clear_word;
-          ram_addr[b][1] = i_clear_word + BANK_ADDR_W'(BANK_WORDS / 2);
-          ram_wdata[b][0] = default_entry(node_of(i_clear_word, BANK_W'(b)), i_epoch, 1'b0);
-          ram_wdata[b][1] = default_entry(
-              node_of(i_clear_word + BANK_ADDR_W'(BANK_WORDS / 2), BANK_W'(b)), i_epoch, 1'b0);
-        end else begin
-          if (i_set_valid[b]) begin
-            ram_en[b][0]    = 1'b1;
-            ram_we[b][0]    = 1'b1;
-            ram_addr[b][0]  = word_of(i_set_node[b]);
-            ram_wdata[b][0] = default_entry(i_set_node[b], i_epoch, 1'b1);
-          end else if (scrub_check_r && (scrub_entry[b].epoch != i_epoch || scrub_epoch_check_r != i_epoch)) begin
-            ram_en[b][0] = 1'b1;
-            ram_we[b][0] = 1'b1;
-            ram_addr[b][0] = scrub_word_check_r;
-            ram_wdata[b][0] = default_entry(node_of(scrub_word_check_r, BANK_W'(b)), i_epoch, 1'b0);
-          end
-          if (i_scrub_valid) begin
-            ram_en[b][1]   = 1'b1;
-            ram_addr[b][1] = i_scrub_word;
-          end
-        end
-      end
-    end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        for (int p = 0; p < PORTS; p++) begin
-          ram_en[b][p]   = query_ram_en[b][p];
-          ram_addr[b][p] = query_ram_word[b][p];
-          for (int i = 0; i < REQS; i++) begin
-            if (alloc_grant[i] && alloc_bank[i] == BANK_W'(b) && alloc_port[i] == p[0]) begin
-              ram_en[b][p]    = 1'b1;
-              ram_we[b][p]    = ram_we[b][p] | (i < READ_BASE || i >= COMPRESS_BASE);
-              ram_addr[b][p]  = ram_addr[b][p] | alloc_word[i];
-              ram_wdata[b][p] = ram_wdata[b][p] | alloc_data[i];
-            end
-          end
-        end
-      end
-    end
-  end
+  amb_root_banks #(
+      .ADDR_W    (ADDR_W),
+      .BANK_WORDS(BANK_WORDS),
+      .ENTRY_W   (ENTRY_W),
+      .WRITES    (WRITES),
+      .ENDS      (ENDS)
+  ) u_banks (
+      .i_clk           (i_clk),
+      .i_flush         (i_flush),
+      .i_maintenance   (maintenance),
+      .i_maint_en      (maint_en),
+      .i_maint_we      (maint_we),
+      .i_maint_word    (maint_word),
+      .i_maint_data    (maint_data),
+      .i_write_valid   (write_valid),
+      .i_write_addr    (write_addr),
+      .i_write_data    (write_data),
+      .o_write_grant   (write_grant),
+      .i_find_valid    (find_valid_r),
+      .i_read_want     (end_wants_read),
+      .i_read_addr     (end_read_addr),
+      .o_read_grant    (end_read_grant),
+      .o_read_bank     (end_grant_bank),
+      .o_read_port     (end_grant_port),
+      .i_compress_valid(compress_valid_r),
+      .i_compress_addr (compress_addr_r),
+      .i_compress_data (compress_data),
+      .i_query_en      (query_ram_en),
+      .i_query_word    (query_ram_word),
+      .o_rdata         (ram_rdata)
+  );
 
   // Advance the endpoints
   always_comb begin

@@ -1,0 +1,239 @@
+// Root table banks and port allocation
+
+module amb_root_banks #(
+    parameter  int unsigned ADDR_W      = amb_pkg::NODE_W,
+    parameter  int unsigned BANK_WORDS  = amb_pkg::NODE_COUNT / 4,
+    parameter  int unsigned ENTRY_W     = 32,
+    parameter  int unsigned WRITES      = 2 * amb_pkg::LANES,
+    parameter  int unsigned ENDS        = 2 * amb_pkg::LANES,
+    localparam int unsigned BANKS       = 4,
+    localparam int unsigned BANK_W      = 2,
+    localparam int unsigned PORTS       = 2,
+    localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS)
+) (
+    input  logic                                            i_clk,
+    input  logic                                            i_flush,
+    // Maintenance accesses, which take every port
+    input  logic                                            i_maintenance,
+    input  logic [ BANKS-1:0][  PORTS-1:0]                  i_maint_en,
+    input  logic [ BANKS-1:0][  PORTS-1:0]                  i_maint_we,
+    input  logic [ BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] i_maint_word,
+    input  logic [ BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] i_maint_data,
+    // Buffered root writes
+    input  logic [WRITES-1:0]                               i_write_valid,
+    input  logic [WRITES-1:0][ ADDR_W-1:0]                  i_write_addr,
+    input  logic [WRITES-1:0][ENTRY_W-1:0]                  i_write_data,
+    output logic [WRITES-1:0]                               o_write_grant,
+    // Find reads
+    input  logic                                            i_find_valid,
+    input  logic [  ENDS-1:0]                               i_read_want,
+    input  logic [  ENDS-1:0][ ADDR_W-1:0]                  i_read_addr,
+    output logic [  ENDS-1:0]                               o_read_grant,
+    output logic [  ENDS-1:0][ BANK_W-1:0]                  o_read_bank,
+    output logic [  ENDS-1:0]                               o_read_port,
+    // Path compression writes
+    input  logic [  ENDS-1:0]                               i_compress_valid,
+    input  logic [  ENDS-1:0][ ADDR_W-1:0]                  i_compress_addr,
+    input  logic [  ENDS-1:0][ENTRY_W-1:0]                  i_compress_data,
+    // Query reads, on ports that no request takes
+    input  logic [ BANKS-1:0][  PORTS-1:0]                  i_query_en,
+    input  logic [ BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] i_query_word,
+    // Read data, one cycle after the access
+    output logic [ BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] o_rdata
+);
+
+  localparam int unsigned REQS = WRITES + 2 * ENDS;
+  localparam int unsigned READ_BASE = WRITES;
+  localparam int unsigned COMPRESS_BASE = WRITES + ENDS;
+
+  function automatic logic [BANK_ADDR_W-1:0] word_of(logic [ADDR_W-1:0] addr);
+    return BANK_ADDR_W'(addr >> BANK_W);
+  endfunction
+
+  // Rank each request among the earlier ones on its bank, saturated at two
+  // A prefix scan keeps the port allocation a few gates deep for any number of requests.
+  function automatic logic [REQS-1:0][1:0] bank_rank(logic [REQS-1:0] req,
+                                                     logic [REQS-1:0][BANK_W-1:0] bank);
+    logic [REQS-1:0][1:0] rank;
+    logic [REQS-1:0][1:0] scan;
+    logic [REQS-1:0][1:0] step;
+    rank = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < REQS; i++) begin
+        scan[i] = {1'b0, req[i] && bank[i] == BANK_W'(b)};
+      end
+      for (int span = 1; span < REQS; span = 2 * span) begin
+        step = scan;
+        for (int i = span; i < REQS; i++) begin
+          step[i][0] = scan[i][0] | scan[i-span][0];
+          step[i][1] = scan[i][1] | scan[i-span][1] | (scan[i][0] & scan[i-span][0]);
+        end
+        scan = step;
+      end
+      for (int i = 1; i < REQS; i++) begin
+        if (bank[i] == BANK_W'(b)) begin
+          rank[i] = scan[i-1];
+        end
+      end
+    end
+    return rank;
+  endfunction
+
+  logic [BANKS-1:0][      PORTS-1:0]                  ram_en;
+  logic [BANKS-1:0][      PORTS-1:0]                  ram_we;
+  logic [BANKS-1:0][      PORTS-1:0][BANK_ADDR_W-1:0] ram_addr;
+  logic [BANKS-1:0][      PORTS-1:0][    ENTRY_W-1:0] ram_wdata;
+  logic [ REQS-1:0]                                   alloc_req;
+  logic [ REQS-1:0][     BANK_W-1:0]                  alloc_bank;
+  logic [ REQS-1:0][BANK_ADDR_W-1:0]                  alloc_word;
+  logic [ REQS-1:0][    ENTRY_W-1:0]                  alloc_data;
+  logic [ REQS-1:0][            1:0]                  alloc_rank;
+  logic [ REQS-1:0]                                   alloc_grant;
+  logic [ REQS-1:0]                                   alloc_port;
+  logic [ ENDS-1:0]                                   read_blocked;
+  logic [ ENDS-1:0]                                   compress_blocked;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    amb_ram_2p #(
+        .WORDS(BANK_WORDS),
+        .WIDTH(ENTRY_W)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_a_en   (ram_en[bank][0]),
+        .i_a_we   (ram_we[bank][0]),
+        .i_a_addr (ram_addr[bank][0]),
+        .i_a_wdata(ram_wdata[bank][0]),
+        .i_a_wmask({ENTRY_W{1'b1}}),
+        .o_a_rdata(o_rdata[bank][0]),
+        .i_b_en   (ram_en[bank][1]),
+        .i_b_we   (ram_we[bank][1]),
+        .i_b_addr (ram_addr[bank][1]),
+        .i_b_wdata(ram_wdata[bank][1]),
+        .i_b_wmask({ENTRY_W{1'b1}}),
+        .o_b_rdata(o_rdata[bank][1])
+    );
+  end
+
+  // Collect the requests: buffered writes, then reads, then compression
+  // A read or compression of a word with a buffered write waits, because a read and a write of
+  // one word in one cycle return unknown data and two writes are illegal.
+  always_comb begin
+    alloc_req  = '0;
+    alloc_bank = '0;
+    alloc_word = '0;
+    alloc_data = '0;
+    for (int w = 0; w < WRITES; w++) begin
+      alloc_req[w]  = i_write_valid[w];
+      alloc_bank[w] = i_write_addr[w][BANK_W-1:0];
+      alloc_word[w] = word_of(i_write_addr[w]);
+      alloc_data[w] = i_write_data[w];
+    end
+
+    for (int e = 0; e < ENDS; e++) begin
+      read_blocked[e] = 1'b0;
+      for (int w = 0; w < WRITES; w++) begin
+        if (i_write_valid[w] && i_write_addr[w] == i_read_addr[e]) begin
+          read_blocked[e] = 1'b1;
+        end
+      end
+      alloc_req[READ_BASE+e]  = i_find_valid && i_read_want[e] && !read_blocked[e];
+      alloc_bank[READ_BASE+e] = i_read_addr[e][BANK_W-1:0];
+      alloc_word[READ_BASE+e] = word_of(i_read_addr[e]);
+    end
+
+    for (int e = 0; e < ENDS; e++) begin
+      compress_blocked[e] = 1'b0;
+      for (int w = 0; w < WRITES; w++) begin
+        if (i_write_valid[w] && i_write_addr[w] == i_compress_addr[e]) begin
+          compress_blocked[e] = 1'b1;
+        end
+      end
+      for (int j = 0; j < ENDS; j++) begin
+        if (i_find_valid && i_read_want[j] && i_read_addr[j] == i_compress_addr[e]) begin
+          compress_blocked[e] = 1'b1;
+        end
+        if (j < e && i_compress_valid[j] && i_compress_addr[j] == i_compress_addr[e]) begin
+          compress_blocked[e] = 1'b1;
+        end
+      end
+      alloc_req[COMPRESS_BASE+e]  = i_compress_valid[e] && !compress_blocked[e] && !i_flush;
+      alloc_bank[COMPRESS_BASE+e] = i_compress_addr[e][BANK_W-1:0];
+      alloc_word[COMPRESS_BASE+e] = word_of(i_compress_addr[e]);
+      alloc_data[COMPRESS_BASE+e] = i_compress_data[e];
+    end
+  end
+
+  // Grant the first two requests of each bank
+  assign alloc_rank = bank_rank(alloc_req, alloc_bank);
+
+  always_comb begin
+    for (int i = 0; i < REQS; i++) begin
+      alloc_grant[i] = alloc_req[i] && !alloc_rank[i][1];
+      alloc_port[i]  = alloc_rank[i][0];
+    end
+    for (int w = 0; w < WRITES; w++) begin
+      o_write_grant[w] = alloc_grant[w] && !i_maintenance;
+    end
+    for (int e = 0; e < ENDS; e++) begin
+      o_read_grant[e] = alloc_grant[READ_BASE+e] && !i_maintenance;
+      o_read_bank[e]  = alloc_bank[READ_BASE+e];
+      o_read_port[e]  = alloc_port[READ_BASE+e];
+    end
+  end
+
+  // Drive the bank ports, maintenance alone while idle
+  always_comb begin
+    ram_en    = '0;
+    ram_we    = '0;
+    ram_addr  = '0;
+    ram_wdata = '0;
+    if (i_maintenance) begin
+      ram_en    = i_maint_en;
+      ram_we    = i_maint_we;
+      ram_addr  = i_maint_word;
+      ram_wdata = i_maint_data;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int p = 0; p < PORTS; p++) begin
+          ram_en[b][p]   = i_query_en[b][p];
+          ram_addr[b][p] = i_query_word[b][p];
+          for (int i = 0; i < REQS; i++) begin
+            if (alloc_grant[i] && alloc_bank[i] == BANK_W'(b) && alloc_port[i] == p[0]) begin
+              ram_en[b][p]    = 1'b1;
+              ram_we[b][p]    = ram_we[b][p] | (i < READ_BASE || i >= COMPRESS_BASE);
+              ram_addr[b][p]  = ram_addr[b][p] | alloc_word[i];
+              ram_wdata[b][p] = ram_wdata[b][p] | alloc_data[i];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [BANKS-1:0][PORTS-1:0][REQS-1:0] port_grants;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int i = 0; i < REQS; i++) begin
+          port_grants[b][p][i] = alloc_grant[i] && alloc_bank[i] == BANK_W'(b)
+              && alloc_port[i] == p[0];
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_assertions
+    for (genvar port = 0; port < PORTS; port++) begin : g_port_assertions
+      a_one_access_per_port :
+      assert property (@(posedge i_clk) !i_maintenance |-> $onehot0(
+          {i_query_en[bank][port], port_grants[bank][port]}
+      ))
+      else $error("root table bank %0d port %0d given to two accesses", bank, port);
+    end
+  end
+`endif
+
+endmodule
