@@ -3,20 +3,17 @@
 module amb_root_harness
   import amb_pkg::EPOCH_W, amb_pkg::SLOT_W;
 #(
-    parameter  int unsigned              LANES       = 2,
-    parameter  int unsigned              NODES       = 16,
-    localparam int unsigned              ADDR_W      = $clog2(NODES) + 1,
-    localparam int unsigned              BANKS       = 4,
-    localparam int unsigned              BANK_WORDS  = NODES / BANKS,
-    localparam int unsigned              BANK_ADDR_W = $clog2(BANK_WORDS),
-    localparam logic        [ADDR_W-1:0] BOUNDARY    = ADDR_W'(NODES)
+    parameter  int unsigned              LANES      = 2,
+    parameter  int unsigned              NODES      = 16,
+    localparam int unsigned              ADDR_W     = $clog2(NODES) + 1,
+    localparam int unsigned              BANKS      = 4,
+    localparam int unsigned              BANK_WORDS = NODES / BANKS,
+    localparam logic        [ADDR_W-1:0] BOUNDARY   = ADDR_W'(NODES)
 ) (
     input logic                           i_clk,
     input logic                           i_start_n,
     input logic [EPOCH_W-1:0]             i_epoch,
     input logic [ ADDR_W-1:0]             i_cluster_cap,
-    input logic [  BANKS-1:0]             i_set_valid,
-    input logic [  BANKS-1:0][ADDR_W-1:0] i_set_node,
     input logic                           i_req_valid,
     input logic [  LANES-1:0]             i_req_lane,
     input logic [  LANES-1:0]             i_req_query,
@@ -28,9 +25,20 @@ module amb_root_harness
 
   localparam int unsigned ENTRIES = NODES + 1;
   localparam int unsigned QUEUE = 8;
-  localparam int unsigned SETUP_CYCLES = 2 + BANK_WORDS / 2;
   localparam int unsigned AGE_W = 6;
   localparam int unsigned PATIENCE = 24;
+
+  // Union by size keeps a cluster of n nodes at most log2(n) levels deep, and B adds one level
+  localparam int unsigned HEIGHT = $clog2(NODES) + 1;
+
+  // Table entry as the root table stores it
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic [ADDR_W-1:0]  parent;
+    logic [ADDR_W-1:0]  size;
+    logic               parity;
+    logic               capped;
+  } entry_t;
 
   typedef struct packed {
     logic [LANES-1:0]             lane;
@@ -41,63 +49,59 @@ module amb_root_harness
     logic [LANES-1:0][ADDR_W-1:0] node;
   } expect_t;
 
-  logic    [                3:0]             cycle_r;
-  logic                                      rst_n;
-  logic                                      clear_valid;
-  logic    [    BANK_ADDR_W-1:0]             clear_word;
-  logic                                      setup;
-  logic                                      set_phase;
-  logic                                      req_valid;
-  logic                                      req_ready;
-  logic                                      res_valid;
-  logic    [          LANES-1:0]             res_lane;
-  logic    [          LANES-1:0]             res_query;
-  logic    [          LANES-1:0]             res_tree;
-  logic    [          LANES-1:0][ADDR_W-1:0] res_node;
-  logic    [          LANES-1:0][SLOT_W-1:0] res_slot;
-  logic    [          LANES-1:0]             res_active;
-  logic    [          LANES-1:0]             res_capped_odd;
-  logic    [          LANES-1:0][ADDR_W-1:0] res_root;
-  logic    [          LANES-1:0][ADDR_W-1:0] res_other;
-  logic                                      idle;
-  logic    [          BANKS-1:0]             set_valid;
+  logic    [                3:0]                 cycle_r;
+  logic                                          rst_n;
+  logic                                          start;
+  logic                                          req_valid;
+  logic                                          req_ready;
+  logic                                          res_valid;
+  logic    [          LANES-1:0]                 res_lane;
+  logic    [          LANES-1:0]                 res_query;
+  logic    [          LANES-1:0]                 res_tree;
+  logic    [          LANES-1:0][    ADDR_W-1:0] res_node;
+  logic    [          LANES-1:0][    SLOT_W-1:0] res_slot;
+  logic    [          LANES-1:0]                 res_active;
+  logic    [          LANES-1:0]                 res_capped_odd;
+  logic    [          LANES-1:0][    ADDR_W-1:0] res_root;
+  logic    [          LANES-1:0][    ADDR_W-1:0] res_other;
+  logic                                          idle;
+
+  // Start state read from the table
+  entry_t  [          BANKS-1:0][BANK_WORDS-1:0] table_word;
+  entry_t  [        ENTRIES-1:0]                 table_entry;
+  logic    [          NODES-1:0][    ADDR_W-1:0] table_root;
+  logic    [          NODES-1:0]                 table_node_ok;
 
   // Reference state, changed in lane order when a group is accepted
-  logic    [        ENTRIES-1:0][ADDR_W-1:0] parent_r;
-  logic    [        ENTRIES-1:0][ADDR_W-1:0] size_r;
-  logic    [        ENTRIES-1:0]             parity_r;
-  logic    [        ENTRIES-1:0]             capped_r;
-  expect_t [          QUEUE-1:0]             queue_r;
-  logic    [$clog2(QUEUE+1)-1:0]             count_r;
-  logic    [          AGE_W-1:0]             age_r;
-  logic    [          AGE_W-1:0]             streak_r;
-  expect_t                                   want;
-  logic    [        ENTRIES-1:0][ADDR_W-1:0] parent_nxt;
-  logic    [        ENTRIES-1:0][ADDR_W-1:0] size_nxt;
-  logic    [        ENTRIES-1:0]             parity_nxt;
-  logic    [        ENTRIES-1:0]             capped_nxt;
-  logic    [        EPOCH_W-1:0]             epoch_first_r;
-  logic    [         ADDR_W-1:0]             cap_first_r;
-  logic                                      accept;
-  logic                                      retire;
-  logic                                      match;
+  logic    [        ENTRIES-1:0][    ADDR_W-1:0] parent_r;
+  logic    [        ENTRIES-1:0][    ADDR_W-1:0] size_r;
+  logic    [        ENTRIES-1:0]                 parity_r;
+  logic    [        ENTRIES-1:0]                 capped_r;
+  logic    [        ENTRIES-1:0][    ADDR_W-1:0] parent_now;
+  logic    [        ENTRIES-1:0][    ADDR_W-1:0] size_now;
+  logic    [        ENTRIES-1:0]                 parity_now;
+  logic    [        ENTRIES-1:0]                 capped_now;
+  logic    [        ENTRIES-1:0][    ADDR_W-1:0] parent_nxt;
+  logic    [        ENTRIES-1:0][    ADDR_W-1:0] size_nxt;
+  logic    [        ENTRIES-1:0]                 parity_nxt;
+  logic    [        ENTRIES-1:0]                 capped_nxt;
+  expect_t [          QUEUE-1:0]                 queue_r;
+  logic    [$clog2(QUEUE+1)-1:0]                 count_r;
+  logic    [          AGE_W-1:0]                 age_r;
+  logic    [          AGE_W-1:0]                 streak_r;
+  expect_t                                       want;
+  logic    [        EPOCH_W-1:0]                 epoch_first_r;
+  logic    [         ADDR_W-1:0]                 cap_first_r;
+  logic                                          accept;
+  logic                                          retire;
+  logic                                          match;
 
-  // Reset, clear pass, defects, then requests
-  assign rst_n       = (cycle_r != 0);
-  assign clear_valid = (cycle_r >= 1) && (cycle_r < 1 + BANK_WORDS / 2);
-  assign clear_word  = BANK_ADDR_W'(cycle_r - 1);
-  assign set_phase   = (cycle_r == SETUP_CYCLES - 1);
-  assign setup       = (cycle_r < SETUP_CYCLES);
-  assign req_valid   = i_req_valid && !setup;
-  assign accept      = req_valid && req_ready;
-  assign retire      = res_valid && i_res_ready;
-
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      set_valid[b] = set_phase && i_set_valid[b] && i_set_node[b] < BOUNDARY
-          && i_set_node[b][1:0] == 2'(b);
-    end
-  end
+  // Reset for one cycle, then requests on the table as it stands
+  assign rst_n     = (cycle_r != 0);
+  assign start     = (cycle_r == 1);
+  assign req_valid = i_req_valid && rst_n;
+  assign accept    = req_valid && req_ready;
+  assign retire    = res_valid && i_res_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_start_n) begin
@@ -127,13 +131,13 @@ module amb_root_harness
       .i_epoch         (i_epoch),
       .i_cluster_cap   (i_cluster_cap),
       .i_flush         (1'b0),
-      .i_clear_valid   (clear_valid),
-      .i_clear_word    (clear_word),
+      .i_clear_valid   (1'b0),
+      .i_clear_word    ('0),
       .i_scrub_valid   (1'b0),
       .i_scrub_word    ('0),
       .i_scrub_epoch   (i_epoch),
-      .i_set_valid     (set_valid),
-      .i_set_node      (i_set_node),
+      .i_set_valid     ('0),
+      .i_set_node      ('0),
       .i_req_valid     (req_valid),
       .o_req_ready     (req_ready),
       .i_req_lane      (i_req_lane),
@@ -155,11 +159,74 @@ module amb_root_harness
       .o_idle          (idle)
   );
 
-  // The reference keeps the root of every node, so a find is one lookup
-  function automatic logic [ADDR_W-1:0] find(logic [ENTRIES-1:0][ADDR_W-1:0] root_of,
-                                             logic [ADDR_W-1:0] node);
-    return root_of[node];
-  endfunction
+  // Read the table words where the banks hold them
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_table_bank
+    for (genvar word = 0; word < BANK_WORDS; word++) begin : g_table_word
+      assign table_word[bank][word] = u_root.u_banks.g_bank[bank].u_ram.g_array.memory_r[word];
+    end
+  end
+
+  // Follow every node to its root, stale tags reading as roots of their own
+  always_comb begin
+    logic [ADDR_W-1:0] node;
+    for (int n = 0; n < ENTRIES; n++) begin
+      table_entry[n] = '{
+          epoch: i_epoch,
+          parent: ADDR_W'(n),
+          size: ADDR_W'(1),
+          parity: 1'b0,
+          capped: 1'b0
+      };
+      if (n < NODES && table_word[n%BANKS][n/BANKS].epoch == i_epoch) begin
+        table_entry[n] = table_word[n%BANKS][n/BANKS];
+      end
+    end
+    for (int n = 0; n < NODES; n++) begin
+      node = ADDR_W'(n);
+      for (int step = 0; step < HEIGHT; step++) begin
+        if (node < BOUNDARY) begin
+          node = table_entry[node].parent;
+        end
+      end
+      table_root[n] = node;
+      table_node_ok[n] = table_entry[n].parent <= BOUNDARY
+          && (node == BOUNDARY || table_entry[node].parent == node);
+    end
+  end
+
+  // Start from any table that union by size can leave: a forest no more than HEIGHT steps
+  // deep whose root sizes count their nodes, with free defects, capped flags and stale tags
+  always_comb begin
+    logic [ADDR_W-1:0] members;
+    if (start) begin
+      for (int n = 0; n < NODES; n++) begin
+        assume (table_node_ok[n]);
+        if (table_entry[n].parent == ADDR_W'(n)) begin
+          members = '0;
+          for (int m = 0; m < NODES; m++) begin
+            members = members + ADDR_W'(table_root[m] == ADDR_W'(n));
+          end
+          assume (table_entry[n].size == members);
+        end
+      end
+    end
+  end
+
+  // The reference takes the table as its start state
+  always_comb begin
+    parent_now = parent_r;
+    size_now   = size_r;
+    parity_now = parity_r;
+    capped_now = capped_r;
+    if (start) begin
+      for (int n = 0; n < ENTRIES; n++) begin
+        parent_now[n] = (n < NODES) ? table_root[n] : BOUNDARY;
+        size_now[n]   = table_entry[n].size;
+        parity_now[n] = table_entry[n].parity;
+        capped_now[n] = table_entry[n].capped;
+      end
+    end
+  end
 
   // Apply an accepted group one lane at a time
   always_comb begin
@@ -167,10 +234,10 @@ module amb_root_harness
     logic [ADDR_W-1:0] root_v;
     logic [ADDR_W-1:0] winner;
     logic [ADDR_W-1:0] loser;
-    parent_nxt = parent_r;
-    size_nxt   = size_r;
-    parity_nxt = parity_r;
-    capped_nxt = capped_r;
+    parent_nxt = parent_now;
+    size_nxt   = size_now;
+    parity_nxt = parity_now;
+    capped_nxt = capped_now;
     want       = '0;
     root_u     = '0;
     root_v     = '0;
@@ -179,8 +246,8 @@ module amb_root_harness
     for (int lane = 0; lane < LANES; lane++) begin
       want.lane[lane] = i_req_lane[lane];
       want.node[lane] = i_req_u[lane];
-      root_u          = find(parent_nxt, i_req_u[lane]);
-      root_v          = find(parent_nxt, i_req_v[lane]);
+      root_u          = parent_nxt[i_req_u[lane]];
+      root_v          = parent_nxt[i_req_v[lane]];
       want.root[lane] = root_u;
       if (i_req_lane[lane] && i_req_query[lane]) begin
         want.active[lane]     = parity_nxt[root_u] && !capped_nxt[root_u] && root_u != BOUNDARY;
@@ -209,28 +276,26 @@ module amb_root_harness
   end
 
   always_ff @(posedge i_clk) begin
+    if (accept) begin
+      parent_r <= parent_nxt;
+      size_r   <= size_nxt;
+      parity_r <= parity_nxt;
+      capped_r <= capped_nxt;
+    end else begin
+      parent_r <= parent_now;
+      size_r   <= size_now;
+      parity_r <= parity_now;
+      capped_r <= capped_now;
+    end
+  end
+
+  // Queue the expected results in request order
+  always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      for (int n = 0; n < ENTRIES; n++) begin
-        parent_r[n] <= ADDR_W'(n);
-        size_r[n]   <= ADDR_W'(1);
-        parity_r[n] <= 1'b0;
-        capped_r[n] <= 1'b0;
-      end
       count_r  <= '0;
       age_r    <= '0;
       streak_r <= '0;
     end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        if (set_valid[b]) begin
-          parity_r[i_set_node[b]] <= 1'b1;
-        end
-      end
-      if (accept) begin
-        parent_r <= parent_nxt;
-        size_r   <= size_nxt;
-        parity_r <= parity_nxt;
-        capped_r <= capped_nxt;
-      end
       case ({
         accept, retire
       })
@@ -299,8 +364,8 @@ module amb_root_harness
   // Properties for the formal tools
   always @(posedge i_clk) begin
     if (rst_n) begin
-      assert (!retire || count_r != 0);
-      assert (!retire || match);
+      assert (!res_valid || count_r != 0);
+      assert (!res_valid || match);
       assert (count_r < QUEUE);
       assert (!(age_r > AGE_W'(PATIENCE) && streak_r > AGE_W'(PATIENCE)));
     end
@@ -309,10 +374,10 @@ module amb_root_harness
   // The same properties for the simulator
 `ifndef SYNTHESIS
   p_no_extra_result :
-  assert property (@(posedge i_clk) disable iff (!rst_n) retire |-> count_r != 0);
+  assert property (@(posedge i_clk) disable iff (!rst_n) res_valid |-> count_r != 0);
 
   p_lane_order :
-  assert property (@(posedge i_clk) disable iff (!rst_n) retire |-> match);
+  assert property (@(posedge i_clk) disable iff (!rst_n) res_valid |-> match);
 
   p_bounded_flight :
   assert property (@(posedge i_clk) disable iff (!rst_n) count_r < QUEUE);

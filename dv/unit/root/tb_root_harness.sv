@@ -9,14 +9,22 @@ module tb_root_harness;
   localparam int unsigned NODES = 16;
   localparam int unsigned ADDR_W = $clog2(NODES) + 1;
   localparam int unsigned BANKS = 4;
-  localparam int unsigned CYCLES = 200_000;
+  localparam logic [ADDR_W-1:0] BOUNDARY = ADDR_W'(NODES);
+  localparam int unsigned RUNS = 1_000;
+  localparam int unsigned RUN_CYCLES = 200;
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic [ADDR_W-1:0]  parent;
+    logic [ADDR_W-1:0]  size;
+    logic               parity;
+    logic               capped;
+  } entry_t;
 
   logic                                  clk;
   logic                                  start_n;
   logic        [EPOCH_W-1:0]             epoch;
   logic        [ ADDR_W-1:0]             cluster_cap;
-  logic        [  BANKS-1:0]             set_valid;
-  logic        [  BANKS-1:0][ADDR_W-1:0] set_node;
   logic                                  req_valid;
   logic        [  LANES-1:0]             req_lane;
   logic        [  LANES-1:0]             req_query;
@@ -25,6 +33,8 @@ module tb_root_harness;
   logic        [  LANES-1:0][SLOT_W-1:0] req_slot;
   logic                                  res_ready;
   int unsigned                           retired;
+  int unsigned                           deep_finds;
+  int unsigned                           boundary_trees;
 
   amb_root_harness #(
       .LANES(LANES),
@@ -34,8 +44,6 @@ module tb_root_harness;
       .i_start_n    (start_n),
       .i_epoch      (epoch),
       .i_cluster_cap(cluster_cap),
-      .i_set_valid  (set_valid),
-      .i_set_node   (set_node),
       .i_req_valid  (req_valid),
       .i_req_lane   (req_lane),
       .i_req_query  (req_query),
@@ -50,12 +58,93 @@ module tb_root_harness;
     forever #5 clk = !clk;
   end
 
+  // Write one table word in its bank
+  task automatic write_entry(int node, entry_t entry);
+    case (node % BANKS)
+      0:       u_harness.u_root.u_banks.g_bank[0].u_ram.g_array.memory_r[node/BANKS] = entry;
+      1:       u_harness.u_root.u_banks.g_bank[1].u_ram.g_array.memory_r[node/BANKS] = entry;
+      2:       u_harness.u_root.u_banks.g_bank[2].u_ram.g_array.memory_r[node/BANKS] = entry;
+      default: u_harness.u_root.u_banks.g_bank[3].u_ram.g_array.memory_r[node/BANKS] = entry;
+    endcase
+  endtask
+
+  // Follow a node to its root in the forest being built
+  function automatic int find_root(const ref int parent[NODES+1], input int node);
+    while (node != int'(BOUNDARY) && parent[node] != node) begin
+      node = parent[node];
+    end
+    return node;
+  endfunction
+
+  // Build a random table by union by size, as the root table itself would leave it
+  task automatic load_forest();
+    int     parent [NODES+1];
+    int     size   [NODES+1];
+    int     unions;
+    int     root_a;
+    int     root_b;
+    int     winner;
+    int     loser;
+    int     depth;
+    int     node;
+    entry_t entry;
+    for (int n = 0; n <= NODES; n++) begin
+      parent[n] = n;
+      size[n]   = 1;
+    end
+
+    // Merge random pairs, B among them, and compress some paths
+    unions = $urandom_range(0, NODES);
+    for (int k = 0; k < unions; k++) begin
+      root_a = find_root(parent, $urandom_range(0, NODES - 1));
+      root_b = find_root(parent, $urandom_range(0, NODES));
+      if (root_a != root_b) begin
+        if (root_b == int'(BOUNDARY) || (root_a != int'(BOUNDARY) && (size[root_b] > size[root_a]
+            || (size[root_b] == size[root_a] && root_b < root_a)))) begin
+          winner = root_b;
+          loser  = root_a;
+        end else begin
+          winner = root_a;
+          loser  = root_b;
+        end
+        parent[loser] = winner;
+        size[winner]  = size[winner] + size[loser];
+      end
+    end
+    for (int n = 0; n < NODES; n++) begin
+      if ($urandom_range(0, 7) == 0) begin
+        parent[n] = find_root(parent, n);
+      end
+    end
+
+    // Write the entries, some lone roots with a stale tag
+    for (int n = 0; n < NODES; n++) begin
+      depth = 0;
+      node  = n;
+      while (node != int'(BOUNDARY) && parent[node] != node) begin
+        node = parent[node];
+        depth++;
+      end
+      if (depth >= 2) begin
+        deep_finds++;
+      end
+      entry        = entry_t'($bits(entry_t)'($urandom));
+      entry.epoch  = epoch;
+      entry.parent = ADDR_W'(parent[n]);
+      if (parent[n] == n) begin
+        entry.size = ADDR_W'(size[n]);
+        if (size[n] == 1 && $urandom_range(0, 3) == 0) begin
+          entry.epoch = epoch + EPOCH_W'($urandom_range(1, (1 << EPOCH_W) - 1));
+        end
+      end else if (parent[n] == int'(BOUNDARY)) begin
+        boundary_trees++;
+      end
+      write_entry(n, entry);
+    end
+  endtask
+
   // Drive random requests; the harness compares every result with its reference
   always @(negedge clk) begin
-    for (int b = 0; b < BANKS; b++) begin
-      set_valid[b] = 1'($urandom);
-      set_node[b]  = ADDR_W'({$urandom_range(0, NODES / BANKS - 1), 2'(b)});
-    end
     req_valid = ($urandom_range(0, 3) != 0);
     for (int lane = 0; lane < LANES; lane++) begin
       req_lane[lane]  = ($urandom_range(0, 5) != 0);
@@ -73,17 +162,33 @@ module tb_root_harness;
     end
   end
 
+  // Start every run from a new table
+  // The start input is held low for three cycles, so that writes still buffered when the run
+  // before it stopped have reached the banks before the new table is written.
   initial begin
-    retired = 0;
-    start_n = 1'b0;
-    repeat (2) @(posedge clk);
-    start_n <= 1'b1;
-    epoch       = EPOCH_W'($urandom_range(0, (1 << EPOCH_W) - 1));
-    cluster_cap = ADDR_W'($urandom_range(2, NODES));
-    $display("tb_root_harness: %0d lanes, %0d nodes, cap %0d", LANES, NODES, cluster_cap);
-    repeat (CYCLES) @(posedge clk);
-    $display("tb_root_harness: %0d result groups checked in %0d cycles", retired, CYCLES);
-    if (retired > CYCLES / 10) begin
+    retired        = 0;
+    deep_finds     = 0;
+    boundary_trees = 0;
+    start_n        = 1'b0;
+    for (int run = 0; run < RUNS; run++) begin
+      @(negedge clk);
+      start_n = 1'b0;
+      repeat (2) @(negedge clk);
+      epoch       = EPOCH_W'($urandom_range(0, (1 << EPOCH_W) - 1));
+      cluster_cap = ADDR_W'($urandom_range(2, NODES));
+      load_forest();
+      @(negedge clk);
+      start_n = 1'b1;
+      repeat (RUN_CYCLES) @(posedge clk);
+      if (run % 100 == 0) begin
+        $display("tb_root_harness: run %0d, cap %0d, %0d result groups checked", run, cluster_cap,
+                 retired);
+      end
+    end
+    $display(
+        "tb_root_harness: %0d runs, %0d result groups checked, %0d nodes 2 or more deep, %0d under B",
+        RUNS, retired, deep_finds, boundary_trees);
+    if (retired > RUNS * RUN_CYCLES / 10 && deep_finds > RUNS && boundary_trees > RUNS / 2) begin
       $display("PASS");
     end else begin
       $display("FAIL");
