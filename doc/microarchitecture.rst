@@ -328,13 +328,7 @@ fused-edge reports to amb_root in canonical order, up to LANES a cycle.
 amb_root applies them in lane order, and sends each tree edge (node and slot)
 to amb_peel.
 
-amb_root finds the roots of a group's ends in its four banks and resolves the
-group in two cycles, two lanes each (amb_root_resolve), so that a merge into
-a root that an earlier lane of the same group has just changed sees that
-change. Groups that only ask for activity take separate find slots
-(amb_root_query) while no union is in flight, and a small cache of roots found
-since the last union saves repeated reads. A read of a word whose write is
-still buffered waits for the write.
+amb_root is described under Root table below.
 
 amb_peel builds the forest from the tree edges, queues each leaf by the bank
 of its node (amb_peel_lane), and peels up to four leaves a cycle, one far-end
@@ -397,6 +391,119 @@ merge (amb_peel_corr).
      - out
      - 1
      - patch-lost event pulses
+
+Root table
+~~~~~~~~~~
+
+amb_root keeps one entry per node in four banks, split by the low two bits of
+the node address. An entry holds the window tag, the parent and, for a root,
+the cluster's size, parity and capped flag. B is not stored. A parent equal
+to B ends a find at B, which is always a root. The root table is built from
+four modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - amb_root
+     - request intake, find stage, write buffer, result register, clear,
+       defect writes and scrubber
+   * - amb_root_banks
+     - the four two-port banks and the allocation of their ports
+   * - amb_root_resolve
+     - applies a group's unions in lane order
+   * - amb_root_query
+     - activity queries, up to four groups in flight, and a cache of the
+       roots found since the last union
+
+A union group passes through three stages. The find stage walks both ends of
+every lane to its root, one bank read a step, so a step costs two cycles. An
+end that is two or more steps from its root is compressed in the next cycle
+that the port is free, by writing the root as its parent. The resolve stage
+takes two cycles, the first two lanes in the first and the other lanes in the
+second, and the second half starts from roots that have followed every union
+of the first. The winner and loser entries then wait in the write buffer until
+their banks have a free port, and the lane results are registered for
+amb_grow. The next group's find overlaps this group's resolve.
+
+Each bank's two ports go to the first two requests in this order: buffered
+writes, find reads, then compression writes. A read or compression of a word
+that has a buffered write waits for the write, because a read and a write of
+one word in one cycle return unknown data. The clear pass, the defect writes
+and the scrubber take every port, and they run only while no request is in
+flight.
+
+A find reads no word with a write waiting in the buffer, so the roots it
+returns can only miss the unions of the group resolved just before it. The
+resolve stage keeps that group's unions and moves any root that they touched
+to the root it ended at. Within a group, a lane whose root an earlier lane
+has just changed sees that change, so two lanes that merge into one root in
+one cycle give the result of the first lane's union followed by the second.
+
+Groups that only ask for activity bypass the find stage. amb_root_query takes
+them only while no union is in flight, because activity is fixed between
+unions, and every union or load write empties its cache.
+
+The resolve's first half chains the size compare and add of two lanes in one
+cycle, which is the worst path with ideal clocks. Laid out alone, the unit
+meets the clock on that path at both corners, but misses at the slow corner
+on the paths into the bank ports. You can repeat the run with
+``make pnr TOP=amb_root TOP_FILELIST=rtl/amb_root.f SYNTH_SDC=syn/amb_qec.sdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, amb_root alone
+     - Slow corner
+     - Fast corner
+   * - Worst setup slack, all paths
+     - -0.22 ns
+     - 1.36 ns
+   * - Setup slack into the resolve stage
+     - 1.01 ns
+     - 6.26 ns
+   * - Worst hold slack
+     - 0.30 ns
+     - 0.19 ns
+
+The worst setup path at the slow corner runs from ``i_epoch`` through the
+find stage's tag check and the port allocation to a bank. The worst
+register-to-register path (-0.04 ns) runs from the write buffer through the
+port allocation to a bank. The unit holds 37,017 cells after synthesis and
+four 512 x 32 two-port macros, at 37% utilization, with every net routed and
+no router violation.
+
+The proof in ``formal/root`` (``make formal``) checks amb_root with two lanes
+and 16 nodes against a reference that applies every group in lane order. It
+starts from any table that union by size can leave: a forest no more than five
+steps deep whose root sizes count their nodes, with free defects, capped flags
+and stale window tags. After one reset cycle the reference takes the table as
+it stands, so the proof covers every request sequence of its length from any
+such table, not only from a cleared one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - Lane order
+     - every result presented matches the reference (lanes, roots, tree edges,
+       activity, capped clusters)
+   * - No extra result
+     - no result is presented without an accepted group behind it
+   * - Bounded flight
+     - at most seven groups are accepted and not yet answered
+   * - Progress
+     - a result follows within 24 cycles while ``i_res_ready`` is held
+
+The proof is bounded at 8 cycles, the reset cycle and 7 cycles of requests,
+because the solver time grows several times over with each further cycle. That
+reaches the first union group's result and the query groups around it, but not
+a second union group behind it or the 24-cycle progress bound. The same
+properties are concurrent assertions in the random testbench of the harness
+(``make test TESTS=root_harness_random``), which builds 1,000 tables by union
+by size and checks about 42,000 result groups from them.
 
 Frame tracker
 -------------
