@@ -505,6 +505,12 @@ properties are concurrent assertions in the random testbench of the harness
 (``make test TESTS=root_harness_random``), which builds 1,000 tables by union
 by size and checks about 42,000 result groups from them.
 
+A second testbench (``make test TESTS=root_resolve_random``) drives
+amb_root_resolve alone with four lanes. It hands each end either its current
+root or, as a find that read the entry before the last group's writes would,
+the root from before that group, and checks the lane results, the write set
+and the kept unions of every group against the same lane-order reference.
+
 Frame tracker
 -------------
 
