@@ -25,9 +25,11 @@ Architecture review
        live defect. At power-up about one entry in eight matches by chance,
        and hot-history rows that this run never wrote underflow the counters.
      - high
-     - Full clear pass of every tagged RAM and each hot history after every
-       core reset, with the instance held off until it ends. The tag counter
-       is not reset by disable.
+     - Full clear pass of every tagged RAM after every core reset, with the
+       instance held off until it ends. The tag counter is not reset by
+       disable. A hot-history row is read only after the current experiment
+       has written it, and rows from before round 0 count as zero, so the
+       history needs no clear.
      - ``top.core_reset`` (reset under traffic, then a full experiment),
        ``top.init_random``, ``decoder.z_reset_d11``
    * - R2
@@ -82,15 +84,16 @@ Architecture review
      - Growth is planned at about one node a cycle in the fuse phase, the
        forest is banked four ways, and a 10% window is budgeted at 1,500
        cycles by phase.
-     - ``decoder_budget_1pct`` (566 cycles) and ``decoder_budget_10pct``
-       (3,890 cycles, over the ceiling and listed as a known issue)
+     - ``decoder_budget_1pct`` (386 cycles of decode) and
+       ``decoder_budget_10pct`` (2,568 cycles with reload); the lanes grow
+       0.22 and 0.25 nodes a cycle there
    * - R8
      - Six back-to-back windows of 3,000 cycles from a depth of 2d peak at
        exactly 192 rounds, not about 150 as planned.
      - medium
      - A 10% window must take at most 2,700 cycles including reload, and is
        planned at 1,500.
-     - ``top.burst`` (peak 93 rounds)
+     - ``top.burst`` (peak 53 rounds)
 
 Second review
 -------------
