@@ -104,6 +104,9 @@ module amb_root
     return entry;
   endfunction
 
+  // Window tag of the request side
+  logic       [    EPOCH_W-1:0]                               epoch_r;
+
   // Bank read data
   logic       [      BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] ram_rdata;
 
@@ -132,6 +135,7 @@ module amb_root
   root_t      [       ENDS-1:0]                               end_root_nxt;
   root_t      [       ENDS-1:0]                               end_root_final;
   entry_t     [       ENDS-1:0]                               end_entry;
+  entry_t     [       ENDS-1:0]                               end_stored;
   logic       [       ENDS-1:0]                               end_found;
   logic       [       ENDS-1:0]                               end_done;
   logic       [       ENDS-1:0]                               end_wants_read;
@@ -235,19 +239,27 @@ module amb_root
   entry_t     [      BANKS-1:0]                               scrub_entry;
   logic                                                       maintenance;
 
+  // Register the window tag for the finds, compression and root writes
+  // The tag changes only when a window opens, and the flush that opens it empties the request
+  // side, so no find, compression or root write sees the one cycle in which this copy lags.
+  always_ff @(posedge i_clk) begin
+    epoch_r <= i_epoch;
+  end
+
   // Read entries of the find stage, stale epochs as defaults
   always_comb begin
     for (int e = 0; e < ENDS; e++) begin
-      end_entry[e] = entry_t'(end_data_r[e]);
-      if (end_entry[e].epoch != i_epoch) begin
-        end_entry[e] = default_entry(end_ptr_r[e], i_epoch, 1'b0);
+      end_stored[e] = entry_t'(end_data_r[e]);
+      end_entry[e]  = end_stored[e];
+      if (end_entry[e].epoch != epoch_r) begin
+        end_entry[e] = default_entry(end_ptr_r[e], epoch_r, 1'b0);
       end
       end_found[e] = (end_state_r[e] == END_CHECK)
           && (end_entry[e].parent == end_ptr_r[e] || end_entry[e].parent == BOUNDARY);
       end_done[e] = (end_state_r[e] == END_DONE) || end_found[e];
       end_wants_read[e] = (end_state_r[e] == END_READ)
           || ((end_state_r[e] == END_CHECK) && !end_found[e]);
-      end_read_addr[e] = (end_state_r[e] == END_READ) ? end_ptr_r[e] : end_entry[e].parent;
+      end_read_addr[e] = (end_state_r[e] == END_READ) ? end_ptr_r[e] : end_stored[e].parent;
       compress_want[e] = end_found[e] && (end_deep_r[e] || (end_hop_r[e] && end_entry[e].parent == BOUNDARY));
       end_root_final[e] = end_root_r[e];
       if (end_found[e] && end_entry[e].parent == BOUNDARY) begin
@@ -317,7 +329,7 @@ module amb_root
       write_data[w]  = write_r[w].data;
     end
     for (int e = 0; e < ENDS; e++) begin
-      compress_data[e] = default_entry(compress_root_r[e], i_epoch, 1'b0);
+      compress_data[e] = default_entry(compress_root_r[e], epoch_r, 1'b0);
     end
   end
 
@@ -491,7 +503,7 @@ module amb_root
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_flush         (i_flush),
-      .i_epoch         (i_epoch),
+      .i_epoch         (epoch_r),
       .i_forget        (find_load || maintenance),
       .i_req_valid     (query_valid),
       .o_req_ready     (query_ready),
@@ -558,7 +570,7 @@ module amb_root
           valid: new_write_valid[w],
           addr: new_write_addr[w],
           data: '{
-              epoch: i_epoch,
+              epoch: epoch_r,
               parent: new_write_parent[w],
               size: new_write_size[w],
               parity: new_write_parity[w],
@@ -703,6 +715,12 @@ module amb_root
       (i_clear_valid || i_scrub_valid || (|i_set_valid))
       |-> (!find_valid_r && !resolve_valid_r && write_empty && !i_req_valid))
   else $error("root table maintenance while requests are in flight");
+
+  a_epoch_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_epoch != epoch_r |-> !find_valid_r && !resolve_valid_r && compress_valid_r == '0
+      && query_empty)
+  else $error("root table window tag changed while requests are in flight");
 
   a_request_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> !$isunknown(
