@@ -45,6 +45,9 @@ module amb_root_banks #(
   localparam int unsigned REQS = WRITES + 2 * ENDS;
   localparam int unsigned READ_BASE = WRITES;
   localparam int unsigned COMPRESS_BASE = WRITES + ENDS;
+  localparam logic [REQS-1:0] WRITE_SET = (REQS'(1) << WRITES) - 1'b1;
+  localparam logic [REQS-1:0] READ_SET = ((REQS'(1) << ENDS) - 1'b1) << READ_BASE;
+  localparam logic [REQS-1:0] COMPRESS_SET = ((REQS'(1) << ENDS) - 1'b1) << COMPRESS_BASE;
 
   function automatic logic [BANK_ADDR_W-1:0] word_of(logic [ADDR_W-1:0] addr);
     return BANK_ADDR_W'(addr >> BANK_W);
@@ -79,6 +82,30 @@ module amb_root_banks #(
     return rank;
   endfunction
 
+  // Add two counts saturated at two
+  function automatic logic [1:0] add_saturated(logic [1:0] a, logic [1:0] b);
+    return (a[1] || b[1] || (a[0] && b[0])) ? 2'd2 : (a | b);
+  endfunction
+
+  // Count the requests on each bank, saturated at two
+  function automatic logic [BANKS-1:0][1:0] bank_total(logic [REQS-1:0] req,
+                                                       logic [REQS-1:0][BANK_W-1:0] bank);
+    logic [BANKS-1:0][1:0] total;
+    logic [ REQS-1:0][1:0] count;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < REQS; i++) begin
+        count[i] = {1'b0, req[i] && bank[i] == BANK_W'(b)};
+      end
+      for (int span = 1; span < REQS; span = 2 * span) begin
+        for (int i = 0; i + span < REQS; i = i + 2 * span) begin
+          count[i] = add_saturated(count[i], count[i+span]);
+        end
+      end
+      total[b] = count[0];
+    end
+    return total;
+  endfunction
+
   logic [BANKS-1:0][      PORTS-1:0]                  ram_en;
   logic [BANKS-1:0][      PORTS-1:0]                  ram_we;
   logic [BANKS-1:0][      PORTS-1:0][BANK_ADDR_W-1:0] ram_addr;
@@ -88,6 +115,11 @@ module amb_root_banks #(
   logic [ REQS-1:0][BANK_ADDR_W-1:0]                  alloc_word;
   logic [ REQS-1:0][    ENTRY_W-1:0]                  alloc_data;
   logic [ REQS-1:0][            1:0]                  alloc_rank;
+  logic [ REQS-1:0][            1:0]                  write_rank;
+  logic [ REQS-1:0][            1:0]                  read_rank;
+  logic [ REQS-1:0][            1:0]                  compress_rank;
+  logic [BANKS-1:0][            1:0]                  write_total;
+  logic [BANKS-1:0][            1:0]                  read_total;
   logic [ REQS-1:0]                                   alloc_grant;
   logic [ REQS-1:0]                                   alloc_port;
   logic [ ENDS-1:0]                                   read_blocked;
@@ -164,7 +196,26 @@ module amb_root_banks #(
   end
 
   // Grant the first two requests of each bank
-  assign alloc_rank = bank_rank(alloc_req, alloc_bank);
+  // Each class is ranked on its own and offset by the counts of the classes ahead of it, so
+  // the late read requests do not ripple through the writes' scan.
+  assign write_rank    = bank_rank(alloc_req & WRITE_SET, alloc_bank);
+  assign read_rank     = bank_rank(alloc_req & READ_SET, alloc_bank);
+  assign compress_rank = bank_rank(alloc_req & COMPRESS_SET, alloc_bank);
+  assign write_total   = bank_total(alloc_req & WRITE_SET, alloc_bank);
+  assign read_total    = bank_total(alloc_req & READ_SET, alloc_bank);
+
+  always_comb begin
+    for (int i = 0; i < REQS; i++) begin
+      if (i < READ_BASE) begin
+        alloc_rank[i] = write_rank[i];
+      end else if (i < COMPRESS_BASE) begin
+        alloc_rank[i] = add_saturated(write_total[alloc_bank[i]], read_rank[i]);
+      end else begin
+        alloc_rank[i] = add_saturated(
+            add_saturated(write_total[alloc_bank[i]], read_total[alloc_bank[i]]), compress_rank[i]);
+      end
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < REQS; i++) begin
