@@ -513,11 +513,20 @@ their banks have a free port, and the lane results are registered for
 amb_grow. The next group's find overlaps this group's resolve.
 
 Each bank's two ports go to the first two requests in this order: buffered
-writes, find reads, then compression writes. A read or compression of a word
-that has a buffered write waits for the write, because a read and a write of
-one word in one cycle return unknown data. The clear pass, the defect writes
-and the scrubber take every port, and they run only while no request is in
-flight.
+writes, find reads, then compression writes. Each class is ranked among its own
+requests on a bank, and a read's rank is offset by the writes on its bank and a
+compression's by the writes and reads, so the late find requests do not pass
+through the ranking of the writes. A read or compression of a word that has a
+buffered write waits for the write, because a read and a write of one word in
+one cycle return unknown data. The clear pass, the defect writes and the
+scrubber take every port, and they run only while no request is in flight.
+
+The finds, the compression writes and the resolve's root writes use a copy of
+``i_epoch`` that amb_root registers, which keeps the input port off the paths
+into the banks. The copy lags the port by one cycle, so the tag must change
+only while no request is in flight. amb_decoder changes it on the clock edge
+that ends the flush of a new window, which empties every stage. The clear
+pass, the defect writes and the scrubber use ``i_epoch`` directly.
 
 A find reads no word with a write waiting in the buffer, so the roots it
 returns can only miss the unions of the group resolved just before it. The
@@ -532,9 +541,10 @@ unions, and every union or load write empties its cache.
 
 The resolve's first half chains the size compare and add of two lanes in one
 cycle, which is the worst path with ideal clocks. Laid out alone, the unit
-meets the clock on that path at both corners, but misses at the slow corner
-on the paths into the bank ports. You can repeat the run with
-``make pnr TOP=amb_root TOP_FILELIST=rtl/amb_root.f SYNTH_SDC=syn/amb_qec.sdc``.
+meets the clock at both corners. You can repeat the run with
+``make pnr TOP=amb_root TOP_FILELIST=rtl/amb_root.f SYNTH_SDC=syn/amb_qec.sdc EQUIV_CLOCKS=i_clk``,
+which prints the worst slacks. The slacks of single path groups below were
+read from the routed design of the same run with a timing query.
 
 .. list-table::
    :header-rows: 1
@@ -543,21 +553,29 @@ on the paths into the bank ports. You can repeat the run with
      - Slow corner
      - Fast corner
    * - Worst setup slack, all paths
-     - -0.22 ns
-     - 1.36 ns
-   * - Setup slack into the resolve stage
-     - 1.01 ns
-     - 6.26 ns
+     - 0.23 ns
+     - 1.42 ns
+   * - Setup slack, write buffer into the banks
+     - 1.00 ns
+     - 7.65 ns
+   * - Setup slack, find stage into the banks
+     - 0.91 ns
+     - 7.58 ns
+   * - Setup slack, ``i_epoch`` to any register or bank
+     - 2.25 ns
+     - 5.28 ns
+   * - Setup slack into the resolve stage, from registers
+     - 0.39 ns
+     - 7.51 ns
    * - Worst hold slack
-     - 0.30 ns
+     - 0.19 ns
      - 0.19 ns
 
-The worst setup path at the slow corner runs from ``i_epoch`` through the
-find stage's tag check and the port allocation to a bank. The worst
-register-to-register path (-0.04 ns) runs from the write buffer through the
-port allocation to a bank. The unit holds 37,017 cells after synthesis and
-four 512 x 32 two-port macros, at 37% utilization, with every net routed and
-no router violation.
+The worst setup path at the slow corner runs from ``i_req_query`` to
+``o_req_ready``, which the port budgets of a unit run alone leave 2.5 ns. The
+worst register-to-register path enters the resolve stage. The unit holds
+35,728 cells after synthesis and four 512 x 32 two-port macros, at 37%
+utilization, with every net routed and no router violation.
 
 The proof in ``formal/root`` (``make formal``) checks amb_root with two lanes
 and 16 nodes against a reference that applies every group in lane order. It
