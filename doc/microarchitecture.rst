@@ -576,6 +576,9 @@ The worst setup path at the slow corner runs from ``i_req_query`` to
 worst register-to-register path enters the resolve stage. The unit holds
 35,728 cells after synthesis and four 512 x 32 two-port macros, at 37%
 utilization, with every net routed and no router violation.
+The equivalence check of the routed netlist, the last step of that run, ended
+without an answer after 26 minutes: it found no difference but could not pair
+the registers, so it gave no proof and the run exits with an error.
 
 The proof in ``formal/root`` (``make formal``) checks amb_root with two lanes
 and 16 nodes against a reference that applies every group in lane order. It
