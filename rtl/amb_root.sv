@@ -341,6 +341,7 @@ module amb_root
       .ENDS      (ENDS)
   ) u_banks (
       .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_flush         (i_flush),
       .i_maintenance   (maintenance),
       .i_maint_en      (maint_en),

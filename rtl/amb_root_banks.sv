@@ -12,6 +12,7 @@ module amb_root_banks #(
     localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS)
 ) (
     input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
     input  logic                                            i_flush,
     // Maintenance accesses, which take every port
     input  logic                                            i_maintenance,
@@ -279,7 +280,7 @@ module amb_root_banks #(
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_assertions
     for (genvar port = 0; port < PORTS; port++) begin : g_port_assertions
       a_one_access_per_port :
-      assert property (@(posedge i_clk) !i_maintenance |-> $onehot0(
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_maintenance |-> $onehot0(
           {i_query_en[bank][port], port_grants[bank][port]}
       ))
       else $error("root table bank %0d port %0d given to two accesses", bank, port);
