@@ -58,7 +58,16 @@ export VLT_BUILD VLT_FILELIST VLT_DEFINE VLT_BINARY VLT_RUN_FLAGS VLT_RANDOM_STA
 SYNTH_DIR       = $(BUILD)/synth
 SYNTH_SDC      ?= syn/$(TOP).sdc
 PNR_CONFIG     ?= syn/config.mk
+PNR_SDC        ?= syn/amb_qec.sdc
+PNR_CHECK      ?= syn/check_layout.py
 PNR_DIR         = $(BUILD)/pnr
+PNR_UNITS      ?= amb_ingest amb_detect amb_synq amb_window amb_graph amb_grow amb_root amb_peel \
+                  amb_frame amb_monitor amb_regs amb_apb_bridge
+PNR_REDUCED    ?= amb_grow amb_peel
+PNR_DISTANCE   ?= 5
+PNR_JOBS       ?= 2
+PNR_CORES      ?= 4
+PNR_PERIODS    ?= core_clk=12.5 apb_clk=40
 EQUIV_CLOCKS   ?= i_clk i_pclk
 MUTANTS_SCRIPT ?= mutants/run_mutants.py
 MUTANTS_TABLE  ?= mutants/table.tsv
@@ -67,7 +76,7 @@ FORMAL_DIR     ?= formal
 
 SV_FILES = $(shell find rtl dv \( -name '*.sv' -o -name '*.svh' \) -not -path 'dv/tests/fixtures/*' 2>/dev/null | sort)
 
-.PHONY: help lint test list-tests elab coverage formal mutants check-kit synth equiv pnr format format-fix versions clean
+.PHONY: help lint test list-tests elab coverage formal mutants check-kit synth equiv pnr pnr-check format format-fix versions clean
 
 help:
 	@echo "make lint        Verilator and slang lint of each design build"
@@ -78,7 +87,7 @@ help:
 	@echo "make mutants     mutation run"
 	@echo "make synth       synthesis of the full design at the slow corner"
 	@echo "make equiv       equivalence of the synthesized netlist against the RTL"
-	@echo "make pnr         synthesis, place and route, and equivalence of the routed netlist"
+	@echo "make pnr         synthesis, place and route, checks and equivalence of each unit (PNR_UNITS=...)"
 	@echo "make format      Verible format check (format-fix rewrites the files)"
 	@echo "make versions    versions of the tools"
 	@echo "make clean       remove $(BUILD)/"
@@ -237,16 +246,64 @@ equiv: synth
 	$(EQUIV_HOOK) $(TOP) $(TOP_FILELIST) $(SYNTH_DIR)/$(TOP).v $(SYNTH_DIR)/stages $(BUILD)/equiv/synth \
 	  $(EQUIV_CLOCKS) -- $(SYNTH_LIBS)
 
-pnr: synth
+# Layout, one unit at a time from one configuration and SDC
+
+pnr: check-kit
 	@test -f $(PNR_CONFIG) || { echo "pnr: $(PNR_CONFIG) is missing"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	@test -n "$(strip $(PNR_UNITS))" || { echo "pnr: PNR_UNITS names no unit"; exit 1; }
+	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time: $(PNR_UNITS)"
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
+	$(MAKE) --no-print-directory pnr-check || status=1; \
+	exit $$status
+
+pnr-check:
 	@mkdir -p $(PNR_DIR)
-	cd $(PNR_DIR) && $(PNR_FLOW) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-	  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(TOP).v) 2>&1 | tee $(abspath $(PNR_DIR))/pnr.log
-	@routed=$$(find $(PNR_DIR)/results -name 6_final.v | head -n 1); \
-	test -n "$$routed" || { echo "pnr: no routed netlist"; exit 1; }; \
-	$(EQUIV_HOOK) $(TOP) $(TOP_FILELIST) $$routed $(SYNTH_DIR)/stages $(BUILD)/equiv/routed \
-	  $(EQUIV_CLOCKS) -- $(SYNTH_LIBS)
+	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) \
+	  | tee $(PNR_DIR)/summary.txt
+
+# Synthesize, lay out, prove and check one unit
+# A reduced unit is built from a copy of the package with a smaller maximum
+# distance, because at full size it is far past 40,000 cells.
+pnr-%: SYNTH_DIR = $(PNR_DIR)/$*/synth
+pnr-%: check-kit
+	@unit=$*; dir=$(abspath $(PNR_DIR)/$*); rm -rf $$dir; mkdir -p $$dir/synth; \
+	filelist=$(abspath $(TOP_FILELIST)); \
+	if [ -n "$(filter $*,$(PNR_REDUCED))" ]; then \
+	  mkdir -p $$dir/rtl; \
+	  sed -E 's/^(\s*localparam int unsigned MAX_DISTANCE = )[0-9]+;/\1$(PNR_DISTANCE);/' \
+	    rtl/amb_pkg.sv > $$dir/rtl/amb_pkg.sv; \
+	  if cmp -s rtl/amb_pkg.sv $$dir/rtl/amb_pkg.sv; then \
+	    echo "pnr: $$unit: MAX_DISTANCE not found in rtl/amb_pkg.sv"; exit 1; fi; \
+	  awk -v pkg=$$dir/rtl/amb_pkg.sv -v rtl=$(abspath $(dir $(TOP_FILELIST))) \
+	    '$$1 == "amb_pkg.sv" { print pkg; next } /^[A-Za-z0-9_]+\.sv$$/ { print rtl "/" $$0; next } { print }' \
+	    $(TOP_FILELIST) > $$dir/rtl/files.f; \
+	  filelist=$$dir/rtl/files.f; echo "d=$(PNR_DISTANCE)" > $$dir/size.txt; \
+	  echo "pnr: $$unit: reduced size, maximum distance $(PNR_DISTANCE)"; \
+	else \
+	  echo full > $$dir/size.txt; \
+	fi; \
+	echo "pnr: $$unit: synthesis, log in $$dir/synth.log"; \
+	SYNTH_TOP=$$unit SYNTH_FILELIST=$$filelist SYNTH_DIR=$$dir/synth SYNTH_THREADS=$(PNR_CORES) \
+	SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEF=$(TECH_LEF) SYNTH_CELL_LEFS='$(CELL_LEFS)' SYNTH_SDC=$(PNR_SDC) \
+	  $(SYNTH_CMD) > $$dir/synth.log 2>&1 || echo "pnr: $$unit: synthesis failed"; \
+	netlist=$$dir/synth/$$unit.v; \
+	if [ -f $$netlist ]; then \
+	  echo "pnr: $$unit: layout, log in $$dir/flow.log"; \
+	  (cd $$dir && MAKEFLAGS= $(PNR_FLOW) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) TOP=$$unit \
+	    NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$$netlist) > $$dir/flow.log 2>&1 \
+	    || echo "pnr: $$unit: layout failed"; \
+	fi; \
+	routed=$$(find $$dir/results -name 6_final.v 2>/dev/null | head -n 1); \
+	if [ -n "$$routed" ]; then \
+	  clocks=; for clock in $(EQUIV_CLOCKS); do \
+	    grep -qE "^\s*input\s+$$clock\s*;" $$netlist && clocks="$$clocks $$clock"; done; \
+	  echo "pnr: $$unit: equivalence of the routed netlist, clocks$$clocks, log in $$dir/equiv.log"; \
+	  $(EQUIV_HOOK) $$unit $$filelist $$routed $$dir/synth/stages $$dir/equiv $$clocks -- $(SYNTH_LIBS) \
+	    > $$dir/equiv.log 2>&1 || true; \
+	fi; \
+	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) $$dir | tee $$dir/check.txt
 
 # Format
 

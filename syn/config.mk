@@ -42,6 +42,10 @@ export PDN_TCL          = $(SYN_DIR)pdn.tcl
 # Time the reset ports once the resizer has buffered them
 export PRE_CTS_TCL = $(SYN_DIR)time_resets.tcl
 
-# Finish, and fail on a timing or routing violation
-export USE_FILL              = 1
+# Fill with filler cells alone
+# The kit's decap cells break rule M1.b of its DRC deck, so they are left out.
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+export USE_FILL   = 1
+
+# Record the routed figures for the layout check
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff_checks.tcl

@@ -1,53 +1,79 @@
-# Routed timing and routing checks
+# Routed design figures
 
-set problems {}
+set report_path $::env(REPORTS_DIR)/6_signoff.rpt
+set report [open $report_path w]
 
-# Report setup and hold at each corner
+# Record worst setup and hold slack at each corner
 foreach corner $::env(CORNERS) {
   foreach check {max min} {
     set kind [expr {$check eq "max" ? "setup" : "hold"}]
     set paths [find_timing_paths -path_delay $check -corner $corner -group_path_count 1 \
       -sort_by_slack]
     if {[llength $paths] == 0} {
-      lappend problems "no timed $kind path at the $corner corner"
+      puts "signoff: no timed $kind path at the $corner corner"
       continue
     }
     set slack [get_property [lindex $paths 0] slack]
+    set path [lindex $paths 0]
+    puts $report [format "slack %s %s %.4f %s %s" $kind $corner $slack \
+      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
     puts [format "signoff: %s %s worst slack %.3f ns" $corner $kind $slack]
-    if {$slack < 0} {
-      lappend problems "$kind slack $slack at the $corner corner"
-    }
   }
 }
 
-# Count router violations and open nets
-set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
-if {![file exists $drc_report]} {
-  lappend problems "no router report $drc_report"
-} elseif {[file size $drc_report] > 0} {
-  set handle [open $drc_report]
-  set violations [regexp -all -line {^\s*violation type} [read $handle]]
-  close $handle
-  lappend problems "$violations router violations in $drc_report"
+# Record clock periods
+foreach clock [all_clocks] {
+  puts $report [format "clock %s %.4f" [get_full_name $clock] [get_property $clock period]]
 }
+
+# Count cells and their area, macros apart
+set cells 0
+set cell_area 0.0
+set macros 0
+set macro_area 0.0
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+    continue
+  }
+  set signal_pins 0
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ni {POWER GROUND}} {
+      incr signal_pins
+    }
+  }
+  if {$signal_pins > 0} {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+puts $report "cells $cells"
+puts $report [format "cell_area %.1f" $cell_area]
+puts $report "macros $macros"
+puts $report [format "macro_area %.1f" $macro_area]
+puts "signoff: $cells cells, $macros macros"
+
+# Count signal nets that have pins to join but no wire
 set unrouted 0
-foreach net [[ord::get_db_block] getNets] {
-  if {[$net getSigType] ne "SIGNAL" || [llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
     continue
   }
   if {[$net getWire] eq "NULL"} {
     incr unrouted
+    puts "signoff: net [$net getName] has no wire"
   }
 }
+puts $report "unrouted $unrouted"
 puts "signoff: $unrouted signal nets without wires"
-if {$unrouted > 0} {
-  lappend problems "$unrouted signal nets without wires"
-}
 
-if {[llength $problems] > 0} {
-  foreach problem $problems {
-    puts "signoff: FAIL, $problem"
-  }
-  error "routed design fails sign-off checks"
-}
-puts "signoff: PASS"
+close $report
+puts "signoff: figures in $report_path"

@@ -1,0 +1,240 @@
+#!/usr/bin/env python3
+# Layout sign-off check
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("slow", "fast")
+CHECKS = ("setup", "hold")
+
+
+class Unit:
+    def __init__(self, folder, platform):
+        self.folder = Path(folder)
+        self.name = self.folder.name
+        self.platform = platform
+        self.problems = []
+        self.figures = {}
+
+    def stage_folder(self, kind):
+        return self.folder / kind / self.platform / self.name / "base"
+
+    def read(self, path, what):
+        if not path.is_file():
+            self.problems.append(f"{what} is missing ({path})")
+            return None
+        return path.read_text(errors="replace")
+
+
+def read_signoff(unit):
+    text = unit.read(unit.stage_folder("reports") / "6_signoff.rpt", "sign-off report")
+    if text is None:
+        return
+    slacks = {}
+    clocks = {}
+    for line in text.splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "slack" and len(words) >= 4:
+            slacks[(words[1], words[2])] = (float(words[3]), " -> ".join(words[4:6]))
+        elif words[0] == "clock" and len(words) == 3:
+            clocks[words[1]] = float(words[2])
+        elif words[0] in ("cells", "macros", "unrouted") and len(words) == 2:
+            unit.figures[words[0]] = int(words[1])
+        elif words[0] in ("cell_area", "macro_area") and len(words) == 2:
+            unit.figures[words[0]] = float(words[1])
+        else:
+            unit.problems.append(f"sign-off report line not understood: {line}")
+
+    # Check slack at both corners
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (check, corner) not in slacks:
+                unit.problems.append(f"no {check} slack at the {corner} corner")
+                continue
+            slack, path = slacks[(check, corner)]
+            unit.figures[(check, corner)] = slack
+            if slack < 0:
+                unit.problems.append(f"{check} slack {slack:.3f} ns at the {corner} corner, {path}")
+
+    unit.figures["clocks"] = clocks
+    for key in ("cells", "cell_area", "macros", "macro_area", "unrouted"):
+        if key not in unit.figures:
+            unit.problems.append(f"sign-off report has no {key} line")
+    if unit.figures.get("unrouted", 0) > 0:
+        unit.problems.append(f"{unit.figures['unrouted']} signal nets are not routed")
+
+
+def check_clocks(unit, periods):
+    clocks = unit.figures.get("clocks")
+    if clocks is None:
+        return
+    if not clocks:
+        unit.problems.append("no clock is defined")
+    for clock, period in clocks.items():
+        if clock not in periods:
+            unit.problems.append(f"clock {clock} has no stated period")
+        elif abs(period - periods[clock]) > 1e-6:
+            unit.problems.append(f"clock {clock} is timed at {period} ns, not {periods[clock]} ns")
+
+
+def read_drc(unit):
+    log = unit.read(unit.stage_folder("logs") / "5_2_route.log", "detailed route log")
+    report = unit.read(unit.stage_folder("reports") / "5_route_drc.rpt", "router DRC report")
+    if log is None or report is None:
+        return
+    counts = re.findall(r"Number of violations = (\d+)", log)
+    if not counts or "Complete detail routing" not in log:
+        unit.problems.append("detailed route log has no final violation count")
+        return
+    listed = len(re.findall(r"^\s*violation type", report, re.MULTILINE))
+    if report.strip() and listed == 0:
+        unit.problems.append("router DRC report not understood")
+    unit.figures["drc"] = max(int(counts[-1]), listed)
+    if unit.figures["drc"] > 0:
+        unit.problems.append(f"{unit.figures['drc']} router DRC violations")
+
+
+def port_bits(netlist, module):
+    match = re.search(rf"^module\s+{re.escape(module)}\b.*?^endmodule", netlist, re.MULTILINE | re.DOTALL)
+    if not match:
+        return None
+    ports = {}
+    for direction, msb, lsb, names in re.findall(
+        r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);", match.group(0), re.MULTILINE
+    ):
+        for name in names.split(","):
+            name = name.strip()
+            if msb == "":
+                ports[name] = direction
+                continue
+            low, high = sorted((int(msb), int(lsb)))
+            for bit in range(low, high + 1):
+                ports[f"{name}[{bit}]"] = direction
+    return ports
+
+
+def check_port_delays(unit):
+    results = unit.stage_folder("results")
+    netlist = unit.read(results / "6_final.v", "routed netlist")
+    sdc = unit.read(results / "6_final.sdc", "routed constraints")
+    if netlist is None or sdc is None:
+        return
+    ports = port_bits(netlist, unit.name)
+    if not ports:
+        unit.problems.append(f"routed netlist has no ports of module {unit.name}")
+        return
+
+    # Join continued lines, then collect the ports of each command
+    sdc = re.sub(r"\\\n", " ", sdc)
+    clocks = set()
+    delays = {}
+    for line in sdc.splitlines():
+        words = line.split()
+        if not words:
+            continue
+        targets = re.findall(r"get_ports\s+(?:\{([^}]*)\}|([^\s\]]+))\]", line)
+        names = [name for braced, bare in targets for name in (braced or bare).split()]
+        if words[0] == "create_clock":
+            clocks.update(names)
+        elif words[0] in ("set_input_delay", "set_output_delay"):
+            for bound in ("-min", "-max"):
+                if bound in words:
+                    for name in names:
+                        delays.setdefault(name, set()).add((words[0], bound))
+
+    # Every port bit but the clocks needs a minimum and a maximum delay
+    missing = []
+    for port, direction in ports.items():
+        if port in clocks:
+            continue
+        wanted = "set_input_delay" if direction == "input" else "set_output_delay"
+        given = delays.get(port, set()) | delays.get(port.split("[")[0], set())
+        if {(wanted, "-min"), (wanted, "-max")} - given:
+            missing.append(port)
+    if missing:
+        shown = ", ".join(missing[:5]) + (" and more" if len(missing) > 5 else "")
+        unit.problems.append(f"{len(missing)} port bits lack a minimum or maximum delay: {shown}")
+    unit.figures["ports"] = len(ports) - len(clocks & set(ports))
+
+
+def read_equivalence(unit):
+    text = unit.read(unit.folder / "equiv.log", "equivalence log")
+    if text is None:
+        return
+    verdicts = [line for line in text.splitlines() if line.startswith("equiv: PASS") or line.startswith("equiv: FAIL")]
+    if not verdicts:
+        unit.figures["equiv"] = "none"
+        unit.problems.append("equivalence check gave no verdict")
+    elif verdicts[-1].startswith("equiv: PASS"):
+        unit.figures["equiv"] = "pass"
+    else:
+        unit.figures["equiv"] = "FAIL"
+        unit.problems.append(verdicts[-1].removeprefix("equiv: "))
+
+
+def read_size(unit):
+    text = unit.read(unit.folder / "size.txt", "size note")
+    unit.figures["size"] = text.strip() if text else "?"
+
+
+def number(value, form):
+    return form.format(value) if isinstance(value, (int, float)) else "-"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Check the routed units against the sign-off criteria.")
+    parser.add_argument("--platform", default="ihp-sg13g2")
+    parser.add_argument("--period", action="append", default=[], metavar="CLOCK=NS", help="stated clock period")
+    parser.add_argument("units", nargs="+", help="layout folder of each unit")
+    args = parser.parse_args()
+    periods = {}
+    for item in args.period:
+        clock, _, value = item.partition("=")
+        periods[clock] = float(value)
+
+    header = (
+        f"{'unit':<16} {'size':<8} {'cells':>7} {'area um2':>11} {'macros':>6} "
+        f"{'setup slow':>10} {'hold slow':>9} {'setup fast':>10} {'hold fast':>9} "
+        f"{'drc':>4} {'unrouted':>8} {'equiv':>5}  result"
+    )
+    print(f"layout: {header}")
+    failed = 0
+    for folder in args.units:
+        unit = Unit(folder, args.platform)
+        if not unit.folder.is_dir():
+            unit.problems.append(f"no layout folder {unit.folder}")
+        else:
+            read_size(unit)
+            read_signoff(unit)
+            check_clocks(unit, periods)
+            read_drc(unit)
+            check_port_delays(unit)
+            read_equivalence(unit)
+        figures = unit.figures
+        area = figures.get("cell_area", 0) + figures.get("macro_area", 0) if "cell_area" in figures else None
+        result = "FAIL" if unit.problems else "PASS"
+        print(
+            f"layout: {unit.name:<16} {figures.get('size', '?'):<8} {number(figures.get('cells'), '{:7d}')} "
+            f"{number(area, '{:11.0f}')} {number(figures.get('macros'), '{:6d}')} "
+            f"{number(figures.get(('setup', 'slow')), '{:10.3f}')} {number(figures.get(('hold', 'slow')), '{:9.3f}')} "
+            f"{number(figures.get(('setup', 'fast')), '{:10.3f}')} {number(figures.get(('hold', 'fast')), '{:9.3f}')} "
+            f"{number(figures.get('drc'), '{:4d}')} {number(figures.get('unrouted'), '{:8d}')} "
+            f"{figures.get('equiv', '-'):>5}  {result}"
+        )
+        for problem in unit.problems:
+            print(f"layout:   {unit.name}: {problem}")
+        failed += bool(unit.problems)
+
+    if failed:
+        print(f"layout: FAIL, {failed} of {len(args.units)} units fail")
+        return 1
+    print(f"layout: PASS, {len(args.units)} units")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
