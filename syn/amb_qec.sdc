@@ -16,6 +16,17 @@ set driving_cell sg13g2_buf_4
 set driving_pin  X
 set port_load    0.010
 
+# Split the node store's read data between the graph store and the growth engine
+# The graph store drives o_acc_rdata from its SRAM macros through one
+# multiplexer, and their clock-to-output alone takes over half the period at the
+# slow corner. The growth engine registers i_acc_rdata behind one bank select.
+# The graph store therefore keeps 20% of the period for the port and the growth
+# engine gets 70%, which adds up to less than one period as the 40% budgets do.
+set memory_read_output_share 0.20
+set memory_read_input_share  0.70
+set memory_read_outputs {o_acc_rdata}
+set memory_read_inputs  {i_acc_rdata}
+
 set reset_ports {i_rst_n i_presetn}
 set apb_ports {
   i_presetn i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot
@@ -78,13 +89,25 @@ foreach domain $clocks {
   set inputs [domain_ports [all_inputs] $apb_ports $has_core $domain]
   set outputs [domain_ports [all_outputs] $apb_ports $has_core $domain]
 
+  foreach port $inputs {
+    set share $input_max_share
+    if {[lsearch -exact $memory_read_inputs [port_base_name $port]] >= 0} {
+      set share $memory_read_input_share
+    }
+    set_input_delay -clock $clock -max [expr {$share * $period}] $port
+  }
+  foreach port $outputs {
+    set share $output_max_share
+    if {[lsearch -exact $memory_read_outputs [port_base_name $port]] >= 0} {
+      set share $memory_read_output_share
+    }
+    set_output_delay -clock $clock -max [expr {$share * $period}] $port
+  }
   if {[llength $inputs] > 0} {
-    set_input_delay -clock $clock -max [expr {$input_max_share * $period}] $inputs
     set_input_delay -clock $clock -min $input_min_delay $inputs
     set_driving_cell -lib_cell $driving_cell -pin $driving_pin $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock $clock -max [expr {$output_max_share * $period}] $outputs
     set_output_delay -clock $clock -min $output_min_delay $outputs
     set_load $port_load $outputs
   }

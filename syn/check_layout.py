@@ -182,7 +182,10 @@ def read_size(unit):
 
 
 def number(value, form):
-    return form.format(value) if isinstance(value, (int, float)) else "-"
+    if isinstance(value, (int, float)):
+        return form.format(value)
+    width = int(re.search(r"(\d+)", form).group(1))
+    return "-".rjust(width)
 
 
 def main():

@@ -36,6 +36,12 @@ else
 export CORE_UTILIZATION = 35
 endif
 export PLACE_DENSITY    = 0.60
+
+# Widen the margin between die and core
+# The macro placer puts macros against the core edge, and the pins on that edge
+# then have only the margin to reach around them. The kit's 17.5 um margin
+# left the queue's pins short of routing tracks there.
+export CORE_MARGIN      = 40
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL          = $(SYN_DIR)pdn.tcl
 
