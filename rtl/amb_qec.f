@@ -5,6 +5,7 @@ amb_ram_1p.sv
 amb_ram_2p.sv
 amb_sync.sv
 amb_fifo.sv
+amb_ingest_frame.sv
 amb_ingest.sv
 amb_detect.sv
 amb_synq.sv
@@ -25,6 +26,7 @@ amb_decoder.sv
 amb_frame.sv
 amb_monitor.sv
 amb_regs_counter.sv
+amb_regs_thresholds.sv
 amb_regs.sv
 amb_apb_bridge.sv
 amb_qec.sv
