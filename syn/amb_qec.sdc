@@ -39,7 +39,7 @@ proc port_base_name {port} {
   return $name
 }
 
-proc domain_ports {ports apb_names has_core wanted} {
+proc domain_ports {ports apb_names has_core has_apb wanted} {
   set found {}
   foreach port $ports {
     set name [port_base_name $port]
@@ -47,7 +47,7 @@ proc domain_ports {ports apb_names has_core wanted} {
       continue
     }
     set domain core
-    if {!$has_core || [lsearch -exact $apb_names $name] >= 0} {
+    if {!$has_core || ($has_apb && [lsearch -exact $apb_names $name] >= 0)} {
       set domain apb
     }
     if {$domain eq $wanted} {
@@ -68,6 +68,7 @@ if {[llength [get_ports -quiet i_pclk]] > 0} {
   lappend clocks apb
 }
 set has_core [expr {[lsearch -exact $clocks core] >= 0}]
+set has_apb  [expr {[lsearch -exact $clocks apb] >= 0}]
 
 set_clock_uncertainty -setup 0.20 [all_clocks]
 set_clock_uncertainty -hold 0.05 [all_clocks]
@@ -86,8 +87,8 @@ if {[llength $clocks] == 2} {
 foreach domain $clocks {
   set clock ${domain}_clk
   set period [expr {$domain eq "core" ? $core_period : $apb_period}]
-  set inputs [domain_ports [all_inputs] $apb_ports $has_core $domain]
-  set outputs [domain_ports [all_outputs] $apb_ports $has_core $domain]
+  set inputs [domain_ports [all_inputs] $apb_ports $has_core $has_apb $domain]
+  set outputs [domain_ports [all_outputs] $apb_ports $has_core $has_apb $domain]
 
   foreach port $inputs {
     set share $input_max_share
