@@ -6,6 +6,7 @@ amb_grow_ports.sv
 amb_grow.sv
 amb_root_query.sv
 amb_root_resolve.sv
+amb_root_banks.sv
 amb_root.sv
 amb_peel_pkg.sv
 amb_peel_lane.sv
