@@ -68,6 +68,10 @@ lib_list=$(printf "'%s', " "${libs[@]}")
   echo "report_json: 'report.json'"
   echo "log_file: 'equiv.log'"
   echo "budget_wall_s: ${EQUIV_WALL_S:-3600}"
+  if [[ -n ${EQUIV_RESET:-} ]]; then
+    echo "reset: {${EQUIV_RESET%=*}: ${EQUIV_RESET#*=}}"
+    echo "reset_cycles: ${EQUIV_RESET_CYCLES:-2}"
+  fi
 } > "$work/job.yaml"
 
 # Prove
@@ -75,10 +79,14 @@ echo "equiv: proving $netlist"
 cd "$work"
 status=0
 eqcheck --config job.yaml || status=$?
+from_reset=
+if [[ -n ${EQUIV_RESET:-} ]]; then
+  from_reset=" from reset ($EQUIV_RESET for ${EQUIV_RESET_CYCLES:-2} cycles)"
+fi
 case $status in
-  0) echo "equiv: PASS, $top netlist equals its RTL" ;;
-  1) echo "equiv: FAIL, $top netlist differs from its RTL" ;;
-  2) echo "equiv: FAIL, no answer within the budget" ;;
+  0) echo "equiv: PASS, $top netlist equals its RTL$from_reset" ;;
+  1) echo "equiv: FAIL, $top netlist differs from its RTL$from_reset" ;;
+  2) echo "equiv: FAIL, no answer$from_reset, either undecided or out of the budget" ;;
   *) echo "equiv: FAIL, the check could not run (exit $status)" ;;
 esac
 exit "$status"
