@@ -170,7 +170,7 @@ def read_equivalence(unit):
         unit.figures["equiv"] = "none"
         unit.problems.append("equivalence check gave no verdict")
     elif verdicts[-1].startswith("equiv: PASS"):
-        unit.figures["equiv"] = "pass"
+        unit.figures["equiv"] = "reset" if "from reset" in verdicts[-1] else "pass"
     else:
         unit.figures["equiv"] = "FAIL"
         unit.problems.append(verdicts[-1].removeprefix("equiv: "))
