@@ -63,7 +63,7 @@ PNR_CHECK      ?= syn/check_layout.py
 PNR_DIR         = $(BUILD)/pnr
 PNR_UNITS      ?= amb_ingest amb_detect amb_synq amb_window amb_graph amb_grow amb_root amb_peel \
                   amb_frame amb_monitor amb_regs amb_apb_bridge
-PNR_REDUCED    ?= amb_grow amb_peel
+PNR_REDUCED    ?= amb_grow
 PNR_DISTANCE   ?= 5
 PNR_JOBS       ?= 2
 PNR_CORES      ?= 4
