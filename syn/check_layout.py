@@ -172,8 +172,8 @@ def read_equivalence(unit):
     elif verdicts[-1].startswith("equiv: PASS"):
         unit.figures["equiv"] = "reset" if "from reset" in verdicts[-1] else "pass"
     else:
-        unit.figures["equiv"] = "FAIL"
-        unit.problems.append(verdicts[-1].removeprefix("equiv: "))
+        unit.figures["equiv"] = "open" if "no answer" in verdicts[-1] else "FAIL"
+        unit.problems.append(f"equivalence {verdicts[-1].removeprefix('equiv: ')}")
 
 
 def read_size(unit):
