@@ -16,6 +16,17 @@ set driving_cell sg13g2_buf_4
 set driving_pin  X
 set port_load    0.010
 
+# Split the node store's read data between the graph store and the growth engine
+# The graph store drives o_acc_rdata from its SRAM macros through one
+# multiplexer, and their clock-to-output alone takes over half the period at the
+# slow corner. The growth engine registers i_acc_rdata behind one bank select.
+# The graph store therefore keeps 20% of the period for the port and the growth
+# engine gets 70%, which adds up to less than one period as the 40% budgets do.
+set memory_read_output_share 0.20
+set memory_read_input_share  0.70
+set memory_read_outputs {o_acc_rdata}
+set memory_read_inputs  {i_acc_rdata}
+
 set reset_ports {i_rst_n i_presetn}
 set apb_ports {
   i_presetn i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot
@@ -28,7 +39,7 @@ proc port_base_name {port} {
   return $name
 }
 
-proc domain_ports {ports apb_names has_core wanted} {
+proc domain_ports {ports apb_names has_core has_apb wanted} {
   set found {}
   foreach port $ports {
     set name [port_base_name $port]
@@ -36,7 +47,7 @@ proc domain_ports {ports apb_names has_core wanted} {
       continue
     }
     set domain core
-    if {!$has_core || [lsearch -exact $apb_names $name] >= 0} {
+    if {!$has_core || ($has_apb && [lsearch -exact $apb_names $name] >= 0)} {
       set domain apb
     }
     if {$domain eq $wanted} {
@@ -57,6 +68,7 @@ if {[llength [get_ports -quiet i_pclk]] > 0} {
   lappend clocks apb
 }
 set has_core [expr {[lsearch -exact $clocks core] >= 0}]
+set has_apb  [expr {[lsearch -exact $clocks apb] >= 0}]
 
 set_clock_uncertainty -setup 0.20 [all_clocks]
 set_clock_uncertainty -hold 0.05 [all_clocks]
@@ -75,16 +87,28 @@ if {[llength $clocks] == 2} {
 foreach domain $clocks {
   set clock ${domain}_clk
   set period [expr {$domain eq "core" ? $core_period : $apb_period}]
-  set inputs [domain_ports [all_inputs] $apb_ports $has_core $domain]
-  set outputs [domain_ports [all_outputs] $apb_ports $has_core $domain]
+  set inputs [domain_ports [all_inputs] $apb_ports $has_core $has_apb $domain]
+  set outputs [domain_ports [all_outputs] $apb_ports $has_core $has_apb $domain]
 
+  foreach port $inputs {
+    set share $input_max_share
+    if {[lsearch -exact $memory_read_inputs [port_base_name $port]] >= 0} {
+      set share $memory_read_input_share
+    }
+    set_input_delay -clock $clock -max [expr {$share * $period}] $port
+  }
+  foreach port $outputs {
+    set share $output_max_share
+    if {[lsearch -exact $memory_read_outputs [port_base_name $port]] >= 0} {
+      set share $memory_read_output_share
+    }
+    set_output_delay -clock $clock -max [expr {$share * $period}] $port
+  }
   if {[llength $inputs] > 0} {
-    set_input_delay -clock $clock -max [expr {$input_max_share * $period}] $inputs
     set_input_delay -clock $clock -min $input_min_delay $inputs
     set_driving_cell -lib_cell $driving_cell -pin $driving_pin $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock $clock -max [expr {$output_max_share * $period}] $outputs
     set_output_delay -clock $clock -min $output_min_delay $outputs
     set_load $port_load $outputs
   }

@@ -36,12 +36,22 @@ else
 export CORE_UTILIZATION = 35
 endif
 export PLACE_DENSITY    = 0.60
+
+# Widen the margin between die and core
+# The macro placer puts macros against the core edge, and the pins on that edge
+# then have only the margin to reach around them. The kit's 17.5 um margin
+# left the queue's pins short of routing tracks there.
+export CORE_MARGIN      = 40
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL          = $(SYN_DIR)pdn.tcl
 
 # Time the reset ports once the resizer has buffered them
 export PRE_CTS_TCL = $(SYN_DIR)time_resets.tcl
 
-# Finish, and fail on a timing or routing violation
-export USE_FILL              = 1
+# Fill with filler cells alone
+# The kit's decap cells break rule M1.b of its DRC deck, so they are left out.
+export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+export USE_FILL   = 1
+
+# Record the routed figures for the layout check
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff_checks.tcl
