@@ -70,6 +70,11 @@ set_design_rules -same_polarity -no_loops
 link_design $top
 read_sdc $::env(SYNTH_SDC)
 
+# Keep registers by name where a unit's equivalence check cannot pair them
+if {[info exists ::env(SYNTH_REGISTERS)] && $::env(SYNTH_REGISTERS) eq "keep"} {
+  set_register_policy keep
+}
+
 # Build
 synthesize -stages $out_dir/stages
 report_results
