@@ -574,6 +574,8 @@ def parse_arguments():
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--summary")
+    parser.add_argument("--replace-filelist", action="append", default=[], metavar="OLD=NEW")
+    parser.add_argument("--timeout", type=int)
     parser.add_argument("--plain-test", help=argparse.SUPPRESS)
     options = parser.parse_args()
     options.root = os.path.abspath(options.root)
@@ -606,6 +608,25 @@ def collect(options):
         tests = [test for test in tests if any(fnmatch.fnmatch(test.name, p) for p in patterns)]
     if options.coverage:
         tests = [test for test in tests if test.verilator]
+
+    # Swap file lists, as for a netlist in place of the RTL
+    for item in options.replace_filelist:
+        old, separator, new = item.partition("=")
+        if not separator or not old or not new:
+            errors.append(f"--replace-filelist {item}: expected OLD=NEW")
+            continue
+        old = os.path.abspath(os.path.join(options.root, old))
+        new = os.path.abspath(os.path.join(options.root, new))
+        for test in tests:
+            if test.kind != "sim":
+                continue
+            if old not in test.filelists:
+                test.error = f"does not use {os.path.relpath(old, options.root)}, so it was not replaced"
+                continue
+            test.filelists = [new if path == old else path for path in test.filelists]
+    if options.timeout is not None:
+        for test in tests:
+            test.timeout = options.timeout
     return tests, errors
 
 
