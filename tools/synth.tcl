@@ -67,6 +67,11 @@ read_rtl -top $top -ignore_assertions {*}$options $files
 # Keep register polarity so that the equivalence check can pair registers
 set_design_rules -same_polarity -no_loops
 
+# Group the cells by module for the per-unit figures
+# Logic is still optimised across module borders, and the netlist for layout
+# is written flat as before.
+set_keep_hierarchy -all -across
+
 link_design $top
 read_sdc $::env(SYNTH_SDC)
 
@@ -78,5 +83,7 @@ report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 report_checks -path_count 20 > $out_dir/timing.txt
 report_worst_slack -max > $out_dir/worst_slack.txt
-write_netlist $out_dir/$top.v
-puts "synth: netlist $out_dir/$top.v"
+report_estimate -path_count 4 > $out_dir/estimate.txt
+write_netlist -flat $out_dir/$top.v
+write_netlist $out_dir/units.v
+puts "synth: netlist $out_dir/$top.v, grouped by module in $out_dir/units.v"

@@ -26,6 +26,8 @@ SYNTH_SCRIPT     := tools/synth.tcl
 SYNTH_THREADS    ?= $(JOBS)
 SYNTH_CMD         = $(SYNTH) --run-record $(SYNTH_DIR)/run.json $(SYNTH_SCRIPT)
 SYNTH_VERSION    := gatesyn --version
+SYNTH_SUMMARY_CMD = $(PYTHON) tools/synth_summary.py --dir $(SYNTH_DIR) --top $(TOP) \
+                    --lib '$(SYNTH_LIBS)' --units '$(SYNTH_UNITS)' --out $(SYNTH_SUMMARY)
 
 # Router
 PNR_EXE           = $(shell command -v laypnr)
@@ -59,3 +61,7 @@ VERIBLE_FLAGS    := --flagfile=.verible-format --failsafe_success=false
 
 # Formal
 SBY              ?= sby
+
+# Gate-level simulation, without timing, so the SRAM models take their
+# functional view
+GATESIM_FLAGS    := -nospecify -D FUNCTIONAL
