@@ -4,6 +4,9 @@ SHELL       := bash
 .SHELLFLAGS := -o pipefail -c
 
 ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+empty  :=
+space  := $(empty) $(empty)
+comma  := ,
 BUILD  ?= build
 JOBS   ?= $(shell nproc 2>/dev/null || echo 2)
 PYTHON ?= python3
@@ -60,6 +63,23 @@ SYNTH_SDC      ?= syn/$(TOP).sdc
 PNR_CONFIG     ?= syn/config.mk
 PNR_DIR         = $(BUILD)/pnr
 EQUIV_CLOCKS   ?= i_clk i_pclk
+NETLIST         = $(SYNTH_DIR)/$(TOP).v
+SYNTH_SUMMARY   = $(SYNTH_DIR)/summary.txt
+SYNTH_UNITS    ?= u_ingest u_detect_x u_detect_z u_synq u_window \
+                  u_decoder_x u_decoder_x.u_graph u_decoder_x.u_grow u_decoder_x.u_root u_decoder_x.u_peel \
+                  u_decoder_z u_decoder_z.u_graph u_decoder_z.u_grow u_decoder_z.u_root u_decoder_z.u_peel \
+                  u_frame u_monitor u_regs u_apb_bridge
+RTL_SOURCES     = $(addprefix $(dir $(TOP_FILELIST)),$(filter %.sv,$(shell sed -e 's://.*::' $(TOP_FILELIST) 2>/dev/null)))
+
+# Gate-level simulation
+GATESIM_DIR     = $(BUILD)/gatesim
+GATESIM_TESTS  ?= top.clean_d3_z top.reset_from_x
+GATESIM_JOBS   ?= 2
+GATESIM_TIMEOUT ?= 14400
+CELL_MODELS     = $(STDCELL_DIR)/verilog/sg13g2_stdcell.v $(STDCELL_DIR)/verilog/sg13g2_udp.v
+SRAM_GATE_MODELS = $(foreach macro,$(SRAM_USED),$(SRAM_DIR)/verilog/$(macro).v) \
+                   $(SRAM_DIR)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+                   $(SRAM_DIR)/verilog/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
 MUTANTS_SCRIPT ?= mutants/run_mutants.py
 MUTANTS_TABLE  ?= mutants/table.tsv
 MUTANTS_ROWS   ?=
@@ -67,7 +87,8 @@ FORMAL_DIR     ?= formal
 
 SV_FILES = $(shell find rtl dv \( -name '*.sv' -o -name '*.svh' \) -not -path 'dv/tests/fixtures/*' 2>/dev/null | sort)
 
-.PHONY: help lint test list-tests elab coverage formal mutants check-kit synth equiv pnr format format-fix versions clean
+.PHONY: help lint test list-tests elab coverage formal mutants check-kit synth gatesim equiv pnr format \
+        format-fix versions clean
 
 help:
 	@echo "make lint        Verilator and slang lint of each design build"
@@ -77,6 +98,7 @@ help:
 	@echo "make formal      every formal/*.sby and formal/*/*.sby job"
 	@echo "make mutants     mutation run"
 	@echo "make synth       synthesis of the full design at the slow corner"
+	@echo "make gatesim     top-level test and reset from unknown state on the synthesized netlist"
 	@echo "make equiv       equivalence of the synthesized netlist against the RTL"
 	@echo "make pnr         synthesis, place and route, and equivalence of the routed netlist"
 	@echo "make format      Verible format check (format-fix rewrites the files)"
@@ -229,9 +251,41 @@ synth: check-kit
 	@test -f $(TOP_FILELIST) || { echo "synth: $(TOP_FILELIST) is missing"; exit 1; }
 	@test -f $(SYNTH_SDC) || { echo "synth: $(SYNTH_SDC) is missing"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
+	@rm -f $(SYNTH_SUMMARY)
 	SYNTH_TOP=$(TOP) SYNTH_FILELIST=$(TOP_FILELIST) SYNTH_DIR=$(SYNTH_DIR) SYNTH_THREADS=$(SYNTH_THREADS) \
 	SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEF=$(TECH_LEF) SYNTH_CELL_LEFS='$(CELL_LEFS)' SYNTH_SDC=$(SYNTH_SDC) \
 	  $(SYNTH_CMD) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	@$(SYNTH_SUMMARY_CMD)
+
+# Synthesize again only when the netlist is older than its sources
+gatesim: check-kit
+	@stale=$$(find $(TOP_FILELIST) $(RTL_SOURCES) $(SYNTH_SDC) $(SYNTH_SCRIPT) -newer $(NETLIST) 2>/dev/null | head -n 1); \
+	if [ ! -f $(NETLIST) ] || [ ! -f $(SYNTH_SUMMARY) ] || [ -n "$$stale" ]; then \
+	  echo "gatesim: synthesizing, $${stale:+$$stale is newer than the netlist}$${stale:-no netlist or summary}"; \
+	  $(MAKE) --no-print-directory synth || { echo "gatesim: FAIL, synthesis failed"; exit 1; }; \
+	else \
+	  echo "gatesim: reusing $(NETLIST)"; \
+	fi
+	@mkdir -p $(GATESIM_DIR)
+	@status=0; \
+	for file in $(NETLIST) $(CELL_MODELS) $(SRAM_GATE_MODELS); do \
+	  test -s $$file || { echo "gatesim: $$file is missing"; status=1; }; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "gatesim: FAIL"; exit 1; fi; \
+	{ echo $(abspath $(NETLIST)); for file in $(CELL_MODELS) $(SRAM_GATE_MODELS); do echo "-v $$file"; done; } \
+	  > $(GATESIM_DIR)/netlist.f
+	@echo "gatesim: $(GATESIM_TESTS) on $(NETLIST) with the kit's cell and SRAM models"
+	@rm -f $(GATESIM_DIR)/summary.txt; status=0; start=$$(date +%s); \
+	SIM_FLAGS='$(SIM_FLAGS) $(GATESIM_FLAGS)' $(PYTHON) dv/run_tests.py --build $(GATESIM_DIR) \
+	  -j $(GATESIM_JOBS) --known-failures /dev/null --timeout $(GATESIM_TIMEOUT) \
+	  --replace-filelist $(TOP_FILELIST)=$(GATESIM_DIR)/netlist.f \
+	  --filter '$(subst $(space),$(comma),$(strip $(GATESIM_TESTS)))' --summary $(GATESIM_DIR)/summary.txt \
+	  dv || status=1; \
+	expected="$(words $(GATESIM_TESTS)) passed, 0 failed"; \
+	found=$$(cat $(GATESIM_DIR)/summary.txt 2>/dev/null); \
+	echo "gatesim: $${found:-no summary} in $$(( $$(date +%s) - start )) s, logs in $(GATESIM_DIR)/tests/"; \
+	if [ $$status -ne 0 ] || [ "$$found" != "$$expected" ]; then echo "gatesim: FAIL"; exit 1; fi; \
+	echo "gatesim: PASS"
 
 equiv: synth
 	$(EQUIV_HOOK) $(TOP) $(TOP_FILELIST) $(SYNTH_DIR)/$(TOP).v $(SYNTH_DIR)/stages $(BUILD)/equiv/synth \
