@@ -9,9 +9,10 @@ module tb_reset_x;
   localparam real PCLK_PERIOD = 40.0;
   localparam real PCLK_OFFSET = 3.1;
 
-  // Both resets last eight pclk cycles, twice the minimum width. Core outputs
-  // are checked from the sixteenth core edge in reset and APB outputs from the
-  // fourth pclk edge, so that every register has seen several reset edges.
+  // Hold both resets for at least eight pclk cycles, twice the minimum width.
+  // Core outputs are checked from the sixteenth core edge in reset and APB
+  // outputs from the fourth pclk edge, so every register has seen several
+  // reset edges by then.
   localparam int RESET_PCLK_CYCLES = 8;
   localparam int CORE_SETTLE_CYCLES = 16;
   localparam int APB_SETTLE_CYCLES = 4;
