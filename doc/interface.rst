@@ -451,6 +451,11 @@ cannot take a record. While the instance is disabled, after the FINAL record,
 and while the patch is lost, ``o_s_tready`` is high and every frame is
 discarded. Frames discarded while disabled or lost are not counted.
 
+``o_s_tready`` can stay high for one cycle after the last word of a good
+frame, so the first word of the next frame can be taken while the frame waits
+for detection. Every rule above counts a frame as complete in the cycle in
+which its last word is transferred.
+
 Detection
 ---------
 
@@ -595,6 +600,14 @@ covers rounds kd to F and commits all of them. A FINAL record never stands in
 for round kd+2d-1, so a FINAL frame behind a backlog waits for the normal
 windows ahead of it.
 
+A FINAL frame at round 0, 1 or 2 makes window 0 final with only F+1 rounds,
+and a type can then have no layer with detectors (`Window boundaries`_). For
+example, with F = 0 the type that the FINAL basis does not measure has no
+layer at all, and the measured type has none either when the initial state
+does not fix it. Such a type decodes an empty graph and commits no
+correction. The window still commits, and its marker appears on both trace
+ports.
+
 A window's decode is the weighted union-find of `Decode order`_ on each type,
 followed by peeling. It commits when both types have finished. Then:
 
@@ -678,6 +691,14 @@ in every cycle in which ``o_trace_*_valid`` is high.
 
 The corrections of one window come in any order, before that window's marker.
 A window's X and Z entries may interleave.
+
+A window that has committed always completes its trace. Every correction of
+the window and its marker leave on both ports, also when CTRL.ENABLE is
+cleared or the patch is lost before they have all left, and they leave as
+soon as they would have without it. No entry of a later experiment leaves
+before that marker. A window that is abandoned before its commit (disable or
+patch lost) puts nothing on the trace. A core reset cuts the trace off, as
+`Core reset`_ describes.
 
 Feed-forward
 ------------
@@ -824,8 +845,11 @@ Disable
 Clearing CTRL.ENABLE ends the experiment at once. A window in progress is
 abandoned without commit, the queue is emptied, pending feed-forward requests
 are answered with LOST, the carried defects are cleared, and frames are
-discarded. Setting CTRL.ENABLE again starts a new experiment at round 0. The
-window tags and RAM contents need no second initialization pass.
+discarded. A window that has already committed still completes its trace
+(`Trace`_), but the frame tracker takes nothing more after the disable.
+FINAL_OUTCOME therefore stays invalid unless it was set before the disable.
+Setting CTRL.ENABLE again starts a new experiment at round 0. The window tags
+and RAM contents need no second initialization pass.
 
 Registers
 ---------
@@ -1007,7 +1031,7 @@ write updates only the bytes whose strobe is set.
      - IRQ_STATUS
      - W1C
      - [0] LOST, [1] DONE, [2] STALL (stall rose while enabled), [3]
-       FRAME_ERROR, [4] THROTTLE (level rose from 0), [5] HOT
+       FRAME_ERROR, [4] THROTTLE (level rose from 0), [5] HOT (0)
    * - 0x0C4
      - IRQ_ENABLE
      - RW
@@ -1030,8 +1054,15 @@ it, ``o_s_tready``, ``o_tinj_grant``, ``o_ff_req_ready``, ``o_ff_rsp_valid``
 and the trace valids are low, ``o_stall`` is high with reason DISABLED, and
 ``o_patch_lost`` is low. Pending feed-forward requests are discarded without
 response. After the reset the instance runs its initialization pass, which
-clears every tagged RAM and each hot history in about 260 cycles while
-STATUS.INITIALIZING is set. The instance cannot be enabled during the pass.
+clears every tagged RAM in about 260 cycles while STATUS.INITIALIZING is set.
+The instance cannot be enabled during the pass. The hot history needs no
+clear, because a history row is read only after 256 rounds of the current
+experiment have been written over the old contents, and rounds before round 0
+count as zero.
+
+The core reset clears IRQ_STATUS and IRQ_ENABLE. ``o_irq`` reaches the APB
+side through a synchronizer, so it falls within one ``i_clk`` cycle and three
+``i_pclk`` cycles of the reset's start and stays low after the reset.
 
 APB accesses to core registers that start while the APB side sees the core
 in reset complete with PSLVERR and read data zero. The core's reset reaches
@@ -1058,12 +1089,13 @@ APB reset
 ~~~~~~~~~
 
 An APB reset alone leaves decoding and every core register untouched.
-``o_pready`` is high and ``o_pslverr`` low while ``i_presetn`` is low. A
+From the first ``i_pclk`` edge of the reset until it ends, ``o_pready`` is
+high and ``o_pslverr`` and ``o_irq`` are low. A
 core-side access in flight when the APB reset starts completes with the
 address and data it started with, and its result is discarded. An access that
 starts in the first ``i_pclk`` cycle after the APB reset ends waits with
 ``o_pready`` low until the previous access has finished on the core side, then
-completes normally. ``o_irq`` is low while either domain is in reset.
+completes normally.
 
 Meeting requests
 ----------------

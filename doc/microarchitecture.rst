@@ -18,8 +18,9 @@ Units
      - Job
    * - amb_ingest
      - 1
-     - AXI4-Stream slave, frame checks, CRC, round sequencing, erased fill,
-       round and start timers, error pulses
+     - AXI4-Stream slave, round sequencing, erased fill, round and start
+       timers, error pulses. Its amb_ingest_frame registers the stream, parses
+       the fields and checks length, CRC and header.
    * - amb_detect
      - X, Z
      - detection events, first and final layers, raw logical parity, hot
@@ -43,7 +44,9 @@ Units
      - throttle, grant pacing, stall and reason, sticky patch lost
    * - amb_regs
      - 1
-     - register file, counters, interrupts, instance state (clk)
+     - register file, counters, interrupts, instance state (clk). Its
+       amb_regs_thresholds holds the timing, limit and threshold registers
+       (0x020 to 0x064).
    * - amb_apb_bridge
      - 1
      - APB4 slave and request/acknowledge crossing (pclk)
@@ -51,8 +54,8 @@ Units
      - 1
      - top, wiring only
 
-Shared modules: amb_pkg, amb_geom, amb_crc32, amb_ram_1p, amb_ram_2p,
-amb_sync, amb_fifo.
+Shared modules: amb_pkg, amb_geom_shape, amb_geom_locate, amb_geom_anc,
+amb_crc32, amb_ram_1p, amb_ram_2p, amb_sync, amb_fifo.
 
 Instance state
 --------------
@@ -81,18 +84,61 @@ to idle, keeping no pending output.
 Shared modules
 --------------
 
-amb_geom
-~~~~~~~~
+Code geometry
+~~~~~~~~~~~~~
 
-Combinational tables indexed by the runtime distance and a stabilizer type,
-built from constant functions (no generated file). For ancilla a it gives the
-plaquette, the four data qubits (or none), the neighbour ancilla and data
-qubit of each space slot, whether the slot exists, the boundary qubit mask
-and the canonical boundary qubit, and the number of ancillas. For the logical
-operators it gives the row-0 and column-0 masks. The function
-``amb_geom`` and the reference model's geometry are independent
-implementations of the Code geometry section of the interface specification
-and are compared by a unit test at every distance.
+The geometry is computed, not stored. Each unit that needs it holds one
+``amb_geom_shape`` per stabilizer type, which registers the shape of the
+configured distance: the distance d, the row width w, the last row and the
+ancilla count. It also gives the data-qubit count and the row-0 and column-0
+masks of the logical operators. The shape changes only while the instance is
+disabled, and any value other than the five legal distances gives an empty
+code.
+
+In raster order every X row (plaquette rows 0 to d) holds w = (d-1)/2
+ancillas and every Z row (plaquette rows 1 to d-1) holds w = (d+1)/2, so an
+ancilla is placed by its row r, counted from the type's first plaquette row,
+and its column c within that row. ``amb_geom_locate`` finds r and c from the
+ancilla index a as a product with the rounded-up reciprocal of w, which is
+exact for every 6-bit index at the widths that occur. A unit that visits
+ancillas in raster order steps the position with ``geom_step`` from
+``amb_pkg`` instead. ``amb_geom_anc``, one per lane, derives the rest from a,
+r and c. In the table, p is 1 on an odd plaquette row (r odd for X, r even
+for Z), "first" means c = 0 and "last" means c = w-1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - X type
+     - Z type
+   * - Space neighbours NW, NE, SW, SE
+     - a-w-p, a-w+1-p, a+w-p, a+w+1-p
+     - same
+   * - Neighbour exists
+     - NW and NE not in the first row, SW and SE not in the last row, NW and
+       SW not first with p = 1, NE and SE not last with p = 0
+     - same
+   * - North-west corner qubit
+     - 2(a-w+floor(r/2))
+     - 2(a-floor(r/2))-1
+   * - NE, SW, SE corner qubits
+     - NW+1, NW+d, NW+d+1
+     - same
+   * - Corner valid
+     - NW and NE not in the first row, SW and SE not in the last row
+     - NW and SW not first with p = 1, NE and SE not last with p = 0
+   * - Boundary qubits
+     - valid NW and SW when first with p = 1, valid NE and SE when last with
+       p = 0
+     - valid NW and NE in the first row, valid SW and SE in the last row
+
+The corner sums wrap modulo 128 for a corner off the grid, whose valid bit is
+then low. The canonical boundary qubit is the lowest boundary qubit. The
+reference model's geometry is an independent implementation of the Code
+geometry section of the interface specification, and the geometry unit test
+compares the shape, the lane modules and the step with it at every distance
+and type.
 
 amb_crc32
 ~~~~~~~~~
@@ -131,6 +177,15 @@ taken when both detection units are ready in the same cycle (the top ANDs the
 two readies). Each detection unit is then busy for a fixed number of cycles
 and raises ``o_valid`` for one cycle with its ``detect_out_t``. Both units
 have the same latency, so their outputs are valid in the same cycle.
+
+amb_ingest_frame registers every stream word before the parser and the CRC,
+so no port input reaches the CRC's XOR tree. A frame is judged in the cycle
+after its last word, and amb_ingest then holds it as the pending frame until
+it is sequenced. Because ``o_s_tready`` is a register, one more word can be
+taken after the last word of a good frame. That word can only be the next
+header, so the parser keeps the type and basis of the pending frame apart from
+the header registers. A frame judged while a round timeout is already due
+waits for that timeout, which keeps the order that the port saw.
 
 .. list-table:: amb_ingest
    :header-rows: 1
@@ -208,7 +263,7 @@ have the same latency, so their outputs are valid in the same cycle.
    * - ``o_init_done``
      - out
      - 1
-     - hot history cleared after reset
+     - initialization pass over
 
 ``detect_out_t`` carries the record's status, basis, the type's events,
 time weights and hot flags, the raw logical parity (nonzero only in the type
@@ -272,6 +327,13 @@ window's layers are loaded, it pulses ``launch`` with each type's
 updates the carried defects, drives the trace ports and the frame tracker,
 and releases the queue.
 
+Each type's committed corrections wait in a ring (amb_window_ring) until they
+leave on the trace port, one a cycle, followed by the marker. When the run
+ends, the ring drops only the entries of the window that has not committed,
+and the send sequence finishes the committed window. The next commit waits
+until that marker has left, so the trace of a later experiment cannot
+overtake it.
+
 ``layer_load_t`` carries the layer number, the events after the carry XOR,
 every ancilla's time weight (the edge to the next layer) and every data
 qubit's space weight. ``window_shape_t`` gives the number of layers, whether
@@ -324,7 +386,10 @@ whether the top layer's UP edge goes to B (``top_open``).
 
 Inside the decoder, amb_grow reads and writes the node store of amb_graph,
 asks amb_root for the activity of each frontier node's cluster, and sends
-fused-edge reports to amb_root in canonical order, up to LANES a cycle.
+fused-edge reports to amb_root in canonical order, up to LANES a cycle. It
+scans the frontier with amb_grow_iter, finds the far end of every slot of a
+scanned group with amb_grow_slots, and shares the node store's eight ports
+among the lanes with amb_grow_ports.
 amb_root applies them in lane order, and sends each tree edge (node and slot)
 to amb_peel.
 
@@ -376,6 +441,11 @@ merge (amb_peel_corr).
      - out
      - trace_t
      - committed corrections and markers, also to amb_frame
+   * - ``o_trace_stale``
+     - out
+     - 1
+     - the entry belongs to a window whose run ended after its commit, so
+       amb_frame does not take it
    * - ``o_final_valid``, ``o_final_round``, ``o_final_basis``,
        ``o_final_raw``
      - out
@@ -558,3 +628,8 @@ falls. The core ready indication is a core register that is low in core reset
 and high one cycle after it, synchronized to ``i_pclk``. After a core reset,
 amb_regs ignores the request until it has seen it low. The bridge ends an
 access with PSLVERR at once while it sees the core not ready.
+
+amb_regs decodes every access and refuses what the register map forbids. The
+timing, limit and threshold registers sit in amb_regs_thresholds, which
+returns the addressed read value and takes the write with its bytes already
+merged.

@@ -1,10 +1,13 @@
 amb_pkg.sv
-amb_geom.sv
+amb_geom_shape.sv
+amb_geom_locate.sv
+amb_geom_anc.sv
 amb_crc32.sv
 amb_ram_1p.sv
 amb_ram_2p.sv
 amb_sync.sv
 amb_fifo.sv
+amb_ingest_frame.sv
 amb_ingest.sv
 amb_detect.sv
 amb_synq.sv
@@ -13,6 +16,8 @@ amb_window_ring.sv
 amb_window.sv
 amb_graph.sv
 amb_grow_iter.sv
+amb_grow_slots.sv
+amb_grow_ports.sv
 amb_grow.sv
 amb_root_query.sv
 amb_root_resolve.sv
@@ -25,6 +30,7 @@ amb_decoder.sv
 amb_frame.sv
 amb_monitor.sv
 amb_regs_counter.sv
+amb_regs_thresholds.sv
 amb_regs.sv
 amb_apb_bridge.sv
 amb_qec.sv

@@ -723,6 +723,89 @@ def scenario_buffer_loss(args):
     return "plain", experiments
 
 
+def scenario_final_early(args):
+    d = args.distance
+    geom = geometry(d)
+    rng = np.random.default_rng(args.seed)
+    experiments = []
+    for final_round in (0, 1, 2):
+        for init_basis in (0, 1):
+            for final_basis in (0, 1):
+                # Put an error on a data qubit just before the data measurement, where only
+                # the measured type sees it, and a measurement error below it
+                qubit = int(rng.integers(geom.n_data))
+                faults = [("data", final_round, qubit, "X" if final_basis == 0 else "Z")]
+                if final_round > 0:
+                    faults.append(("meas", int(rng.integers(final_round)), int(rng.integers(2)),
+                                   int(rng.integers(geom.n_anc))))
+                exp = Experiment(d, final_round, args.seed * 100 + len(experiments),
+                                 init_basis=init_basis, final_basis=final_basis, density=0.05,
+                                 faults=faults, tag_base=16 * len(experiments))
+
+                # Ask for every round up to F in both bases, before and after the final commit
+                for basis in (0, 1):
+                    exp.request(final_round + 3, 0, basis=basis)
+                    for round_number in range(final_round + 1):
+                        exp.request(round_number, exp.frame_index(round_number), basis=basis)
+                        exp.request(round_number, AFTER_FINAL, basis=basis)
+                exp.fault_text = " ".join(str(fault) for fault in faults)
+                experiments.append(exp)
+
+    # Check that the windows exercise corrections, or the test shows little
+    corrections = 0
+    for exp in experiments:
+        exp.run_model()
+        corrections += sum(len(c) for t in (TYPE_X, TYPE_Z) for _, _, c in exp.model.windows[t])
+        if not exp.model.done:
+            sys.exit(f"gen: the final window at round {exp.experiment.final_round} does not commit")
+    if corrections == 0:
+        sys.exit("gen: no final window commits a correction")
+    return "plain", experiments
+
+
+def scenario_trace_disable(args):
+    d = args.distance
+    final = args.window < 0
+
+    # Pick a window with enough corrections to make its trace last, and for a normal
+    # window a carried defect that the next pass must not see
+    for attempt in range(50):
+        seed = args.seed + 100 * attempt
+        if final:
+            exp = Experiment(d, 3 * d + 2, seed, init_basis=1, final_basis=0, density=0.2)
+            exp.run_model()
+            window = len(exp.model.windows[TYPE_X]) - 1
+            first = exp.model.windows[TYPE_X][window][0]
+            exp.request(first + 1, exp.frame_index(first + 1))
+            exp.request(exp.experiment.final_round + 20, exp.frame_index(first + 2))
+        else:
+            # Frames up to the window's launch round, and none after it
+            window = args.window
+            launch = window * d + 2 * d - 1
+            exp = Experiment(d, 40, seed, init_basis=0, density=0.12, regs={"ROUND_TIMEOUT": 50000})
+            exp.frames = exp.frames[:launch + 1]
+            exp.request(window * d + 2, exp.frame_index(window * d + 2))
+            exp.request(launch + 20, exp.frame_index(window * d + 3))
+            exp.controls.append(("disable", launch + 1))
+        exp.run_model()
+        windows = [exp.model.windows[t] for t in (TYPE_X, TYPE_Z)]
+        sizes = [len(windows[t][window][2]) for t in (TYPE_X, TYPE_Z) if len(windows[t]) > window]
+        carried = [int(exp.model.carried[t][window].sum()) for t in (TYPE_X, TYPE_Z)
+                   if len(exp.model.carried[t]) > window]
+        if len(sizes) == 2 and min(sizes) >= (4 if final else 6) and (final or any(carried)):
+            break
+    else:
+        sys.exit("gen: no seed gives the disabled window enough corrections")
+    print(f"gen: seed {seed}, window {window}{' (final)' if final else ''} commits {sizes} "
+          f"corrections and carries {carried}")
+    exp.settings.update(action=4, disable_window=window, commit_request=0, lost_allowed=1, tinj=0,
+                        gap_percent=0, rsp_stall_percent=0, drain_cycles=600)
+
+    # A full experiment after the sweep
+    clean = Experiment(d, 30, args.seed + 1, init_basis=1, density=0.03)
+    spread_requests(clean)
+    return "trace_disable", [exp, clean]
+
 SCENARIOS = {
     "clean": scenario_clean,
     "faults": scenario_faults,
@@ -744,6 +827,8 @@ SCENARIOS = {
     "lost_budget": scenario_lost_budget,
     "lost_overflow": scenario_lost_overflow,
     "buffer_loss": scenario_buffer_loss,
+    "final_early": scenario_final_early,
+    "trace_disable": scenario_trace_disable,
 }
 
 
@@ -778,6 +863,7 @@ def main():
     parser.add_argument("--burst", type=int, default=40)
     parser.add_argument("--after", type=int, default=460)
     parser.add_argument("--density", type=float, default=0.10)
+    parser.add_argument("--window", type=int, default=1)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
@@ -786,8 +872,9 @@ def main():
     if kind == "quad":
         for lane, lane_experiments in experiments.items():
             write_lane(args.out, f"i{lane}_", lane_experiments, "plain")
-    elif kind == "registers":
-        write_lane(args.out, "", experiments, kind, {"enable_during_init": 1})
+    elif kind in ("registers", "trace_disable"):
+        write_lane(args.out, "", experiments, kind,
+                   {"enable_during_init": 1} if kind == "registers" else None)
     else:
         write_lane(args.out, "", experiments, kind)
     print("gen: done")
