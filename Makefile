@@ -321,6 +321,13 @@ pnr-check:
 # A reduced unit is built from a copy of the package with a smaller maximum
 # distance, because at full size it is far past 40,000 cells.
 pnr-%: SYNTH_DIR = $(PNR_DIR)/$*/synth
+
+# Keep the root table's registers by name. Synthesis merges and drops enough of
+# them otherwise that the equivalence check cannot pair the registers and ends
+# without an answer.
+PNR_KEEP_REGISTERS ?= amb_root
+pnr-%: export SYNTH_REGISTERS = $(if $(filter $*,$(PNR_KEEP_REGISTERS)),keep,free)
+
 pnr-%: check-kit
 	@unit=$*; dir=$(abspath $(PNR_DIR)/$*); rm -rf $$dir; mkdir -p $$dir/synth; \
 	filelist=$(abspath $(TOP_FILELIST)); \
