@@ -1125,6 +1125,10 @@ Meeting requests
      - the unit sees the new value from the next cycle
    * - CTRL.ENABLE cleared while a window decodes
      - the window is abandoned, nothing of it is committed
+   * - CTRL.ENABLE cleared after a window has committed, before its marker
+       has left
+     - the rest of the window's entries and its marker leave; the frame
+       tracker takes none of them
    * - Patch lost and window commit in one cycle
      - patch lost wins, the window is not committed
 
