@@ -540,45 +540,12 @@ them only while no union is in flight, because activity is fixed between
 unions, and every union or load write empties its cache.
 
 The resolve's first half chains the size compare and add of two lanes in one
-cycle, which is the worst path with ideal clocks. Laid out alone, the unit
-meets the clock at both corners. You can repeat the run with
-``make pnr TOP=amb_root TOP_FILELIST=rtl/amb_root.f SYNTH_SDC=syn/amb_qec.sdc EQUIV_CLOCKS=i_clk``,
-which prints the worst slacks. The slacks of single path groups below were
-read from the routed design of the same run with a timing query.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure, amb_root alone
-     - Slow corner
-     - Fast corner
-   * - Worst setup slack, all paths
-     - 0.23 ns
-     - 1.42 ns
-   * - Setup slack, write buffer into the banks
-     - 1.00 ns
-     - 7.65 ns
-   * - Setup slack, find stage into the banks
-     - 0.91 ns
-     - 7.58 ns
-   * - Setup slack, ``i_epoch`` to any register or bank
-     - 2.25 ns
-     - 5.28 ns
-   * - Setup slack into the resolve stage, from registers
-     - 0.39 ns
-     - 7.51 ns
-   * - Worst hold slack
-     - 0.19 ns
-     - 0.19 ns
-
-The worst setup path at the slow corner runs from ``i_req_query`` to
-``o_req_ready``, which the port budgets of a unit run alone leave 2.5 ns. The
-worst register-to-register path enters the resolve stage. The unit holds
-35,728 cells after synthesis and four 512 x 32 two-port macros, at 37%
-utilization, with every net routed and no router violation.
-The equivalence check of the routed netlist, the last step of that run, ended
-without an answer after 26 minutes: it found no difference but could not pair
-the registers, so it gave no proof and the run exits with an error.
+cycle, which is the worst path with ideal clocks. Laid out alone
+(``make pnr PNR_UNITS=amb_root``), the unit meets the clock at both corners
+with more than 0.9 ns of setup slack, and the resolve is not its worst path.
+The unit is synthesized with its registers kept by name, so that the
+equivalence check can pair them and prove the routed netlist. The README gives
+the figures.
 
 The proof in ``formal/root`` (``make formal``) checks amb_root with two lanes
 and 16 nodes against a reference that applies every group in lane order. It
