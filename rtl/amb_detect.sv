@@ -469,15 +469,15 @@ module amb_detect
     end
     for (int a = 0; a < MAX_ANC; a++) begin
       if (!anc_mask[a]) begin
-        out_nxt.time_weight[a] = WEIGHT_ERASED;
+        out_nxt.time_code[a] = CODE_ERASED;
       end else if (status_r == ROUND_FINAL) begin
-        out_nxt.time_weight[a] = WEIGHT_NORMAL;
+        out_nxt.time_code[a] = CODE_NORMAL;
       end else if (status_r == ROUND_ERASED || anc_erase_r[a] || hot_r[a]) begin
-        out_nxt.time_weight[a] = WEIGHT_ERASED;
+        out_nxt.time_code[a] = CODE_ERASED;
       end else if (anc_leak_r[a]) begin
-        out_nxt.time_weight[a] = WEIGHT_LEAKED;
+        out_nxt.time_code[a] = CODE_LEAKED;
       end else begin
-        out_nxt.time_weight[a] = WEIGHT_NORMAL;
+        out_nxt.time_code[a] = CODE_NORMAL;
       end
     end
   end

@@ -47,7 +47,8 @@ module amb_graph
     node_entry_t entry;
     entry.epoch  = epoch;
     entry.defect = 1'b0;
-    entry.weight = {SLOT_COUNT{WEIGHT_NORMAL}};
+    entry.code   = {SLOT_COUNT{CODE_NORMAL}};
+    entry.code2  = CODE_NORMAL;
     entry.count  = '0;
     entry.fused  = '0;
     return entry;
@@ -64,9 +65,9 @@ module amb_graph
   logic                                                            layer_valid_r;
   logic        [    LAYER_W-1:0]                                   layer_r;
   logic        [    MAX_ANC-1:0]                                   events_r;
-  logic        [    MAX_ANC-1:0][   WEIGHT_W-1:0]                  time_weight_r;
-  logic        [    MAX_ANC-1:0][   WEIGHT_W-1:0]                  down_weight_r;
-  logic        [   MAX_DATA-1:0][   WEIGHT_W-1:0]                  space_weight_r;
+  logic        [    MAX_ANC-1:0][   CODE_W-1:0]                  time_code_r;
+  logic        [    MAX_ANC-1:0][   CODE_W-1:0]                  down_code_r;
+  logic        [   MAX_DATA-1:0][   CODE_W-1:0]                  space_code_r;
   logic        [     GROUPS-1:0]                                   pending_r;
   logic        [     GROUPS-1:0]                                   pending_nxt;
   logic        [     GROUPS-1:0]                                   pending_load;
@@ -84,14 +85,14 @@ module amb_graph
   logic        [      BANKS-1:0][SPACE_SLOTS-1:0]                  slot_exists;
   logic        [      BANKS-1:0][SPACE_SLOTS-1:0][     DATA_W-1:0] corner_data;
   logic        [      BANKS-1:0][SPACE_SLOTS-1:0]                  corner_bound;
-  logic        [ DATA_SLOTS-1:0][   WEIGHT_W-1:0]                  space_weight;
+  logic        [ DATA_SLOTS-1:0][   CODE_W-1:0]                  space_code;
   logic                                                            write_valid_r;
   logic        [    LAYER_W-1:0]                                   write_layer_r;
   logic        [      BANKS-1:0]                                   write_anc_valid_r;
   logic        [      BANKS-1:0][      ANC_W-1:0]                  write_anc_r;
   logic        [      BANKS-1:0]                                   write_defect_r;
-  logic        [      BANKS-1:0][ SLOT_COUNT-1:0][   WEIGHT_W-1:0] write_weight_r;
-  logic        [      BANKS-1:0][ SLOT_COUNT-1:0][   WEIGHT_W-1:0] write_weight;
+  logic        [      BANKS-1:0][ SLOT_COUNT-1:0][   CODE_W-1:0] write_code_r;
+  logic        [      BANKS-1:0][ SLOT_COUNT-1:0][   CODE_W-1:0] write_code;
   logic        [      BANKS-1:0]                                   write_needed;
 
   // Scrub pipeline
@@ -189,7 +190,7 @@ module amb_graph
   always_comb begin
     space_flagged = 1'b0;
     for (int q = 0; q < MAX_DATA; q++) begin
-      if (i_load.space_weight[q] != WEIGHT_NORMAL) begin
+      if (i_load.space_code[q] != CODE_NORMAL) begin
         space_flagged = 1'b1;
       end
     end
@@ -197,8 +198,8 @@ module amb_graph
       pending_load[g] = space_flagged;
       for (int b = 0; b < BANKS; b++) begin
         if (g * BANKS + b < MAX_ANC) begin
-          if (i_load.events[g*BANKS+b] || i_load.time_weight[g*BANKS+b] != WEIGHT_NORMAL
-              || time_weight_r[g*BANKS+b] != WEIGHT_NORMAL) begin
+          if (i_load.events[g*BANKS+b] || i_load.time_code[g*BANKS+b] != CODE_NORMAL
+              || time_code_r[g*BANKS+b] != CODE_NORMAL) begin
             pending_load[g] = 1'b1;
           end
         end
@@ -232,11 +233,11 @@ module amb_graph
     if (!i_rst_n || i_flush) begin
       layer_valid_r <= 1'b0;
       pending_r     <= '0;
-      time_weight_r <= {MAX_ANC{WEIGHT_NORMAL}};
+      time_code_r <= {MAX_ANC{CODE_NORMAL}};
     end else if (layer_accept) begin
       layer_valid_r <= 1'b1;
       pending_r     <= pending_load;
-      time_weight_r <= i_load.time_weight;
+      time_code_r <= i_load.time_code;
     end else begin
       pending_r <= pending_nxt;
       if (pending_nxt == '0) begin
@@ -250,36 +251,36 @@ module amb_graph
     if (layer_accept) begin
       layer_r        <= i_load.layer;
       events_r       <= i_load.events;
-      down_weight_r  <= time_weight_r;
-      space_weight_r <= i_load.space_weight;
+      down_code_r  <= time_code_r;
+      space_code_r <= i_load.space_code;
     end
   end
 
   // Pad the space weights to every value a corner index can take
-  assign space_weight = {{(DATA_SLOTS - MAX_DATA) {WEIGHT_NORMAL}}, space_weight_r};
+  assign space_code = {{(DATA_SLOTS - MAX_DATA) {CODE_NORMAL}}, space_code_r};
 
   // Slot weights of the four ancillas of the group
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       logic [      ANC_W-1:0]               a;
-      logic [   WEIGHT_W-1:0]               bound_weight;
-      logic [SPACE_SLOTS-1:0][WEIGHT_W-1:0] corner_weight;
+      logic [   CODE_W-1:0]               bound_code;
+      logic [SPACE_SLOTS-1:0][CODE_W-1:0] corner_code;
       a = anc[b];
       for (int s = 0; s < SPACE_SLOTS; s++) begin
-        corner_weight[s]   = space_weight[corner_data[b][s]];
-        write_weight[b][s] = slot_exists[b][s] ? corner_weight[s] : WEIGHT_NORMAL;
+        corner_code[s]   = space_code[corner_data[b][s]];
+        write_code[b][s] = slot_exists[b][s] ? corner_code[s] : CODE_NORMAL;
       end
-      bound_weight = WEIGHT_NORMAL;
+      bound_code = CODE_NORMAL;
       for (int s = 0; s < SPACE_SLOTS; s++) begin
-        if (corner_bound[b][s] && corner_weight[s] < bound_weight) begin
-          bound_weight = corner_weight[s];
+        if (corner_bound[b][s] && corner_code[s] < bound_code) begin
+          bound_code = corner_code[s];
         end
       end
-      write_weight[b][SLOT_BOUND] = bound_weight;
-      write_weight[b][SLOT_DOWN] = (int'(a) < MAX_ANC) ? down_weight_r[a] : WEIGHT_NORMAL;
-      write_weight[b][SLOT_UP] = (int'(a) < MAX_ANC) ? time_weight_r[a] : WEIGHT_NORMAL;
+      write_code[b][SLOT_BOUND] = bound_code;
+      write_code[b][SLOT_DOWN] = (int'(a) < MAX_ANC) ? down_code_r[a] : CODE_NORMAL;
+      write_code[b][SLOT_UP] = (int'(a) < MAX_ANC) ? time_code_r[a] : CODE_NORMAL;
       write_needed[b] = anc_valid[b] && (((int'(a) < MAX_ANC) && events_r[a])
-          || write_weight[b] != {SLOT_COUNT{WEIGHT_NORMAL}});
+          || write_code[b] != {SLOT_COUNT{CODE_NORMAL}});
     end
   end
 
@@ -298,7 +299,7 @@ module amb_graph
       write_anc_valid_r[b] <= write_needed[b];
       write_anc_r[b]       <= anc[b];
       write_defect_r[b]    <= (int'(anc[b]) < MAX_ANC) && events_r[anc[b]];
-      write_weight_r[b]    <= write_weight[b];
+      write_code_r[b]    <= write_code[b];
     end
   end
 
@@ -336,7 +337,8 @@ module amb_graph
       for (int b = 0; b < BANKS; b++) begin
         entry           = default_entry(i_epoch);
         entry.defect    = write_defect_r[b];
-        entry.weight    = write_weight_r[b];
+        entry.code     = write_code_r[b];
+        entry.code2    = write_code_r[b][SLOT_BOUND];
         ram_en[b][0]    = write_anc_valid_r[b];
         ram_we[b][0]    = 1'b1;
         ram_addr[b][0]  = {write_layer_r, write_anc_r[b][ANC_W-1:BANK_W]};
@@ -358,7 +360,7 @@ module amb_graph
       o_node_defect[b] = write_defect_r[b];
       o_node_zero[b]   = 1'b0;
       for (int s = 0; s < SLOT_COUNT; s++) begin
-        if (write_weight_r[b][s] == WEIGHT_ERASED) begin
+        if (write_code_r[b][s] == CODE_ERASED) begin
           o_node_zero[b] = 1'b1;
         end
       end

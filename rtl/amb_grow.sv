@@ -3,7 +3,7 @@
 module amb_grow
   import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
   import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_DOWN, amb_pkg::SLOT_UP;
-  import amb_pkg::WEIGHT_W, amb_pkg::WEIGHT_ERASED;
+  import amb_pkg::CODE_W, amb_pkg::CODE_ERASED, amb_pkg::WEIGHT_W;
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT, amb_pkg::BOUNDARY_NODE;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t, amb_pkg::geom_shape_t;
   import amb_pkg::COUNT_W, amb_pkg::node_entry_t, amb_pkg::NODE_ENTRY_W;
@@ -330,16 +330,16 @@ module amb_grow
         far          = opposite(s);
         other_fused  = read_data_r[lane][s][FUSED_LSB+int'(far)];
         other_count  = read_data_r[lane][s][COUNT_LSB+COUNT_W*int'(far)+:COUNT_W];
-        weight       = own.weight[s];
+        weight       = WEIGHT_W'(own.code[s]);
         grown        = {1'b0, own.count[s]} + 1'b1;
-        fused_before = own.fused[s] || other_fused || (weight == WEIGHT_ERASED);
+        fused_before = own.fused[s] || other_fused || (weight == '0);
         if (!read_exists_r[lane][s]) begin
           new_report[lane][s] = 1'b0;
         end else if (read_zero_r) begin
-          new_report[lane][s] = (weight == WEIGHT_ERASED)
+          new_report[lane][s] = (weight == '0)
               && (read_boundary_r[lane][s] || !read_below_r[lane][s]);
         end else if (read_boundary_r[lane][s]) begin
-          if (!own.fused[s] && weight != WEIGHT_ERASED) begin
+          if (!own.fused[s] && weight != '0) begin
             new_entry[lane].count[s] = grown[COUNT_W-1:0];
             if (grown >= {1'b0, weight}) begin
               new_entry[lane].fused[s] = 1'b1;
@@ -357,7 +357,7 @@ module amb_grow
             new_report[lane][s]      = 1'b1;
           end
         end
-        if (read_exists_r[lane][s] && !new_entry[lane].fused[s] && weight != WEIGHT_ERASED) begin
+        if (read_exists_r[lane][s] && !new_entry[lane].fused[s] && weight != '0) begin
           new_settled[lane] = 1'b0;
         end
       end

@@ -97,20 +97,52 @@ package amb_pkg;
     SLOT_UP    = 3'd6
   } slot_e;
 
-  // Edge weights in half-edges
-  localparam int unsigned WEIGHT_W = 2;
-  localparam logic [WEIGHT_W-1:0] WEIGHT_ERASED = 2'd0;
-  localparam logic [WEIGHT_W-1:0] WEIGHT_LEAKED = 2'd1;
-  localparam logic [WEIGHT_W-1:0] WEIGHT_NORMAL = 2'd2;
+  // Edge flag codes of the queue record and the node store
+  localparam int unsigned CODE_W = 2;
+  localparam logic [CODE_W-1:0] CODE_ERASED = 2'd0;
+  localparam logic [CODE_W-1:0] CODE_LEAKED = 2'd1;
+  localparam logic [CODE_W-1:0] CODE_NORMAL = 2'd2;
+
+  // Calibrated edge weights in half-edges
+  localparam int unsigned WEIGHT_W = 4;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_RESET = 4'd2;
+  localparam int unsigned GEN_W = 4;
+  localparam int unsigned CAL_TIME_ENTRIES = 2 * MAX_ANC;
+
+  // Weight of an edge end after its flag code
+  function automatic logic [WEIGHT_W-1:0] flag_weight(logic [CODE_W-1:0] code,
+                                                      logic [WEIGHT_W-1:0] weight);
+    case (code)
+      CODE_ERASED: return '0;
+      CODE_LEAKED: return (weight >> 1) + WEIGHT_W'(weight[0]);
+      default:     return weight;
+    endcase
+  endfunction
+
+  // Active calibration table, indexed by the frame format's qubit numbering
+  typedef struct packed {
+    logic [CAL_TIME_ENTRIES-1:0][WEIGHT_W-1:0] time_anc;
+    logic [MAX_DATA-1:0][WEIGHT_W-1:0]         data_z;
+    logic [MAX_DATA-1:0][WEIGHT_W-1:0]         data_x;
+  } cal_table_t;
+  localparam int unsigned CAL_TABLE_W = $bits(cal_table_t);
+
+  // Expanded weights of one ancilla: one per slot, and the second boundary qubit
+  typedef struct packed {
+    logic [WEIGHT_W-1:0]                 second;
+    logic [SLOT_COUNT-1:0][WEIGHT_W-1:0] slot;
+  } cal_row_t;
+  typedef cal_row_t [MAX_ANC-1:0] cal_rows_t;
 
   // Node store entry
-  localparam int unsigned COUNT_W = 2;
+  localparam int unsigned COUNT_W = 4;
   typedef struct packed {
-    logic [EPOCH_W-1:0]                  epoch;
-    logic                                defect;
-    logic [SLOT_COUNT-1:0][WEIGHT_W-1:0] weight;
-    logic [SLOT_COUNT-1:0][COUNT_W-1:0]  count;
-    logic [SLOT_COUNT-1:0]               fused;
+    logic [EPOCH_W-1:0]                 epoch;
+    logic                               defect;
+    logic [SLOT_COUNT-1:0][CODE_W-1:0]  code;
+    logic [CODE_W-1:0]                  code2;
+    logic [SLOT_COUNT-1:0][COUNT_W-1:0] count;
+    logic [SLOT_COUNT-1:0]              fused;
   } node_entry_t;
   localparam int unsigned NODE_ENTRY_W = $bits(node_entry_t);
 
@@ -139,7 +171,7 @@ package amb_pkg;
     basis_e                           basis;
     logic                             raw_parity;
     logic [MAX_ANC-1:0]               events;
-    logic [MAX_ANC-1:0][WEIGHT_W-1:0] time_weight;
+    logic [MAX_ANC-1:0][CODE_W-1:0] time_code;
     logic [MAX_ANC-1:0]               hot;
     logic [MAX_DATA-1:0]              data_leak;
     logic [MAX_DATA-1:0]              data_erase;
@@ -152,8 +184,8 @@ package amb_pkg;
     logic                             raw_parity;
     logic [MAX_ANC-1:0]               events_x;
     logic [MAX_ANC-1:0]               events_z;
-    logic [MAX_ANC-1:0][WEIGHT_W-1:0] time_weight_x;
-    logic [MAX_ANC-1:0][WEIGHT_W-1:0] time_weight_z;
+    logic [MAX_ANC-1:0][CODE_W-1:0] time_code_x;
+    logic [MAX_ANC-1:0][CODE_W-1:0] time_code_z;
     logic [MAX_DATA-1:0]              data_leak;
     logic [MAX_DATA-1:0]              data_erase;
   } queue_rec_t;
@@ -163,8 +195,8 @@ package amb_pkg;
   typedef struct packed {
     logic [LAYER_W-1:0]                layer;
     logic [MAX_ANC-1:0]                events;
-    logic [MAX_ANC-1:0][WEIGHT_W-1:0]  time_weight;
-    logic [MAX_DATA-1:0][WEIGHT_W-1:0] space_weight;
+    logic [MAX_ANC-1:0][CODE_W-1:0]  time_code;
+    logic [MAX_DATA-1:0][CODE_W-1:0] space_code;
   } layer_load_t;
 
   // Window shape for a decoder
@@ -197,6 +229,7 @@ package amb_pkg;
     corr_kind_e         kind;
     logic [ROUND_W-1:0] round;
     logic [DATA_W-1:0]  index;
+    logic [GEN_W-1:0]   generation;
   } trace_t;
 
   // Feed-forward

@@ -66,8 +66,8 @@ module amb_synq
     arrival.raw_parity    = i_wr_x.raw_parity || i_wr_z.raw_parity;
     arrival.events_x      = i_wr_x.events;
     arrival.events_z      = i_wr_z.events;
-    arrival.time_weight_x = i_wr_x.time_weight;
-    arrival.time_weight_z = i_wr_z.time_weight;
+    arrival.time_code_x = i_wr_x.time_code;
+    arrival.time_code_z = i_wr_z.time_code;
     arrival.data_leak     = i_wr_x.data_leak;
     arrival.data_erase    = i_wr_x.data_erase;
   end
@@ -227,8 +227,8 @@ module amb_synq
   always_comb begin
     hot_weights_ok = 1'b1;
     for (int a = 0; a < MAX_ANC; a++) begin
-      if ((i_wr_x.hot[a] && i_wr_x.time_weight[a] != WEIGHT_ERASED)
-          || (i_wr_z.hot[a] && i_wr_z.time_weight[a] != WEIGHT_ERASED)) begin
+      if ((i_wr_x.hot[a] && i_wr_x.time_code[a] != CODE_ERASED)
+          || (i_wr_z.hot[a] && i_wr_z.time_code[a] != CODE_ERASED)) begin
         hot_weights_ok = 1'b0;
       end
     end

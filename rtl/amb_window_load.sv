@@ -72,7 +72,7 @@ module amb_window_load
   logic                                          bottom_layer;
   logic                                          blank_x;
   logic                                          blank_z;
-  logic       [      MAX_DATA-1:0][WEIGHT_W-1:0] space_weight;
+  logic       [      MAX_DATA-1:0][CODE_W-1:0] space_code;
 
   assign window_layers = {i_distance, 1'b0};
 
@@ -128,13 +128,13 @@ module amb_window_load
   always_comb begin
     for (int q = 0; q < MAX_DATA; q++) begin
       if (head_final) begin
-        space_weight[q] = WEIGHT_NORMAL;
+        space_code[q] = CODE_NORMAL;
       end else if (head.data_erase[q]) begin
-        space_weight[q] = WEIGHT_ERASED;
+        space_code[q] = CODE_ERASED;
       end else if (head.data_leak[q]) begin
-        space_weight[q] = WEIGHT_LEAKED;
+        space_code[q] = CODE_LEAKED;
       end else begin
-        space_weight[q] = WEIGHT_NORMAL;
+        space_code[q] = CODE_NORMAL;
       end
     end
   end
@@ -143,26 +143,26 @@ module amb_window_load
   always_comb begin
     o_load_x.layer        = layer_r;
     o_load_x.events       = head.events_x ^ (bottom_layer ? i_carry_x : '0);
-    o_load_x.time_weight  = head.time_weight_x;
-    o_load_x.space_weight = space_weight;
+    o_load_x.time_code  = head.time_code_x;
+    o_load_x.space_code = space_code;
     if (head_final) begin
-      o_load_x.time_weight = {MAX_ANC{WEIGHT_NORMAL}};
+      o_load_x.time_code = {MAX_ANC{CODE_NORMAL}};
     end
     if (blank_x) begin
       o_load_x.events       = '0;
-      o_load_x.space_weight = {MAX_DATA{WEIGHT_NORMAL}};
+      o_load_x.space_code = {MAX_DATA{CODE_NORMAL}};
     end
 
     o_load_z.layer        = layer_r;
     o_load_z.events       = head.events_z ^ (bottom_layer ? i_carry_z : '0);
-    o_load_z.time_weight  = head.time_weight_z;
-    o_load_z.space_weight = space_weight;
+    o_load_z.time_code  = head.time_code_z;
+    o_load_z.space_code = space_code;
     if (head_final) begin
-      o_load_z.time_weight = {MAX_ANC{WEIGHT_NORMAL}};
+      o_load_z.time_code = {MAX_ANC{CODE_NORMAL}};
     end
     if (blank_z) begin
       o_load_z.events       = '0;
-      o_load_z.space_weight = {MAX_DATA{WEIGHT_NORMAL}};
+      o_load_z.space_code = {MAX_DATA{CODE_NORMAL}};
     end
   end
 

@@ -187,8 +187,8 @@ module tb_decoder;
     int                           corr_layer;
     int                           corr_index;
     logic        [   MAX_ANC-1:0] events;
-    logic        [ 2*MAX_ANC-1:0] time_weight;
-    logic        [2*MAX_DATA-1:0] space_weight;
+    logic        [ 2*MAX_ANC-1:0] time_code;
+    logic        [2*MAX_DATA-1:0] space_code;
     correction_t                  entry;
 
     fields = $fscanf(
@@ -212,15 +212,15 @@ module tb_decoder;
       $fatal(1, "bad vectors");
     end
     for (int k = 0; k < layer_count; k++) begin
-      fields = $fscanf(handle, " L %d %h %h %h", number, events, time_weight, space_weight);
+      fields = $fscanf(handle, " L %d %h %h %h", number, events, time_code, space_code);
       if (fields != 4 || number != k) begin
         $display("FAIL: malformed layer %0d of window %0d", k, window_index);
         $fatal(1, "bad vectors");
       end
       layers[k].layer        = LAYER_W'(k);
       layers[k].events       = events;
-      layers[k].time_weight  = time_weight;
-      layers[k].space_weight = space_weight;
+      layers[k].time_code  = time_code;
+      layers[k].space_code = space_code;
     end
     expected.delete();
     for (int k = 0; k < expect_count; k++) begin

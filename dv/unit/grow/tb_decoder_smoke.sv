@@ -223,8 +223,8 @@ module tb_decoder_smoke;
         code = $fscanf(fd, "%d %h %h %h", layer, events, time_bits, space_bits);
         load.layer        <= LAYER_W'(layer);
         load.events       <= events;
-        load.time_weight  <= time_bits;
-        load.space_weight <= space_bits;
+        load.time_code  <= time_bits;
+        load.space_code <= space_bits;
         // The buffer half of a window arrives one round at a time
         if (arrival != 0 && layer >= layers / 2) begin
           repeat (arrival) @(posedge clk);

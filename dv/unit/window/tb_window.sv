@@ -271,8 +271,8 @@ module tb_window;
         record.raw_parity    = rec_raw[0];
         record.events_x      = field[0][MAX_ANC-1:0];
         record.events_z      = field[1][MAX_ANC-1:0];
-        record.time_weight_x = field[2][MAX_ANC*WEIGHT_W-1:0];
-        record.time_weight_z = field[3][MAX_ANC*WEIGHT_W-1:0];
+        record.time_code_x = field[2][MAX_ANC*CODE_W-1:0];
+        record.time_code_z = field[3][MAX_ANC*CODE_W-1:0];
         record.data_leak     = field[4][MAX_DATA-1:0];
         record.data_erase    = field[5][MAX_DATA-1:0];
         x.records.push_back(record);
@@ -322,8 +322,8 @@ module tb_window;
             void'($fscanf(handle, "%s %d %h %h %h", keyword, value, field[0], field[1], field[2]));
             layer.layer        = LAYER_W'(value);
             layer.events       = field[0][MAX_ANC-1:0];
-            layer.time_weight  = field[1][MAX_ANC*WEIGHT_W-1:0];
-            layer.space_weight = field[2][MAX_DATA*WEIGHT_W-1:0];
+            layer.time_code  = field[1][MAX_ANC*CODE_W-1:0];
+            layer.space_code = field[2][MAX_DATA*CODE_W-1:0];
             if (t == TYPE_X) w.loads_x.push_back(layer);
             else w.loads_z.push_back(layer);
           end
@@ -519,13 +519,13 @@ module tb_window;
                 fail($sformatf("type %0d window %0d layer %0d load differs", t, window, loaded));
                 if (load[t].events !== expected.events)
                   $display("  events %h, expected %h", load[t].events, expected.events);
-                if (load[t].time_weight !== expected.time_weight)
+                if (load[t].time_code !== expected.time_code)
                   $display(
-                      "  time weights %h, expected %h", load[t].time_weight, expected.time_weight
+                      "  time weights %h, expected %h", load[t].time_code, expected.time_code
                   );
-                if (load[t].space_weight !== expected.space_weight)
+                if (load[t].space_code !== expected.space_code)
                   $display(
-                      "  space weights %h, expected %h", load[t].space_weight, expected.space_weight
+                      "  space weights %h, expected %h", load[t].space_code, expected.space_code
                   );
                 if (load[t].layer !== expected.layer)
                   $display("  layer %0d, expected %0d", load[t].layer, expected.layer);
