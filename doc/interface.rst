@@ -6,10 +6,12 @@ The readout controller sends one syndrome frame per round on an AXI4-Stream
 port. The instance checks each frame, turns it into detection events and edge
 weights for the X and Z decoding graphs, queues it, and decodes sliding
 windows of 2d rounds with a weighted union-find decoder per stabilizer type.
-The corrections of the first d rounds of every window are committed to a Pauli
-frame, which answers the sequencer's feed-forward requests. A backlog monitor
-paces T-injection grants and stalls the sequencer when the decoder falls
-behind. Software configures and observes the instance over APB4.
+The edge weights come from a calibration table of per-qubit weights that
+software writes, lowered by the flags of each round. The corrections of the
+first d rounds of every window are committed to a Pauli frame, which answers
+the sequencer's feed-forward requests. A backlog monitor paces T-injection
+grants and stalls the sequencer when the decoder falls behind. Software
+configures and observes the instance over APB4.
 
 This document gives everything that is seen at the ports and registers. A
 testbench written from it alone can check the instance bit for bit.
@@ -18,14 +20,16 @@ Operation
 ---------
 
 After a core reset, wait until STATUS.INITIALIZING is clear. Write CONFIG
-with the distance and the basis of the initial state, adjust any threshold
-you need, and set CTRL.ENABLE. The instance then stalls with reason NO_LINK
-until round 0 arrives, decodes every window as its rounds come in, and
-answers feed-forward requests as their rounds commit. When the window that
-holds the FINAL frame commits, STATUS.DONE is set and FINAL_OUTCOME holds the
-corrected outcome. Clear CTRL.ENABLE before you start the next experiment.
-Thresholds can be changed at any time, and CONFIG only while the instance is
-disabled.
+with the distance and the basis of the initial state, write the calibration
+table if you use one, adjust any threshold you need, and set CTRL.ENABLE,
+with CTRL.APPLY in the same write if you wrote the table. The instance then
+stalls with reason NO_LINK until round 0 arrives, decodes every window as its
+rounds come in, and answers feed-forward requests as their rounds commit.
+When the window that holds the FINAL frame commits, STATUS.DONE is set and
+FINAL_OUTCOME holds the corrected outcome. Clear CTRL.ENABLE before you start
+the next experiment. Thresholds can be changed at any time, and CONFIG only
+while the instance is disabled. A new calibration table can be applied at any
+time and takes effect at a window boundary.
 
 Clocks and resets
 -----------------
@@ -204,6 +208,10 @@ Ports
      - out
      - 7
      - X trace entry qubit, ancilla or count
+   * - ``o_trace_x_gen``
+     - out
+     - 4
+     - X trace entry table generation
    * - ``o_trace_z_valid``
      - out
      - 1
@@ -220,6 +228,10 @@ Ports
      - out
      - 7
      - Z trace entry qubit, ancilla or count
+   * - ``o_trace_z_gen``
+     - out
+     - 4
+     - Z trace entry table generation
    * - ``o_irq``
      - out
      - 1
@@ -479,12 +491,9 @@ Final round
   basis, on column 0 for X basis.
 
 Weights
-  Edge weights count half-edges. The space weight of data qubit q in round r
-  is 0 when its erasure flag is set (also when both flags are set), 1 when
-  only its leakage flag is set, and 2 otherwise. The time weight of ancilla a in round r, which is the weight of
-  the time-like edge between rounds r and r+1, is 0 when round r is erased,
-  when the ancilla's erasure flag is set, or when the ancilla is hot in round
-  r. Otherwise it is 1 when the ancilla's leakage flag is set, and 2.
+  The leakage and erasure flags, the erased rounds and the hot ancillas of
+  each round lower the weights of that round's edges from the calibration
+  table, as `Edge weights`_ gives.
 
 Hot stabilizers
   Per type and ancilla, the hot detector keeps the number of detection
@@ -564,10 +573,12 @@ ancilla has at least one boundary qubit, and its canonical boundary qubit is
 the one with the lowest data index. Two boundary qubits of one ancilla differ
 by a stabilizer of the other type, so either correction is equivalent.
 
-The weight of a space slot in layer l is the space weight of its data qubit in
-round kd + l. The weight of BOUND is the lowest space weight of the ancilla's
-boundary qubits. The weight of the time-like edge between layers l and l+1 is
-the ancilla's time weight in round kd + l.
+The weight of a space slot in layer l is the space weight of its data qubit
+for the graph's type in round kd + l. The weight of BOUND is the lower of the
+space weights of the ancilla's boundary qubits, each after its own flags, and
+BOUND still corrects the canonical boundary qubit. The weight of the
+time-like edge between layers l and l+1 is the ancilla's time weight in round
+kd + l. `Edge weights`_ defines the space and time weights.
 
 Window boundaries
 ~~~~~~~~~~~~~~~~~
@@ -639,7 +650,10 @@ active when its parity is odd, it does not contain B, and it is not capped.
 Each node keeps a growth count per slot. An edge with weight w whose two ends
 are nodes u and v is fused when the count of u's slot plus the count of v's
 slot is at least w. An edge to B is fused when the count of its node's slot is
-at least w.
+at least w. A slot grows only while its edge is not fused, so a count never
+exceeds the edge's weight. The order below is written in unit rounds. An
+implementation can advance several rounds at once where nothing fuses in
+between, as long as the result is the same.
 
 1. Load. Every node starts as its own cluster with its defect. Weight-0 edges
    are fused in ascending (node address, slot) order, each applied as a union
@@ -662,6 +676,158 @@ at least w.
    when removing it leaves a part, not containing B, that holds an odd number
    of defects.
 
+Calibration table
+-----------------
+
+Every edge weight starts from a calibration table of 4-bit weights in
+half-edges (0 to 15). The table holds one weight per data qubit for each
+decoding graph and one time-like weight per ancilla, indexed by the qubit
+numbering of `Code geometry`_, so software needs no lattice geometry to write
+it. Every entry resets to 2, so an instance whose table is never written
+decodes exactly as version 1.0.
+
+Table words
+~~~~~~~~~~~
+
+Each table word holds eight entries. Entry i of a table is held in word
+floor(i/8), bits 4(i mod 8)+3 to 4(i mod 8).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Offsets
+     - Entry i
+     - Weight of
+   * - TABLE_X
+     - 0x100 to 0x13C
+     - data qubit i
+     - its space-like edges in the X graph, which correct Z errors
+   * - TABLE_Z
+     - 0x140 to 0x17C
+     - data qubit i
+     - its space-like edges in the Z graph, which correct X errors
+   * - TABLE_TIME
+     - 0x180 to 0x1B8
+     - ancilla qubit d*d + i
+     - the ancilla's time-like edges
+
+X ancilla a therefore has TABLE_TIME entry a, and Z ancilla a has entry
+n + a, with n = (d*d - 1)/2. At d = 11 the tables hold 121, 121 and 120
+entries. Word 15 of TABLE_X and TABLE_Z holds only qubit 120, in bits 3:0,
+and its other bits are reserved. Entries beyond the configured distance
+(data qubit d*d and above, TABLE_TIME entry d*d - 1 and above) are stored and
+read back, but the decoders ignore them. The numbering depends on
+the distance, so write the table for the distance that you configure.
+
+Edge weights
+~~~~~~~~~~~~
+
+The weight of an edge in round r is its table entry w, lowered by the flags
+of round r.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Entry w
+     - Weight 0
+     - Weight ceil(w/2)
+     - Weight w
+   * - space-like slot of data qubit q
+     - q in TABLE_X (X graph) or TABLE_Z (Z graph)
+     - erasure flag of q
+     - leakage flag of q, not erased
+     - otherwise
+   * - time-like edge of ancilla a between rounds r and r+1
+     - a's entry in TABLE_TIME
+     - round r erased, erasure flag of a, or a hot in round r
+     - leakage flag of a, none of the above
+     - otherwise
+
+A leaked qubit's weight ceil(w/2) maps 2 to 1, as in version 1.0. The BOUND
+slot of an ancilla with two boundary qubits takes the lower of their two
+weights, each after that qubit's own flags (`Edges`_). An edge of weight 0,
+whether from a flag or from the table, is fused at load (`Decode order`_), so
+a table entry of 0 marks a qubit as permanently erased. With every entry at
+2, every edge has the weight of version 1.0.
+
+Choosing weights
+~~~~~~~~~~~~~~~~
+
+A weight is the log-likelihood ratio of an edge in half-edges. For an edge
+whose error probability per round is p, below 0.5, use the rule below with a
+scale S that you choose once for the whole table.
+
+::
+
+   w = min(15, round(S * ln((1 - p)/p)))
+
+For TABLE_X, p is the data qubit's probability of a Z error, for TABLE_Z of
+an X error, and for TABLE_TIME the ancilla's probability of a measurement
+error. With S = 2 the rule gives these weights:
+
+.. list-table::
+   :header-rows: 1
+
+   * - p
+     - ln((1 - p)/p)
+     - S * ln((1 - p)/p)
+     - w
+   * - 0.001
+     - 6.907
+     - 13.81
+     - 14
+   * - 0.01
+     - 4.595
+     - 9.19
+     - 9
+   * - 0.1
+     - 2.197
+     - 4.39
+     - 4
+
+Shadow and active copies
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+APB reads and writes of the table words reach a shadow copy. The decoders use
+a second, active copy, which changes only when you apply the shadow. Write the
+entries that you want to change, then write CTRL with APPLY set. APPLY sets
+TABLE_STATUS.PENDING, and the shadow is copied to the active table:
+
+* at once, when CTRL.ENABLE was clear before the write;
+* otherwise when the next window commits, before the first round of the
+  following window is loaded.
+
+A copy clears PENDING and increments TABLE_STATUS.GENERATION modulo 16. While
+PENDING is set, a write to a table word completes with PSLVERR and changes
+nothing, so each copy holds exactly what was written before its APPLY. Wait
+until PENDING is clear before you write the next table. An APPLY while
+PENDING is set has no further effect.
+
+A pending copy is also taken at once when CTRL.ENABLE is cleared. When no
+window is left to commit (after the final window has committed, or after
+patch lost), a pending copy therefore waits for the disable. A copy taken at
+once has been taken before the core performs your next access, so a read of
+TABLE_STATUS that follows already shows PENDING clear and the new
+GENERATION.
+
+A window is decoded with one table from its first load to its commit. Window
+0 of an experiment uses the table that is active at enable, and every later
+window the table that is active after the commit of the window before it.
+Because the core decides at which commit a copy is taken, every window's
+marker carries the generation of its table (`Trace`_).
+
+Expansion
+~~~~~~~~~
+
+The active table is expanded, for each graph, into the weights of every
+ancilla's edge slots at the configured distance. The expansion runs after
+every copy, after every CONFIG write and when CTRL.ENABLE rises, and takes
+at most 64 cycles. A CONFIG write during an expansion restarts it with the new
+distance. The first load of a window waits until the expansion has finished,
+so a copy delays the loading of the next window by at most 64 cycles.
+
 Trace
 -----
 
@@ -676,21 +842,27 @@ in every cycle in which ``o_trace_*_valid`` is high.
      - Meaning
      - Round
      - Index
+     - Generation
    * - 0 SPACE
      - space-like or boundary correction
      - round of the layer
      - data qubit
+     - 0
    * - 1 TIME
      - time-like correction between rounds r and r+1
      - r
      - ancilla
+     - 0
    * - 2 MARKER
      - end of a window's corrections
      - first committed round
      - number of committed rounds
+     - TABLE_STATUS.GENERATION of the table the window was decoded with
 
 The corrections of one window come in any order, before that window's marker.
-A window's X and Z entries may interleave.
+A window's X and Z entries may interleave. A marker names the generation of
+its own window also when a copy has been taken since that window was decoded,
+as at its own commit or at a disable before the marker leaves.
 
 A window that has committed always completes its trace. Every correction of
 the window and its marker leave on both ports, also when CTRL.ENABLE is
@@ -848,6 +1020,7 @@ are answered with LOST, the carried defects are cleared, and frames are
 discarded. A window that has already committed still completes its trace
 (`Trace`_), but the frame tracker takes nothing more after the disable.
 FINAL_OUTCOME therefore stays invalid unless it was set before the disable.
+A pending table copy is taken at the disable.
 Setting CTRL.ENABLE again starts a new experiment at round 0. The window tags
 and RAM contents need no second initialization pass.
 
@@ -855,10 +1028,17 @@ Registers
 ---------
 
 Registers are 32 bits wide at word addresses. Reads of reserved bits return
-zero. An access to an unmapped address, a write to a read-only register, a
-write of CONFIG while CTRL.ENABLE is set, and a write that sets CTRL.ENABLE
-during the initialization pass complete with PSLVERR and change nothing. A
-write updates only the bytes whose strobe is set.
+zero. These accesses complete with PSLVERR and change nothing:
+
+* an access to an unmapped address;
+* a write to a read-only register;
+* a write of CONFIG while CTRL.ENABLE is set;
+* a write that sets CTRL.ENABLE during the initialization pass;
+* a write to a TABLE_X, TABLE_Z or TABLE_TIME word while
+  TABLE_STATUS.PENDING is set.
+
+Each condition is taken in the cycle in which the core performs the access.
+A write updates only the bytes whose strobe is set.
 
 .. list-table::
    :header-rows: 1
@@ -876,7 +1056,7 @@ write updates only the bytes whose strobe is set.
      - CTRL
      - RW
      - [0] ENABLE (0), [1] CLEAR_COUNTERS (writes of 1 clear every counter,
-       reads 0)
+       reads 0), [2] APPLY (a write of 1 requests a table copy, reads 0)
    * - 0x008
      - CONFIG
      - RW
@@ -979,6 +1159,10 @@ write updates only the bytes whose strobe is set.
      - DECODE_TIME
      - RO
      - [15:0] average decode cycles, [31:16] maximum since enable
+   * - 0x06C
+     - TABLE_STATUS
+     - RO
+     - [3:0] GENERATION (0), [8] PENDING (0)
    * - 0x080
      - FRAMES_OK
      - RO
@@ -1036,12 +1220,26 @@ write updates only the bytes whose strobe is set.
      - IRQ_ENABLE
      - RW
      - same bits (0)
+   * - 0x100 + 4w, w = 0 to 15
+     - TABLE_X[w]
+     - RW
+     - X-graph weights of data qubits 8w to 8w+7 as `Table words`_ gives
+       (0x22222222). Word 15 holds qubit 120 in bits 3:0 only (0x00000002).
+   * - 0x140 + 4w, w = 0 to 15
+     - TABLE_Z[w]
+     - RW
+     - Z-graph weights, same layout as TABLE_X
+   * - 0x180 + 4w, w = 0 to 14
+     - TABLE_TIME[w]
+     - RW
+     - time-like weights of entries 8w to 8w+7 (0x22222222)
 
 Counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by core reset
 and CTRL.CLEAR_COUNTERS. STATUS.RUNNING is high from enable until the final
 window commits or the patch is lost. STATUS.DONE is high from the final
 commit until disable. ``o_irq`` is high while any bit is set in both
-IRQ_STATUS and IRQ_ENABLE.
+IRQ_STATUS and IRQ_ENABLE. Reads of the table words return the shadow copy,
+and CTRL.APPLY and TABLE_STATUS act as `Shadow and active copies`_ describes.
 
 Reset
 -----
@@ -1049,7 +1247,9 @@ Reset
 Core reset
 ~~~~~~~~~~
 
-A core reset clears every core register. While ``i_rst_n`` is low and after
+A core reset clears every core register. It returns every entry of the
+shadow and active calibration tables to 2 and TABLE_STATUS.GENERATION to 0,
+and clears TABLE_STATUS.PENDING. While ``i_rst_n`` is low and after
 it, ``o_s_tready``, ``o_tinj_grant``, ``o_ff_req_ready``, ``o_ff_rsp_valid``
 and the trace valids are low, ``o_stall`` is high with reason DISABLED, and
 ``o_patch_lost`` is low. Pending feed-forward requests are discarded without
@@ -1131,6 +1331,23 @@ Meeting requests
        tracker takes none of them
    * - Patch lost and window commit in one cycle
      - patch lost wins, the window is not committed
+   * - CTRL.APPLY in the cycle a window commits
+     - PENDING is set, and the copy waits for the next commit
+   * - CTRL.APPLY while PENDING is set, also in the cycle a copy is taken
+     - no further effect, one copy and one generation step
+   * - Table word write in the cycle a pending copy is taken
+     - PSLVERR, because PENDING is still set in that cycle
+   * - CTRL write that sets ENABLE and APPLY together while disabled
+     - the copy is taken at once, and the experiment starts with the new
+       table
+   * - CTRL.APPLY pending and CTRL.ENABLE cleared
+     - the copy is taken at the disable
+   * - CONFIG write during an expansion
+     - the expansion restarts with the new distance
+   * - CTRL.APPLY and a core reset
+     - the access ends as `Core reset`_ gives for an access in flight, and
+       the reset then returns both tables to 2, GENERATION to 0 and PENDING
+       to 0 either way
 
 Latency and throughput
 ----------------------
