@@ -31,6 +31,7 @@
 #define AMB_QEC_REG_GRANT_SPACING_4 0x060u /* RW */
 #define AMB_QEC_REG_RATE            0x064u /* RW */
 #define AMB_QEC_REG_DECODE_TIME     0x068u /* RO */
+#define AMB_QEC_REG_TABLE_STATUS    0x06Cu /* RO */
 #define AMB_QEC_REG_FRAMES_OK       0x080u /* RO */
 #define AMB_QEC_REG_CRC_ERRORS      0x084u /* RO */
 #define AMB_QEC_REG_LENGTH_ERRORS   0x088u /* RO */
@@ -50,6 +51,14 @@
 #define AMB_QEC_REG_THROTTLE(n)      (AMB_QEC_REG_THROTTLE_1 + 4u * ((n) - 1u))
 #define AMB_QEC_REG_GRANT_SPACING(n) (AMB_QEC_REG_GRANT_SPACING_1 + 4u * ((n) - 1u))
 
+/* Calibration table words, w from 0 */
+#define AMB_QEC_TABLE_X_BASE    0x100u /* RW */
+#define AMB_QEC_TABLE_Z_BASE    0x140u /* RW */
+#define AMB_QEC_TABLE_TIME_BASE 0x180u /* RW */
+#define AMB_QEC_REG_TABLE_X(w)    (AMB_QEC_TABLE_X_BASE + 4u * (w))
+#define AMB_QEC_REG_TABLE_Z(w)    (AMB_QEC_TABLE_Z_BASE + 4u * (w))
+#define AMB_QEC_REG_TABLE_TIME(w) (AMB_QEC_TABLE_TIME_BASE + 4u * (w))
+
 /* ID */
 #define AMB_QEC_ID_VALUE 0x414D4251u
 
@@ -58,6 +67,8 @@
 #define AMB_QEC_CTRL_ENABLE_MASK          0x00000001u
 #define AMB_QEC_CTRL_CLEAR_COUNTERS_SHIFT 1u
 #define AMB_QEC_CTRL_CLEAR_COUNTERS_MASK  0x00000002u
+#define AMB_QEC_CTRL_APPLY_SHIFT          2u
+#define AMB_QEC_CTRL_APPLY_MASK           0x00000004u
 #define AMB_QEC_CTRL_RESET                0x00000000u
 
 /* CONFIG */
@@ -165,6 +176,33 @@
 #define AMB_QEC_DECODE_TIME_AVERAGE_MASK  0x0000FFFFu
 #define AMB_QEC_DECODE_TIME_MAXIMUM_SHIFT 16u
 #define AMB_QEC_DECODE_TIME_MAXIMUM_MASK  0xFFFF0000u
+
+/* TABLE_STATUS */
+#define AMB_QEC_TABLE_STATUS_GENERATION_SHIFT 0u
+#define AMB_QEC_TABLE_STATUS_GENERATION_MASK  0x0000000Fu
+#define AMB_QEC_TABLE_STATUS_PENDING_SHIFT    8u
+#define AMB_QEC_TABLE_STATUS_PENDING_MASK     0x00000100u
+
+/* Calibration table entries, eight of 4 bits a word */
+#define AMB_QEC_TABLE_X_ENTRIES    121u
+#define AMB_QEC_TABLE_Z_ENTRIES    121u
+#define AMB_QEC_TABLE_TIME_ENTRIES 120u
+#define AMB_QEC_TABLE_X_WORDS      16u
+#define AMB_QEC_TABLE_Z_WORDS      16u
+#define AMB_QEC_TABLE_TIME_WORDS   15u
+#define AMB_QEC_TABLE_ENTRY_MASK   0x0000000Fu
+#define AMB_QEC_TABLE_WORD_RESET   0x22222222u
+#define AMB_QEC_WEIGHT_MAX         15u
+#define AMB_QEC_WEIGHT_RESET       2u
+
+/* Word, shift and field of entry i */
+#define AMB_QEC_TABLE_WORD(i)  ((i) / 8u)
+#define AMB_QEC_TABLE_SHIFT(i) (4u * ((i) % 8u))
+#define AMB_QEC_TABLE_FIELD(i) (AMB_QEC_TABLE_ENTRY_MASK << AMB_QEC_TABLE_SHIFT(i))
+
+/* TABLE_TIME entry of X ancilla a, and of Z ancilla a at distance d */
+#define AMB_QEC_TABLE_TIME_X(a)    (a)
+#define AMB_QEC_TABLE_TIME_Z(d, a) (((d) * (d) - 1u) / 2u + (a))
 
 /* Counters saturate here */
 #define AMB_QEC_COUNTER_MAX 0xFFFFFFFFu

@@ -13,9 +13,10 @@ DEFINE = re.compile(r"^#define\s+(AMB_QEC_\w+)\s+(0x[0-9A-Fa-f]+|[0-9]+)u(?:\s*/
 
 
 def read_header(path):
-    """Return every constant of the header and the access noted beside each offset."""
+    """Return every constant of the header, the access noted beside each offset and each array base."""
     values = {}
     access = {}
+    arrays = {}
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
             words = line.split()
@@ -30,7 +31,27 @@ def read_header(path):
                 if not note:
                     sys.exit(f"gen: {path}:{number}: offset {name} has no access note")
                 access[name[len("AMB_QEC_REG_"):]] = note
-    return values, access
+            elif name.endswith("_BASE") and note:
+                arrays[name[len("AMB_QEC_"):-len("_BASE")]] = note
+    return values, access, arrays
+
+
+def array_words(values, array):
+    """Offset, name, reset value and field mask of every word of a register array."""
+    entries = values.get(f"AMB_QEC_{array}_ENTRIES")
+    words = values.get(f"AMB_QEC_{array}_WORDS")
+    if entries is None or words is None:
+        sys.exit(f"gen: array {array} needs AMB_QEC_{array}_ENTRIES and AMB_QEC_{array}_WORDS")
+    if words != (entries + 7) // 8:
+        sys.exit(f"gen: array {array} has {words} words for {entries} entries")
+    base = values[f"AMB_QEC_{array}_BASE"]
+    rows = []
+    for word in range(words):
+        fields = min(8, entries - 8 * word)
+        mask = (1 << (4 * fields)) - 1
+        reset = values["AMB_QEC_TABLE_WORD_RESET"] & mask
+        rows.append((base + 4 * word, f"{array}[{word}]", reset, mask))
+    return rows
 
 
 def field_mask(values, register):
@@ -60,7 +81,8 @@ def main():
     parser = argparse.ArgumentParser(description="Write the header's register map for tb_regs.")
     parser.add_argument("--out", required=True)
     options = parser.parse_args()
-    values, access = read_header(HEADER)
+    values, access, arrays = read_header(HEADER)
+    count = 0
     with open(options.out, "w", encoding="utf-8") as handle:
         for register, note in access.items():
             offset = values[f"AMB_QEC_REG_{register}"]
@@ -70,7 +92,12 @@ def main():
                 offset, register, note,
                 "-" if reset is None else f"{reset:08x}",
                 "-" if mask is None else f"{mask:08x}"))
-    print(f"gen: {len(access)} registers from {os.path.relpath(HEADER, ROOT)}")
+            count += 1
+        for array, note in arrays.items():
+            for offset, name, reset, mask in array_words(values, array):
+                handle.write(f"reg {offset:03x} {name} {note} {reset:08x} {mask:08x}\n")
+                count += 1
+    print(f"gen: {count} registers from {os.path.relpath(HEADER, ROOT)}")
 
 
 if __name__ == "__main__":
