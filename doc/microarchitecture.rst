@@ -24,14 +24,17 @@ Units
    * - amb_detect
      - X, Z
      - detection events, first and final layers, raw logical parity, hot
-       history and counters, time weights
+       history and counters, time flag codes
    * - amb_synq
      - 1
      - 256-round queue, record assembly, exact depth, overflow, release
    * - amb_window
      - 1
      - launch and final rules, layer loading, commit filter, carried defects,
-       trace, budget timer
+       trace and table generation, budget timer
+   * - amb_calib
+     - 1
+     - active calibration table, generation, expansion by ancilla and slot
    * - amb_decoder
      - X, Z
      - groups amb_graph, amb_grow, amb_root and amb_peel
@@ -44,7 +47,8 @@ Units
      - throttle, grant pacing, stall and reason, sticky patch lost
    * - amb_regs
      - 1
-     - register file, counters, interrupts, instance state (clk). Its
+     - register file, shadow calibration table, counters, interrupts,
+       instance state (clk). Its
        amb_regs_thresholds holds the timing, limit and threshold registers
        (0x020 to 0x064).
    * - amb_apb_bridge
@@ -269,7 +273,7 @@ waits for that timeout, which keeps the order that the port saw.
      - initialization pass over
 
 ``detect_out_t`` carries the record's status, basis, the type's events,
-time weights and hot flags, the raw logical parity (nonzero only in the type
+time flag codes and hot flags, the raw logical parity (nonzero only in the type
 that the FINAL basis measures) and the data qubits' leakage and erasure
 flags.
 
@@ -316,6 +320,127 @@ Queue
      - 1
      - patch-lost event pulse
 
+Calibration table
+-----------------
+
+amb_regs holds the shadow table that APB reaches, sets PENDING on APPLY and
+refuses a shadow write while PENDING is set. amb_calib holds the active
+table, its generation and the table expanded by ancilla and slot for each
+type, which the decoders read. Both tables are ``cal_table_t``, 1,448 bits
+each, and the expanded rows are ``cal_rows_t``, 1,920 bits per type. All of
+them are flops, because a growth lane reads the whole row of its node in one
+cycle.
+
+.. list-table:: amb_calib
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_enable``
+     - in
+     - 1
+     - CTRL.ENABLE
+   * - ``i_distance``
+     - in
+     - DIST_W
+     - CONFIG.DISTANCE
+   * - ``i_config_write``
+     - in
+     - 1
+     - pulse in the cycle CONFIG is written
+   * - ``i_shadow``
+     - in
+     - cal_table_t
+     - shadow table from amb_regs
+   * - ``i_pending``
+     - in
+     - 1
+     - TABLE_STATUS.PENDING
+   * - ``i_commit``
+     - in
+     - 1
+     - window commit pulse (``o_window_commit`` of amb_window)
+   * - ``o_copy``
+     - out
+     - 1
+     - high in the cycle a copy is taken
+   * - ``o_generation``
+     - out
+     - GEN_W
+     - generation of the active table
+   * - ``o_rows_x``, ``o_rows_z``
+     - out
+     - cal_rows_t
+     - expanded weights of each type, stable while ``o_ready`` is high
+   * - ``o_ready``
+     - out
+     - 1
+     - no expansion running or starting
+
+Copy
+~~~~
+
+A copy is taken in a cycle in which ``i_pending`` is high and either a window
+commits or the instance is disabled. ``o_copy`` is high in that cycle, the
+active table takes ``i_shadow`` and the generation increments on the edge
+that ends it, and amb_regs clears PENDING on the same edge. The instance
+counts as disabled while ``i_enable`` is low and also in the first cycle
+after it rises. A CTRL write that sets ENABLE and APPLY together raises both
+on one edge, and without that cycle the copy would wait for the first commit
+and window 0 would run on the old table. An APPLY performed in the cycle of a
+commit sets PENDING on the edge that ends that cycle, so it waits for the
+next commit.
+
+A core reset returns the active table to 2 and the generation to 0. The rows
+are expanded at the enable rise, before any window loads.
+
+Expansion
+~~~~~~~~~
+
+The expansion fills one ``cal_row_t`` per ancilla a and type from the active
+table and the geometry of ``i_distance``. For the X type the table weights
+are ``data_x`` and the time entry is a, and for the Z type they are ``data_z``
+and n + a, with n = (d*d - 1)/2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row field
+     - Weight
+   * - ``slot[NW]`` to ``slot[SE]``
+     - the table weight of the slot's data qubit (its corner qubit) when the
+       slot exists, 0 otherwise
+   * - ``slot[BOUND]``
+     - the table weight of the canonical boundary qubit, 0 when the ancilla
+       has no boundary qubit
+   * - ``second``
+     - the table weight of the other boundary qubit, or ``slot[BOUND]`` when
+       the ancilla has one boundary qubit
+   * - ``slot[DOWN]``, ``slot[UP]``
+     - the ancilla's time entry
+
+Rows of ancillas at or past n are 0. The time slots are filled for every
+ancilla below n, and every user masks a row with slot existence in its
+layer.
+
+An expansion starts after every ``o_copy``, every ``i_config_write`` and every
+rise of ``i_enable``, and reads the table and the distance from the next
+cycle, when both hold their new values. A start during an expansion restarts
+it. An expansion ends within 64 cycles. ``o_ready`` is low in the cycle of
+``o_copy``, of ``i_config_write`` and of an enable rise, and stays low until
+the expansion that it started has finished.
+
+amb_window holds the first load of every window until ``i_table_ready`` is
+high in the cycle of that load, and latches ``i_table_generation`` with it.
+``o_ready`` can fall in the cycle of the commit that takes a copy, so the
+load must test it in the same cycle. Nothing restarts the expansion while a
+window is loaded or decoded, because a copy is taken only at a commit or while
+disabled, CONFIG is written only while disabled, and the enable rise comes
+before window 0. The rows and the generation therefore hold from a window's
+first load to its commit.
+
 Window manager and decoders
 ---------------------------
 
@@ -337,9 +462,18 @@ and the send sequence finishes the committed window. The next commit waits
 until that marker has left, so the trace of a later experiment cannot
 overtake it.
 
+Each marker carries the generation that amb_window latched at the first load
+of its window. A copy taken at a commit changes ``i_table_generation`` while
+that window's corrections are still leaving, and the next window latches the
+new value at its first load. The latched generation therefore travels with
+the commit to the send sequence and is held there until the marker has left.
+
 ``layer_load_t`` carries the layer number, the events after the carry XOR,
-every ancilla's time weight (the edge to the next layer) and every data
-qubit's space weight. ``window_shape_t`` gives the number of layers, whether
+every ancilla's time flag code (the edge to the next layer) and every data
+qubit's space flag code. A flag code is erased 0, leaked 1 or normal 2, and
+the time code already holds the erased round and the hot flag. The weights
+themselves are formed in the decoders from the codes and the expanded table
+(`Graph store`_). ``window_shape_t`` gives the number of layers, whether
 layer 0 is absent with a DOWN edge of layer 1 to B (``bottom_open``), and
 whether the top layer's UP edge goes to B (``top_open``).
 
@@ -354,6 +488,10 @@ whether the top layer's UP edge goes to B (``top_open``).
      - in
      - 
      - registers
+   * - ``i_weights``
+     - in
+     - cal_rows_t
+     - expanded weights of the type, to amb_graph and amb_grow
    * - ``i_run``
      - in
      - 1
@@ -382,6 +520,11 @@ whether the top layer's UP edge goes to B (``top_open``).
      - out
      - 1
      - between launch and done
+   * - ``o_passes``
+     - out
+     - 16
+     - growth passes of the window in progress, held from ``o_done`` until
+       the next launch
    * - ``o_init_done``
      - out
      - 1
@@ -430,6 +573,10 @@ next stage, where a stale word reads as the default entry.
      - in
      - 
      - registers
+   * - ``i_table_ready``, ``i_table_generation``
+     - in
+     - 1, GEN_W
+     - from amb_calib, the first load of a window waits for ready
    * - queue read and release, ``i_depth``, ``i_newest_final``
      - 
      - 
@@ -449,7 +596,8 @@ next stage, where a stale word reads as the default entry.
    * - ``o_trace_x_valid``, ``o_trace_x``, ``o_trace_z_valid``, ``o_trace_z``
      - out
      - trace_t
-     - committed corrections and markers, also to amb_frame
+     - committed corrections and markers with the generation, also to
+       amb_frame
    * - ``o_trace_stale``
      - out
      - 1
@@ -476,6 +624,115 @@ next stage, where a stale word reads as the default entry.
      - out
      - 1
      - patch-lost event pulses
+
+Graph store
+~~~~~~~~~~~
+
+amb_graph keeps one ``node_entry_t`` of 55 bits per node in four banks. The
+entry holds flag codes, not weights, so a table copy never touches the node
+store.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Contents
+   * - ``epoch``
+     - 54:52
+     - window tag
+   * - ``defect``
+     - 51
+     - detection event after the carry XOR
+   * - ``code[7]``
+     - 50:37
+     - flag code of each slot, 2 bits, slot 0 at the bottom
+   * - ``code2``
+     - 36:35
+     - flag code of the second boundary qubit
+   * - ``count[7]``
+     - 34:7
+     - growth count of each slot, 4 bits, 0 to 15
+   * - ``fused[7]``
+     - 6:0
+     - fused flag of each slot
+
+A space slot takes the space code of its data qubit in the layer, BOUND the
+code of the canonical boundary qubit and ``code2`` that of the second one,
+DOWN the time code of the layer below and UP the time code of its own layer.
+The default entry of a stale tag has every code normal, counts 0 and no
+fusion. For an ancilla with one boundary qubit, ``code2`` must not lower the
+BOUND weight. Normal and a copy of the BOUND code both serve, because the row's
+``second`` then equals ``slot[BOUND]``.
+
+Where a slot's weight is needed, it is formed from the code and the node's
+row of ``i_weights`` as ``flag_weight(code[s], row.slot[s])``, and for BOUND
+as the lower of ``flag_weight(code[BOUND], row.slot[BOUND])`` and
+``flag_weight(code2, row.second)``. ``flag_weight`` in amb_pkg gives 0 for
+erased, (w >> 1) + w[0] for leaked and w for normal. At load, amb_graph raises
+``o_node_zero`` for a node with any existing slot of weight 0, from a flag or
+from the table, and the decoder fuses those edges at load in ascending (node
+address, slot) order. A table weight of 0 gives a zero slot with every code
+normal, so the check covers every node of a layer, not only the nodes that
+the load writes.
+
+Growth passes
+~~~~~~~~~~~~~
+
+With weights up to 15, growing one unit round per pass would multiply the
+passes by the weight scale. amb_grow therefore advances Δ_k unit rounds in
+pass k, k = 1, 2, and so on. front(k) is the set of nodes of the clusters
+that are active at the start of pass k, after every union of pass k-1, and
+front(0) is empty. G(k) is the union of front(k-1) and front(k). With the
+counts c after pass k-1 (c of B is 0), every unfused edge e = (x, y) with at
+least one end in G(k) has r = w - c_x - c_y remaining half-edges and a limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ends of e
+     - limit(e)
+   * - both in G(k), neither is B
+     - ceil(r/2)
+   * - far end B or not in G(k)
+     - r
+
+Δ_k is the smallest limit, and at least 1. In pass k every node of front(k)
+adds Δ_k to the count of each of its unfused slots, a count stopping at the
+edge's weight. The edges with c_x + c_y >= w (c_x >= w for an edge to B) are
+then fused and reported in ascending (reporting node, slot) order, which is
+the batch that unit round Δ_1 + ... + Δ_k reports under the Decode order of
+the interface specification.
+
+The passes give exactly the fusions, report order, unions, forest and
+corrections of unit rounds. Suppose that they have matched unit rounds up to
+round T = Δ_1 + ... + Δ_(k-1), so the counts and clusters agree and the nodes
+that grow in round T+1 are exactly front(k). As long as no edge fuses, no
+union happens and activity stays fixed, so by round T+m every node of front(k)
+has added m to each of its unfused slots. An edge with both ends growing then
+fuses only once 2m >= r, that is m >= ceil(r/2), an edge with one end growing
+only once m >= r, and an edge with no growing end does not change. Every
+limit is at most that bound, because an end in G(k) that does not grow only
+lowers a limit from r to ceil(r/2). No edge therefore fuses in rounds T+1 to
+T+Δ_k-1. In round T+Δ_k the counts equal those after pass k, the same edges
+fuse, and each has the same reporting node (the end in front(k), or the lower
+address when both grow), so the reports, their order and the unions are
+those of the round. Induction over k completes the argument. Because
+Δ_k <= r for every edge of a growing node, c_x + Δ_k <= w - c_y, and the stop
+at the weight never acts.
+
+Counting the nodes of front(k-1) as growing can only shorten a step. It lets
+the limits of those nodes be formed in pass k-1, right after their own
+growth, when the activity of their far ends in pass k is not yet known.
+
+amb_grow forms Δ_k from these limits before the nodes of front(k) grow. The
+lanes, the frontier scan and the merge of the lane reports keep the canonical
+order of version 1.0.
+
+``o_passes`` counts the passes of the window in progress and holds the count
+of the last window from ``o_done`` until the next launch. The reference model
+counts passes with the same rule, so the decoder's pass count of every window
+must equal the model's.
 
 Root table
 ~~~~~~~~~~
@@ -709,8 +966,9 @@ index, so that four lanes can reach four nodes in one cycle.
      - 256 x 60
    * - Node store
      - amb_graph, each
-     - window tag, defect, growth counts, weights and fused flags per slot
-     - 4 banks of 352
+     - window tag, defect, flag codes, second boundary code, growth counts
+       and fused flags per slot
+     - 4 banks of 352 x 55
    * - Root table
      - amb_root, each
      - window tag, parent, size, parity, capped flag
@@ -731,7 +989,8 @@ index, so that four lanes can reach four nodes in one cycle.
 Each forest bank holds only 3,520 bits, but it is built from one 2P 512 x 16
 macro (MACRO set), because a flop array with two write ports is several times
 larger. The window tags, the carried defects, the frontier bitmaps, the
-forest's leaf and peeled maps and the Pauli frame are flops.
+forest's leaf and peeled maps, the calibration tables with their expanded
+rows and the Pauli frame are flops.
 
 Registers and crossing
 ----------------------
@@ -751,3 +1010,13 @@ amb_regs decodes every access and refuses what the register map forbids. The
 timing, limit and threshold registers sit in amb_regs_thresholds, which
 returns the addressed read value and takes the write with its bytes already
 merged.
+
+amb_regs also holds the shadow table (``o_shadow``) and PENDING
+(``o_table_pending``), and pulses ``o_config_write`` in the cycle a CONFIG
+write is performed. A CTRL write with APPLY set sets PENDING, and
+``i_table_copy`` (amb_calib's ``o_copy``) clears it on the edge that ends the
+copy cycle. In a cycle with both, the copy wins and the APPLY is lost, which
+the register map allows because PENDING was already set. A table write is
+refused while PENDING is set in the cycle of the access, also in the copy
+cycle. TABLE_STATUS.GENERATION reads ``i_table_generation``. A core reset
+returns every shadow entry to 2 and clears PENDING.
