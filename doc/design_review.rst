@@ -154,3 +154,89 @@ Second review
      - The bridge holds address, direction, data and strobes in registers
        without reset, loaded only when a new access starts.
      - ``regs.resets_slow_pclk``, ``regs.resets_fast_pclk``
+
+Calibrated edge weights
+-----------------------
+
+The calibrated edge weights of version 1.1 were reviewed the same way before
+their design work, by a reviewer who had no part in the change and saw the
+requirements, the architecture and the interface specification of version
+1.0. The fixes are part of the interface specification and the
+microarchitecture.
+
+.. The tests in the last column are the planned names. Check each against
+   make list-tests before this table is final.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - One layer holds defects u, v and x, with weights 6 on u-v, 8 on v-x,
+       6 on u-B, 7 on x-B and 12 or more elsewhere. Unit rounds fuse u-v in
+       round 3, v-x in round 5 and x-B in round 7 and correct u-v and x-B. A
+       step taken from each slot's own remainder fuses u-v and v-x in one
+       pass and corrects u-B and v-x.
+     - high
+     - The step is the smallest limit over the edges, from r = w - c_x - c_y:
+       ceil(r/2) when both ends grow and r when one does, with every node
+       whose activity may change counted as growing.
+     - ``decoder.cal_c1``, ``decoder.cal_steps`` (long steps, ties and
+       one-sided edges against the model in unit rounds)
+   * - C2
+     - At d = 11 an ancilla has boundary qubits 0 and 11, and qubit 0 is
+       leaked. Table weights 14 and 5 need a BOUND weight of min(7, 5) = 5,
+       and weights 4 and 14 need min(2, 14) = 2, so one flag code per slot
+       cannot give both.
+     - medium
+     - The node entry keeps a second flag code and the expanded row a second
+       weight for the other boundary qubit, and BOUND takes the lower weight
+       after each qubit's flags.
+     - ``decoder.cal_c2``, ``top.cal_random_d3``, ``top.cal_random_d7``,
+       ``top.cal_random_d11``
+   * - C3
+     - Generation g gives data qubit 17 weight 0, and software writes 6 and
+       APPLY under traffic. Window k's layers are loaded, with their weight-0
+       unions, once window k-1 has committed. A copy at launch gives the last
+       layer and the growth weight 6, and the marker names g+1, whose model
+       has none of those unions.
+     - high
+     - The copy is taken when a window commits, before the next window's
+       first load, and that load waits for the expansion.
+     - ``top.cal_apply_traffic`` (APPLY at random times, a qubit moving to
+       and from weight 0)
+   * - C4
+     - While disabled at d = 11, software writes a d = 9 table and APPLY,
+       then sets the distance to 9 and enables. The expansion still has the
+       d = 11 geometry.
+     - high
+     - The table is expanded again after every copy, every CONFIG write and
+       at enable, a CONFIG write restarts a running expansion, and the first
+       load waits for it.
+     - ``top.cal_distance`` (distance change after APPLY, CONFIG write
+       during an expansion)
+   * - C5
+     - Under the first step rule (halved slot remainders, and a forced unit
+       pass after every fusing pass), an isolated defect with every slot at
+       15 takes steps of 1, 7, 4, 2 and 1. At 2.5 times the passes, the 10%
+       window's growth of 450 cycles becomes about 2,740 cycles against the
+       ceiling of 2,700.
+     - medium
+     - The exact per-edge step of C1, nodes that join in a pass counted in
+       the next step instead of a forced unit pass, and growth budgets
+       derived again from the model's pass counts with a calibrated table.
+     - ``top.rate_cal``, ``top.burst_cal``, the decoder's pass count of
+       every window against the model's
+   * - C6
+     - Shadow writes made after APPLY and before the copy go into that copy,
+       so a window runs on a mix of two tables that its generation cannot
+       name.
+     - medium
+     - While a copy is pending, a shadow write completes with PSLVERR, and
+       TABLE_STATUS.PENDING shows the pending copy.
+     - ``top.cal_pending``, ``regs.table``
