@@ -745,9 +745,8 @@ of round r.
      - leakage flag of a, none of the above
      - otherwise
 
-A leaked qubit's weight ceil(w/2) maps 2 to 1, as in version 1.0. The BOUND
-slot of an ancilla with two boundary qubits takes the lower of their two
-weights, each after that qubit's own flags (`Edges`_). An edge of weight 0,
+A leaked qubit's weight ceil(w/2) maps 2 to 1, as in version 1.0. A BOUND
+slot takes the lower weight of its boundary qubits (`Edges`_). An edge of weight 0,
 whether from a flag or from the table, is fused at load (`Decode order`_), so
 a table entry of 0 marks a qubit as permanently erased. With every entry at
 2, every edge has the weight of version 1.0.
@@ -1358,4 +1357,6 @@ latency, from the last frame of the window that commits the requested round
 to the response, is at most 800 cycles. After a 40-round burst at 10%
 density, the queue depth peaks below 192 rounds and returns below
 THROTTLE_1.RELEASE within 400 rounds, and level 1 rises within 8 cycles of
-the depth reaching THROTTLE_1.RISE.
+the depth reaching THROTTLE_1.RISE. These figures hold with the reset table,
+and also with a calibrated table made by the rule of `Choosing weights`_ from
+per-qubit error rates that spread over a decade.
