@@ -34,6 +34,7 @@ amb_frame.sv
 amb_monitor.sv
 amb_regs_counter.sv
 amb_regs_thresholds.sv
+amb_regs_table.sv
 amb_regs.sv
 amb_calib_expand.sv
 amb_calib.sv

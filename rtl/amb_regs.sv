@@ -71,7 +71,12 @@ module amb_regs
     input  logic                                                    i_count_timeout_rounds,
     input  logic                                                    i_count_windows,
     input  logic                                                    i_count_grants,
-    input  logic                                                    i_count_ff_requests
+    input  logic                                                    i_count_ff_requests,
+    output logic                                                    o_config_write,
+    output cal_table_t                                              o_shadow,
+    output logic                                                    o_table_pending,
+    input  logic                                                    i_table_copy,
+    input  logic          [                 GEN_W-1:0]              i_table_generation
 );
 
   localparam int unsigned COUNTER_W = 32;
@@ -88,6 +93,7 @@ module amb_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT_ROUND = 12'h018;
   localparam logic [APB_ADDR_W-1:0] ADDR_FINAL_OUTCOME = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] ADDR_DECODE_TIME = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TABLE_STATUS = 12'h06C;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTERS = 12'h080;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h0C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h0C4;
@@ -96,6 +102,7 @@ module amb_regs
   // Field positions
   localparam int unsigned CTRL_ENABLE = 0;
   localparam int unsigned CTRL_CLEAR_COUNTERS = 1;
+  localparam int unsigned CTRL_APPLY = 2;
   localparam int unsigned CONFIG_DISTANCE_LSB = 0;
   localparam int unsigned CONFIG_INIT_BASIS = 4;
   localparam int unsigned STATUS_ENABLED = 0;
@@ -110,6 +117,8 @@ module amb_regs
   localparam int unsigned FINAL_BASIS = 1;
   localparam int unsigned FINAL_OUTCOME = 2;
   localparam int unsigned FINAL_RAW = 3;
+  localparam int unsigned TABLE_GENERATION_LSB = 0;
+  localparam int unsigned TABLE_PENDING = 8;
   localparam int unsigned LOW_LSB = 0;
   localparam int unsigned HIGH_LSB = 16;
 
@@ -169,6 +178,11 @@ module amb_regs
   logic                                      clear_counters;
   logic                                      threshold_hit;
   logic   [   APB_DATA_W-1:0]                threshold_value;
+  logic                                      table_hit;
+  logic   [   APB_DATA_W-1:0]                table_value;
+  logic                                      ctrl_refused;
+  logic                                      ctrl_write;
+  logic                                      apply;
 
   // Instance state
   logic                                      enable_r;
@@ -182,6 +196,10 @@ module amb_regs
   logic   [       DIST_W-1:0]                distance_nxt;
   basis_e                                    init_basis_r;
   basis_e                                    init_basis_nxt;
+
+  // Calibration table copy
+  logic                                      pending_r;
+  logic                                      pending_nxt;
 
   // Status and interrupts
   logic                                      running;
@@ -291,6 +309,10 @@ module amb_regs
         read_value[LOW_LSB+:CYCLE_W]  = i_avg_decode;
         read_value[HIGH_LSB+:CYCLE_W] = i_max_decode;
       end
+      ADDR_TABLE_STATUS: begin
+        read_value[TABLE_GENERATION_LSB+:GEN_W] = i_table_generation;
+        read_value[TABLE_PENDING]               = pending_r;
+      end
       ADDR_IRQ_STATUS: begin
         writable              = 1'b1;
         read_value[IRQ_W-1:0] = irq_status_r;
@@ -300,13 +322,16 @@ module amb_regs
         read_value[IRQ_W-1:0] = irq_enable_r;
       end
       default: begin
-        mapped   = counter_hit || threshold_hit;
-        writable = threshold_hit;
+        mapped   = counter_hit || threshold_hit || table_hit;
+        writable = threshold_hit || table_hit;
         if (counter_hit) begin
           read_value = count_slots[counter_index];
         end
         if (threshold_hit) begin
           read_value = threshold_value;
+        end
+        if (table_hit) begin
+          read_value = table_value;
         end
       end
     endcase
@@ -320,12 +345,21 @@ module amb_regs
                              !distance_valid(i_wdata[CONFIG_DISTANCE_LSB+:DIST_W]));
     end
     if (i_write && offset == ADDR_CTRL) begin
-      refused = i_strb[CTRL_ENABLE/BYTE_W] && i_wdata[CTRL_ENABLE] && initializing_r;
+      refused = ctrl_refused;
+    end
+    if (i_write && table_hit) begin
+      refused = pending_r;
     end
   end
 
-  assign error    = !mapped || (i_write && !writable) || refused;
-  assign write_ok = access && i_write && !error;
+  // Decode APPLY apart from the general error logic, because while disabled it reaches the
+  // table copy in the same cycle
+  assign ctrl_refused = i_strb[CTRL_ENABLE/BYTE_W] && i_wdata[CTRL_ENABLE] && initializing_r;
+  assign ctrl_write   = access && i_write && offset == ADDR_CTRL && !ctrl_refused;
+  assign apply        = ctrl_write && i_strb[CTRL_APPLY/BYTE_W] && i_wdata[CTRL_APPLY];
+
+  assign error        = !mapped || (i_write && !writable) || refused;
+  assign write_ok     = access && i_write && !error;
 
   // Write the configuration
   always_comb begin
@@ -383,6 +417,31 @@ module amb_regs
       .o_avg_shift          (o_avg_shift)
   );
 
+  // Hold the shadow calibration table
+  amb_regs_table u_table (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_offset     (offset),
+      .i_write      (write_ok),
+      .i_write_image(write_image),
+      .o_hit        (table_hit),
+      .o_read_value (table_value),
+      .o_shadow     (o_shadow)
+  );
+
+  // Mark a copy pending until the active table takes it. An APPLY while disabled is offered to
+  // the copy in its own cycle, so a write that sets ENABLE and APPLY together starts with the new
+  // table.
+  always_comb begin
+    pending_nxt = pending_r;
+    if (apply) begin
+      pending_nxt = 1'b1;
+    end
+    if (i_table_copy) begin
+      pending_nxt = 1'b0;
+    end
+  end
+
   // Answer the bridge and hold the answer until the request falls
   always_comb begin
     ack_nxt   = ack_r && req_sync;
@@ -437,6 +496,7 @@ module amb_regs
       irq_status_r   <= '0;
       irq_enable_r   <= '0;
       irq_r          <= 1'b0;
+      pending_r      <= 1'b0;
     end else begin
       req_seen_r     <= req_sync;
       ack_r          <= ack_nxt;
@@ -453,6 +513,7 @@ module amb_regs
       irq_status_r   <= irq_status_nxt;
       irq_enable_r   <= irq_enable_nxt;
       irq_r          <= |(irq_status_r & irq_enable_r);
+      pending_r      <= pending_nxt;
     end
   end
 
@@ -485,17 +546,19 @@ module amb_regs
     );
   end
 
-  assign o_ack          = ack_r;
-  assign o_rdata        = rdata_r;
-  assign o_error        = error_r;
-  assign o_core_ready   = core_ready_r;
-  assign o_irq          = irq_r;
-  assign o_enable       = enable_r;
-  assign o_run          = run;
-  assign o_start        = run && !started_r;
-  assign o_initializing = initializing_r;
-  assign o_distance     = distance_r;
-  assign o_init_basis   = init_basis_r;
+  assign o_ack           = ack_r;
+  assign o_rdata         = rdata_r;
+  assign o_error         = error_r;
+  assign o_core_ready    = core_ready_r;
+  assign o_irq           = irq_r;
+  assign o_enable        = enable_r;
+  assign o_run           = run;
+  assign o_start         = run && !started_r;
+  assign o_initializing  = initializing_r;
+  assign o_distance      = distance_r;
+  assign o_init_basis    = init_basis_r;
+  assign o_config_write  = write_ok && offset == ADDR_CONFIG;
+  assign o_table_pending = pending_r || (apply && !enable_r);
 
   // Assertions
 `ifndef SYNTHESIS
@@ -528,6 +591,14 @@ module amb_regs
       init_basis_r
   ))
   else $error("configuration changed while enabled");
+
+  a_shadow_locked_while_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r |=> $stable(o_shadow))
+  else $error("shadow table changed while a copy was pending");
+
+  a_copy_only_when_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_table_copy |-> o_table_pending)
+  else $error("table copy without a pending request");
 
   a_distance_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) distance_valid(distance_r))
