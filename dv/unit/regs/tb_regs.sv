@@ -27,6 +27,7 @@ module tb_regs;
     bit              fixed;
     logic [31:0]     reset;
     logic [31:0]     mask;
+    string           group;
   } reg_info_t;
 
   localparam logic [11:0] ID = 12'h000;
@@ -50,15 +51,24 @@ module tb_regs;
   localparam logic [11:0] GRANT_SPACING_1 = 12'h054;
   localparam logic [11:0] RATE = 12'h064;
   localparam logic [11:0] DECODE_TIME = 12'h068;
+  localparam logic [11:0] TABLE_STATUS = 12'h06C;
   localparam logic [11:0] COUNTER_BASE = 12'h080;
   localparam logic [11:0] IRQ_STATUS = 12'h0C0;
   localparam logic [11:0] IRQ_ENABLE = 12'h0C4;
+  localparam logic [11:0] TABLE_X = 12'h100;
+  localparam logic [11:0] TABLE_Z = 12'h140;
+  localparam logic [11:0] TABLE_TIME = 12'h180;
+  localparam int unsigned DATA_WORDS = 16;
+  localparam int unsigned TIME_WORDS = 15;
+  localparam logic [31:0] TABLE_RESET = 32'h2222_2222;
+  localparam logic [3:0] CTRL_APPLY = 4'h4;
 
   reg_info_t reg_map      [$];
   reg_info_t reg_by_offset[logic [11:0]];
 
   function automatic void add_reg(logic [11:0] offset, string name, access_e access,
-                                  logic [31:0] reset, logic [31:0] mask, bit fixed = 1'b1);
+                                  logic [31:0] reset, logic [31:0] mask, bit fixed = 1'b1,
+                                  string group = "");
     reg_info_t info;
     info.offset = offset;
     info.name   = name;
@@ -66,6 +76,7 @@ module tb_regs;
     info.fixed  = fixed;
     info.reset  = reset;
     info.mask   = mask;
+    info.group  = group;
     reg_map.push_back(info);
     reg_by_offset[offset] = info;
   endfunction
@@ -112,11 +123,30 @@ module tb_regs;
     add_reg(GRANT_SPACING_1 + 12, "GRANT_SPACING_4", ACCESS_RW, 32'd640, 32'hFFFF);
     add_reg(RATE, "RATE", ACCESS_RW, {16'd3, 16'd80}, 32'h0007_FFFF);
     add_reg(DECODE_TIME, "DECODE_TIME", ACCESS_RO, 32'h0, '0, 1'b0);
+    add_reg(TABLE_STATUS, "TABLE_STATUS", ACCESS_RO, 32'h0, '0);
     for (int index = 0; index < COUNTERS; index++) begin
       add_reg(COUNTER_BASE + 12'(4 * index), counter_names[index], ACCESS_RO, 32'h0, '0);
     end
     add_reg(IRQ_STATUS, "IRQ_STATUS", ACCESS_W1C, 32'h0, 32'h3F);
     add_reg(IRQ_ENABLE, "IRQ_ENABLE", ACCESS_RW, 32'h0, 32'h3F);
+
+    // Calibration table words, the last data word holds qubit 120 alone
+    for (int word = 0; word < DATA_WORDS; word++) begin
+      logic [31:0] mask;
+      mask = (word == DATA_WORDS - 1) ? 32'hF : 32'hFFFF_FFFF;
+      add_reg(TABLE_X + 12'(4 * word), $sformatf("TABLE_X[%0d]", word), ACCESS_RW,
+              TABLE_RESET & mask, mask, 1'b1, "TABLE_X");
+      add_reg(TABLE_Z + 12'(4 * word), $sformatf("TABLE_Z[%0d]", word), ACCESS_RW,
+              TABLE_RESET & mask, mask, 1'b1, "TABLE_Z");
+    end
+    for (int word = 0; word < TIME_WORDS; word++) begin
+      add_reg(TABLE_TIME + 12'(4 * word), $sformatf("TABLE_TIME[%0d]", word), ACCESS_RW,
+              TABLE_RESET, 32'hFFFF_FFFF, 1'b1, "TABLE_TIME");
+    end
+  endfunction
+
+  function automatic bit is_table_word(logic [11:0] offset);
+    return reg_by_offset.exists(offset) && reg_by_offset[offset].group != "";
   endfunction
 
   // Clocks and resets
@@ -172,6 +202,9 @@ module tb_regs;
   logic                                             done = 1'b0;
   logic                                             irq_hot = 1'b0;
   logic          [       COUNTERS-1:0]              count_pulse = '0;
+  logic                                             table_commit = 1'b0;
+  logic                                             table_copy;
+  logic          [          GEN_W-1:0]              table_generation;
 
   // Instance state and configuration out
   logic                                             enable_out;
@@ -195,6 +228,9 @@ module tb_regs;
   logic          [THROTTLE_LEVELS-1:0][CYCLE_W-1:0] grant_spacing_out;
   logic          [        CYCLE_W-1:0]              rate_hyst_out;
   logic          [    AVG_SHIFT_W-1:0]              avg_shift_out;
+  logic                                             config_write_out;
+  cal_table_t                                       shadow_out;
+  logic                                             table_pending_out;
 
   // Bookkeeping
   string                                            test_name;
@@ -294,8 +330,24 @@ module tb_regs;
       .i_count_timeout_rounds(count_pulse[7]),
       .i_count_windows       (count_pulse[8]),
       .i_count_grants        (count_pulse[9]),
-      .i_count_ff_requests   (count_pulse[11])
+      .i_count_ff_requests   (count_pulse[11]),
+      .o_config_write        (config_write_out),
+      .o_shadow              (shadow_out),
+      .o_table_pending       (table_pending_out),
+      .i_table_copy          (table_copy),
+      .i_table_generation    (table_generation)
   );
+
+  // Active table unit as the instance wires it: the copy rule and the generation count
+  assign table_copy = table_pending_out && (table_commit || !enable_out);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_generation <= '0;
+    end else if (table_copy) begin
+      table_generation <= table_generation + 1'b1;
+    end
+  end
 
   always #(CLK_PERIOD / 2) clk = ~clk;
 
@@ -349,8 +401,8 @@ module tb_regs;
 
   // Core-side register model
 
-  logic [     31:0] model_reg                     [logic      [11:0]];
-  logic [     31:0] model_count                   [COUNTERS];
+  logic [     31:0] model_reg                      [logic      [11:0]];
+  logic [     31:0] model_count                    [COUNTERS];
   logic [IRQ_W-1:0] model_irq;
   logic             model_irq_line;
   logic             model_enable;
@@ -360,6 +412,9 @@ module tb_regs;
   logic             model_previous_done;
   logic             model_previous_stall;
   logic             model_previous_level_zero;
+  logic             model_pending;
+  logic [GEN_W-1:0] model_generation;
+  int               model_copies = 0;
 
   // The transfer the APB master has handed to the bridge
   logic             pending_valid = 1'b0;
@@ -374,6 +429,7 @@ module tb_regs;
   // Same-cycle stimulus requests, applied in the cycle the core takes the access
   logic             inject_count_on_access = 1'b0;
   logic             inject_hot_on_access = 1'b0;
+  logic             inject_commit_on_access = 1'b0;
 
   function automatic logic [31:0] byte_mask(logic [3:0] strobes);
     logic [31:0] mask;
@@ -415,6 +471,7 @@ module tb_regs;
       COMMIT_ROUND:  value = commit_any ? commit_round : 32'hFFFF_FFFF;
       FINAL_OUTCOME: value = {28'b0, final_raw, final_outcome, final_basis, final_valid};
       DECODE_TIME:   value = {max_decode, avg_decode};
+      TABLE_STATUS:  value = {23'b0, model_pending, 4'b0, model_generation};
       IRQ_STATUS:    value = 32'(model_irq);
       default: begin
         if (offset >= COUNTER_BASE && offset < COUNTER_BASE + 4 * COUNTERS) begin
@@ -443,10 +500,13 @@ module tb_regs;
     model_previous_done       = 1'b0;
     model_previous_stall      = 1'b1;
     model_previous_level_zero = 1'b1;
+    model_pending             = 1'b0;
+    model_generation          = '0;
   endtask
 
   // Carry out the pending transfer
-  task automatic model_access(output bit clear_counters, output logic [IRQ_W-1:0] w1c);
+  task automatic model_access(output bit clear_counters, output logic [IRQ_W-1:0] w1c,
+                              output bit apply, output bit config_written);
     logic      [11:0] offset;
     logic      [31:0] mask;
     logic      [31:0] merged;
@@ -454,6 +514,8 @@ module tb_regs;
     reg_info_t        info;
     clear_counters = 1'b0;
     w1c            = '0;
+    apply          = 1'b0;
+    config_written = 1'b0;
     offset         = {pending_addr[11:2], 2'b00};
     mask           = byte_mask(pending_strb);
     pending_performed++;
@@ -475,6 +537,9 @@ module tb_regs;
     if (offset == CTRL) begin
       refused = pending_strb[0] && pending_data[0] && model_init;
     end
+    if (is_table_word(offset)) begin
+      refused = model_pending;
+    end
     pending_error = refused;
     if (refused) begin
       return;
@@ -486,7 +551,9 @@ module tb_regs;
         if (offset == CTRL) begin
           model_enable   = merged[0];
           clear_counters = pending_strb[0] && pending_data[1];
+          apply          = pending_strb[0] && pending_data[2];
         end
+        config_written = offset == CONFIG;
       end
       ACCESS_W1C: begin
         w1c = IRQ_W'(pending_data & mask);
@@ -527,7 +594,24 @@ module tb_regs;
     expect_value("o_rate_hyst", 32'(rate_hyst_out), 32'(model_reg[RATE][15:0]));
     expect_value("o_avg_shift", 32'(avg_shift_out), 32'(model_reg[RATE][18:16]));
     expect_value("core interrupt", 32'(core_irq), 32'(model_irq_line));
+    checks++;
+    if (shadow_out !== model_shadow()) begin
+      fail("shadow table differs from the written table words");
+    end
   endtask
+
+  // Shadow table as the table words hold it
+  function automatic cal_table_t model_shadow();
+    cal_table_t expected;
+    for (int q = 0; q < MAX_DATA; q++) begin
+      expected.data_x[q] = model_reg[TABLE_X+12'(4*(q/8))][4*(q%8)+:4];
+      expected.data_z[q] = model_reg[TABLE_Z+12'(4*(q/8))][4*(q%8)+:4];
+    end
+    for (int k = 0; k < CAL_TIME_ENTRIES; k++) begin
+      expected.time_anc[k] = model_reg[TABLE_TIME+12'(4*(k/8))][4*(k%8)+:4];
+    end
+    return expected;
+  endfunction
 
   always @(posedge clk) begin
     bit                  clear_counters;
@@ -536,6 +620,11 @@ module tb_regs;
     logic [   IRQ_W-1:0] irq_event;
     logic [COUNTERS-1:0] pulses;
     logic                done_seen;
+    bit                  apply;
+    bit                  config_written;
+    bit                  enable_before;
+    bit                  pending_out;
+    bit                  copy;
 
     if (!rst_n) begin
       model_core_reset();
@@ -559,12 +648,28 @@ module tb_regs;
       model_irq_line             = |(model_irq & IRQ_W'(model_reg[IRQ_ENABLE]));
       clear_counters             = 1'b0;
       w1c                        = '0;
+      apply                      = 1'b0;
+      config_written             = 1'b0;
+      enable_before              = model_enable;
       if (u_regs.access) begin
         if (!pending_valid) begin
           fail("core took an access that no transfer asked for");
         end else begin
-          model_access(clear_counters, w1c);
+          model_access(clear_counters, w1c, apply, config_written);
         end
+      end
+
+      // Table copy: APPLY while disabled is offered at once, otherwise a commit or a disable
+      // takes the pending copy
+      pending_out = model_pending || (apply && !enable_before);
+      copy        = pending_out && (table_commit || !enable_before);
+      expect_value("o_table_pending", 32'(table_pending_out), 32'(pending_out));
+      expect_value("table copy", 32'(table_copy), 32'(copy));
+      expect_value("o_config_write", 32'(config_write_out), 32'(config_written));
+      model_pending = (model_pending || apply) && !copy;
+      if (copy) begin
+        model_generation++;
+        model_copies++;
       end
 
       for (int index = 0; index < COUNTERS; index++) begin
@@ -597,6 +702,12 @@ module tb_regs;
       inject_hot_on_access = 1'b0;
       @(posedge clk);
       irq_hot <= 1'b0;
+    end
+    if (inject_commit_on_access) begin
+      table_commit            = 1'b1;
+      inject_commit_on_access = 1'b0;
+      @(posedge clk);
+      table_commit <= 1'b0;
     end
   end
 
@@ -1109,6 +1220,140 @@ module tb_regs;
     read_reg(IRQ_STATUS, data, slave_error);
   endtask
 
+  // Read TABLE_STATUS and compare it with the expected generation and pending bit
+  task automatic expect_table_status(string when, int generation, bit pending);
+    logic [31:0] data;
+    logic        slave_error;
+    read_reg(TABLE_STATUS, data, slave_error);
+    expect_value($sformatf("TABLE_STATUS %s", when), data, {23'b0, pending, 4'b0, 4'(generation)});
+  endtask
+
+  task automatic pulse_commit();
+    @(posedge clk);
+    table_commit <= 1'b1;
+    @(posedge clk);
+    table_commit <= 1'b0;
+    @(posedge pclk);
+  endtask
+
+  // Shadow table words, APPLY, PENDING and the copy
+  task automatic test_table();
+    logic [31:0] data;
+    logic        slave_error;
+    logic [11:0] offset;
+    int          generation;
+    $display("table: strobes and reserved bits");
+    quiet_status();
+    generation = model_generation;
+    expect_table_status("at start", generation, 1'b0);
+    for (int word = 0; word < DATA_WORDS; word++) begin
+      read_expect(TABLE_X + 12'(4 * word), model_read(TABLE_X + 12'(4 * word)));
+      read_expect(TABLE_Z + 12'(4 * word), model_read(TABLE_Z + 12'(4 * word)));
+    end
+    for (int word = 0; word < TIME_WORDS; word++) begin
+      read_expect(TABLE_TIME + 12'(4 * word), model_read(TABLE_TIME + 12'(4 * word)));
+    end
+    read_reg(TABLE_TIME + 12'(4 * TIME_WORDS), data, slave_error);
+    expect_true("read past the time words refused", slave_error === 1'b1 && data === '0);
+    write_refused("write past the time words", TABLE_TIME + 12'(4 * TIME_WORDS), 32'h1);
+    write_ok(TABLE_X + 12'h3C, 32'hFFFF_FFFF);
+    read_expect(TABLE_X + 12'h3C, 32'hF);
+    write_ok(TABLE_Z + 12'h3C, 32'h1234_5678);
+    read_expect(TABLE_Z + 12'h3C, 32'h8);
+    for (int lane = 0; lane < 4; lane++) begin
+      offset = TABLE_TIME + 12'(4 * $urandom_range(TIME_WORDS - 1));
+      write_ok(offset, $urandom, 4'(1 << lane));
+      read_reg(offset, data, slave_error);
+      offset = TABLE_X + 12'(4 * $urandom_range(DATA_WORDS - 1));
+      write_ok(offset, $urandom, 4'(1 << lane));
+      read_reg(offset, data, slave_error);
+    end
+    write_ok(TABLE_Z, 32'hFFFF_FFFF, 4'b0000);
+    read_reg(TABLE_Z, data, slave_error);
+    write_ok(TABLE_Z + 12'h3C, 32'h0000_0003, 4'b1110);
+    read_expect(TABLE_Z + 12'h3C, 32'h8);
+
+    // CTRL reads APPLY as zero
+    $display("table: APPLY while disabled copies at once");
+    write_ok(CTRL, 32'h4);
+    read_expect(CTRL, 32'h0);
+    generation++;
+    expect_table_status("after APPLY while disabled", generation, 1'b0);
+    write_ok(CTRL, 32'h4, 4'b1110);
+    expect_table_status("after APPLY without its strobe", generation, 1'b0);
+    for (int round = 0; round < 18; round++) begin
+      write_ok(TABLE_X + 12'(4 * $urandom_range(DATA_WORDS - 1)), $urandom);
+      write_ok(CTRL, 32'h4 | 32'($urandom_range(1)) << 1);
+      generation++;
+    end
+    expect_table_status("after a wrap of the generation", generation % 16, 1'b0);
+
+    // ENABLE and APPLY in one write take the copy before the experiment starts
+    $display("table: APPLY while enabled waits for a commit");
+    write_ok(TABLE_TIME, 32'h0F1E_2D3C);
+    write_ok(CTRL, 32'h5);
+    generation++;
+    expect_table_status("after ENABLE with APPLY", generation % 16, 1'b0);
+    read_expect(CTRL, 32'h1);
+    write_ok(TABLE_TIME, 32'h1111_1111);
+    write_ok(CTRL, 32'h5);
+    expect_table_status("with a copy pending", generation % 16, 1'b1);
+    write_refused("table write while pending", TABLE_TIME, 32'h3333_3333);
+    write_refused("table write without strobes while pending", TABLE_X, 32'h0, 4'b0000);
+    write_refused("Z table write while pending", TABLE_Z + 12'h3C, 32'h5);
+    read_expect(TABLE_TIME, 32'h1111_1111);
+    write_ok(CTRL, 32'h5);
+    write_ok(CTRL, 32'h7);
+    expect_table_status("after APPLY while pending", generation % 16, 1'b1);
+    write_ok(ROUND_PERIOD, 32'd90);
+    pulse_commit();
+    generation++;
+    expect_table_status("after the commit", generation % 16, 1'b0);
+    write_ok(TABLE_TIME, 32'h4444_4444);
+    pulse_commit();
+    expect_table_status("after a commit with no copy pending", generation % 16, 1'b0);
+
+    // An APPLY in the cycle of a commit waits for the next commit
+    $display("table: APPLY in the cycle of a commit");
+    inject_commit_on_access = 1'b1;
+    write_ok(CTRL, 32'h5);
+    expect_true("commit was injected", !inject_commit_on_access);
+    expect_table_status("after APPLY with a commit", generation % 16, 1'b1);
+    pulse_commit();
+    generation++;
+    expect_table_status("after the next commit", generation % 16, 1'b0);
+
+    // A commit in the cycle of an APPLY while pending takes one copy and leaves nothing pending
+    write_ok(CTRL, 32'h5);
+    inject_commit_on_access = 1'b1;
+    write_ok(CTRL, 32'h5);
+    generation++;
+    expect_table_status("after APPLY while pending with a commit", generation % 16, 1'b0);
+
+    // Disable takes a pending copy at once
+    $display("table: disable with a copy pending");
+    write_ok(CTRL, 32'h5);
+    expect_table_status("pending before the disable", generation % 16, 1'b1);
+    write_ok(CTRL, 32'h0);
+    generation++;
+    expect_table_status("after the disable", generation % 16, 1'b0);
+    write_ok(CTRL, 32'h1);
+    write_ok(CTRL, 32'h4);
+    generation++;
+    expect_table_status("after APPLY with disable", generation % 16, 1'b0);
+
+    // CONFIG writes pulse the expansion request, refused ones do not
+    $display("table: CONFIG write requests");
+    write_ok(CONFIG, 32'd5);
+    write_ok(CONFIG, 32'd5, 4'b0000);
+    write_refused("bad distance", CONFIG, 32'd4);
+    write_ok(CTRL, 32'h1);
+    write_refused("CONFIG while enabled", CONFIG, 32'd7);
+    write_ok(CTRL, 32'h0);
+    write_ok(CONFIG, 32'd11);
+    read_all("table");
+  endtask
+
   // Instance state driven to the units
   task automatic test_state();
     $display("state: run, start and initializing");
@@ -1136,6 +1381,14 @@ module tb_regs;
     int          refused_at_once = 0;
     $display("core reset: %0d core cycles over an APB write", width_clks);
     write_ok(ROUND_PERIOD, 32'd1000);
+
+    // Leave table words written and a copy pending, which the reset must clear
+    write_ok(TABLE_Z + 12'h3C, 32'h0000_0007);
+    write_ok(TABLE_TIME + 12'h38, $urandom);
+    write_ok(CTRL, 32'h1);
+    write_ok(TABLE_X, $urandom);
+    write_ok(CTRL, 32'h5);
+    expect_table_status("before the core reset", model_generation, 1'b1);
 
     // Raise the interrupt line so that the core reset has to take it down
     write_ok(IRQ_ENABLE, 32'h20);
@@ -1183,9 +1436,9 @@ module tb_regs;
     join
     $display("core reset: %0d accesses refused at once during the reset", refused_at_once);
 
-    // The first access after the core reset is refused
+    // The first access after the core reset is refused, a table write included
     @(posedge pclk);
-    apb(1'b0, ID, '0, '0, data, slave_error, waited);
+    apb(1'b1, TABLE_X, 32'h5555_5555, 4'hF, data, slave_error, waited);
     expect_true("access in the first pclk cycle after a core reset refused", slave_error === 1'b1);
     pclk_cycles(8);
     clk_cycles(2);
@@ -1193,6 +1446,9 @@ module tb_regs;
     @(posedge pclk);
     read_expect(ROUND_PERIOD, 32'd80);
     read_expect(ID, ID_VALUE);
+    read_expect(TABLE_X, TABLE_RESET);
+    read_expect(TABLE_Z + 12'h3C, 32'h2);
+    expect_table_status("after the core reset", 0, 1'b0);
     read_all("core reset");
     finish_init();
   endtask
@@ -1355,7 +1611,12 @@ module tb_regs;
       .i_count_timeout_rounds(1'b0),
       .i_count_windows       (1'b0),
       .i_count_grants        (1'b0),
-      .i_count_ff_requests   (1'b0)
+      .i_count_ff_requests   (1'b0),
+      .o_config_write        (),
+      .o_shadow              (),
+      .o_table_pending       (),
+      .i_table_copy          (1'b0),
+      .i_table_generation    ('0)
   );
 
   always @(posedge clk) begin
@@ -1401,13 +1662,14 @@ module tb_regs;
     logic        slave_error;
     logic [11:0] offset;
     bit          busy = 1'b1;
-    $display("random: %0d transfers with unit events", count);
+    $display("random: %0d transfers with unit events and window commits", count);
     fork
       begin
         while (busy) begin
           @(posedge clk);
-          count_pulse <= ($urandom_range(3) == 0) ? COUNTERS'($urandom) : '0;
-          irq_hot     <= ($urandom_range(20) == 0);
+          count_pulse  <= ($urandom_range(3) == 0) ? COUNTERS'($urandom) : '0;
+          irq_hot      <= ($urandom_range(20) == 0);
+          table_commit <= ($urandom_range(50) == 0);
           if ($urandom_range(30) == 0) begin
             patch_lost     <= $urandom_range(1);
             done           <= $urandom_range(1);
@@ -1424,14 +1686,18 @@ module tb_regs;
             init_done <= '1;
           end
         end
-        count_pulse <= '0;
-        irq_hot     <= 1'b0;
-        init_done   <= '1;
+        count_pulse  <= '0;
+        irq_hot      <= 1'b0;
+        table_commit <= 1'b0;
+        init_done    <= '1;
       end
       begin
         for (int beat = 0; beat < count; beat++) begin
           offset = ($urandom_range(9) == 0) ? 12'($urandom) :
               reg_map[$urandom_range(reg_map.size()-1)].offset;
+          if ($urandom_range(19) == 0) begin
+            offset = CTRL;
+          end
           if ($urandom_range(1)) begin
             write_reg(offset, ($urandom_range(3) == 0) ? 32'(2 * $urandom_range(7) + 1) : $urandom,
                       4'($urandom), slave_error);
@@ -1448,6 +1714,7 @@ module tb_regs;
     clk_cycles(4);
     @(posedge pclk);
     read_all("random");
+    $display("random: %0d table copies, generation %0d", model_copies, model_generation);
   endtask
 
   // Compare the register map of the software header with the specification's
@@ -1458,7 +1725,8 @@ module tb_regs;
       QUEUE_DEPTH:   return 32'h01FF_01FF;
       FINAL_OUTCOME: return 32'h0000_000F;
       DECODE_TIME:   return 32'hFFFF_FFFF;
-      CTRL:          return 32'h0000_0003;
+      CTRL:          return 32'h0000_0007;
+      TABLE_STATUS:  return 32'h0000_010F;
       default:       return reg_by_offset[offset].mask;
     endcase
   endfunction
@@ -1497,8 +1765,15 @@ module tb_regs;
       info         = reg_by_offset[offset];
       seen[offset] = 1'b1;
       compared++;
-      expect_true($sformatf("header name at %h is %s, not %s", offset, info.name, name),
-                  name == info.name);
+
+      // A table word may be named by its block alone or with its index
+      if (info.group != "") begin
+        expect_true($sformatf("header name at %h is %s, not of %s", offset, name, info.group),
+                    name.substr(0, info.group.len() - 1) == info.group);
+      end else begin
+        expect_true($sformatf("header name at %h is %s, not %s", offset, info.name, name),
+                    name == info.name);
+      end
       expect_true($sformatf("header access of %s", name),
                   access_text == (info.access == ACCESS_RO ? "RO" :
                                   info.access == ACCESS_RW ? "RW" : "W1C"));
@@ -1517,8 +1792,12 @@ module tb_regs;
     end
     $fclose(handle);
     foreach (reg_map[index]) begin
-      expect_true($sformatf("header has %s", reg_map[index].name), seen.exists(reg_map[index].offset
-                  ));
+      reg_info_t info;
+      info = reg_map[index];
+      if (info.group == "" || info.offset == TABLE_X || info.offset == TABLE_Z
+          || info.offset == TABLE_TIME) begin
+        expect_true($sformatf("header has %s", info.name), seen.exists(info.offset));
+      end
     end
     $display("header: %0d registers compared with the register map", compared);
   endtask
@@ -1554,6 +1833,9 @@ module tb_regs;
     end
     if (test_name == "counters" || test_name == "all") begin
       test_counters();
+    end
+    if (test_name == "table" || test_name == "all") begin
+      test_table();
     end
     if (test_name == "irq" || test_name == "all") begin
       test_irq();
