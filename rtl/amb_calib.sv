@@ -58,7 +58,8 @@ module amb_calib
   assign restart     = copy || i_config_write || enable_rise;
 
   // Wait one cycle after a restart, because the code shape registers the distance that a CONFIG
-  // write sets only at the end of the following cycle
+  // write sets only at the end of the following cycle. A core reset starts the expansion of the
+  // reset table, so the rows need no reset of their own.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_r <= 1'b0;
