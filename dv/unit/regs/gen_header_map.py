@@ -30,7 +30,32 @@ def read_header(path):
                 if not note:
                     sys.exit(f"gen: {path}:{number}: offset {name} has no access note")
                 access[name[len("AMB_QEC_REG_"):]] = note
+            elif note:
+                access[name[len("AMB_QEC_"):]] = note
     return values, access
+
+
+def table_words(values, access, block):
+    """Words of a calibration table block, eight 4-bit entries to a word."""
+    base = f"{block}_BASE"
+    if base not in access:
+        return []
+    needed = [f"AMB_QEC_{block}_WORDS", f"AMB_QEC_{block}_ENTRIES", "AMB_QEC_TABLE_ENTRY_MASK",
+              "AMB_QEC_TABLE_WORD_RESET"]
+    missing = [name for name in needed if name not in values]
+    if missing:
+        sys.exit(f"gen: {block} has a base but no {', '.join(missing)}")
+    words = []
+    entry_mask = values["AMB_QEC_TABLE_ENTRY_MASK"]
+    entries = values[f"AMB_QEC_{block}_ENTRIES"]
+    for word in range(values[f"AMB_QEC_{block}_WORDS"]):
+        mask = 0
+        for k in range(min(8, entries - 8 * word)):
+            mask |= entry_mask << (4 * k)
+        offset = values[f"AMB_QEC_{base}"] + 4 * word
+        reset = values["AMB_QEC_TABLE_WORD_RESET"] & mask
+        words.append(f"reg {offset:03x} {block}[{word}] {access[base]} {reset:08x} {mask:08x}\n")
+    return words
 
 
 def field_mask(values, register):
@@ -59,10 +84,16 @@ def reset_value(values, register):
 def main():
     parser = argparse.ArgumentParser(description="Write the header's register map for tb_regs.")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--header", default=HEADER)
     options = parser.parse_args()
-    values, access = read_header(HEADER)
+    values, access = read_header(options.header)
+    blocks = [name[:-len("_BASE")] for name in access if name.endswith("_BASE")]
     with open(options.out, "w", encoding="utf-8") as handle:
+        for block in blocks:
+            handle.writelines(table_words(values, access, block))
         for register, note in access.items():
+            if register.endswith("_BASE"):
+                continue
             offset = values[f"AMB_QEC_REG_{register}"]
             reset = reset_value(values, register)
             mask = field_mask(values, register)
@@ -70,7 +101,8 @@ def main():
                 offset, register, note,
                 "-" if reset is None else f"{reset:08x}",
                 "-" if mask is None else f"{mask:08x}"))
-    print(f"gen: {len(access)} registers from {os.path.relpath(HEADER, ROOT)}")
+    print(f"gen: {len(access) - len(blocks)} registers and {len(blocks)} table blocks "
+          f"from {os.path.relpath(options.header, ROOT)}")
 
 
 if __name__ == "__main__":

@@ -1766,14 +1766,8 @@ module tb_regs;
       seen[offset] = 1'b1;
       compared++;
 
-      // A table word may be named by its block alone or with its index
-      if (info.group != "") begin
-        expect_true($sformatf("header name at %h is %s, not of %s", offset, name, info.group),
-                    name.substr(0, info.group.len() - 1) == info.group);
-      end else begin
-        expect_true($sformatf("header name at %h is %s, not %s", offset, info.name, name),
-                    name == info.name);
-      end
+      expect_true($sformatf("header name at %h is %s, not %s", offset, info.name, name),
+                  name == info.name);
       expect_true($sformatf("header access of %s", name),
                   access_text == (info.access == ACCESS_RO ? "RO" :
                                   info.access == ACCESS_RW ? "RW" : "W1C"));
@@ -1792,12 +1786,8 @@ module tb_regs;
     end
     $fclose(handle);
     foreach (reg_map[index]) begin
-      reg_info_t info;
-      info = reg_map[index];
-      if (info.group == "" || info.offset == TABLE_X || info.offset == TABLE_Z
-          || info.offset == TABLE_TIME) begin
-        expect_true($sformatf("header has %s", info.name), seen.exists(info.offset));
-      end
+      expect_true($sformatf("header has %s", reg_map[index].name), seen.exists(reg_map[index].offset
+                  ));
     end
     $display("header: %0d registers compared with the register map", compared);
   endtask
