@@ -1330,6 +1330,15 @@ module tb_regs;
     generation++;
     expect_table_status("after APPLY while pending with a commit", generation % 16, 1'b0);
 
+    // A table write in the cycle the pending copy is taken is still refused
+    write_ok(CTRL, 32'h5);
+    inject_commit_on_access = 1'b1;
+    write_refused("table write in the cycle of the copy", TABLE_Z, 32'h7777_7777);
+    expect_true("commit was injected", !inject_commit_on_access);
+    generation++;
+    expect_table_status("after a table write with the copy", generation % 16, 1'b0);
+    write_ok(TABLE_Z, 32'h7777_7777);
+
     // Disable takes a pending copy at once
     $display("table: disable with a copy pending");
     write_ok(CTRL, 32'h5);
