@@ -13,10 +13,9 @@ DEFINE = re.compile(r"^#define\s+(AMB_QEC_\w+)\s+(0x[0-9A-Fa-f]+|[0-9]+)u(?:\s*/
 
 
 def read_header(path):
-    """Return every constant of the header, the access noted beside each offset and each array base."""
+    """Return every constant of the header and the access noted beside each offset."""
     values = {}
     access = {}
-    arrays = {}
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
             words = line.split()
@@ -31,27 +30,32 @@ def read_header(path):
                 if not note:
                     sys.exit(f"gen: {path}:{number}: offset {name} has no access note")
                 access[name[len("AMB_QEC_REG_"):]] = note
-            elif name.endswith("_BASE") and note:
-                arrays[name[len("AMB_QEC_"):-len("_BASE")]] = note
-    return values, access, arrays
+            elif note:
+                access[name[len("AMB_QEC_"):]] = note
+    return values, access
 
 
-def array_words(values, array):
-    """Offset, name, reset value and field mask of every word of a register array."""
-    entries = values.get(f"AMB_QEC_{array}_ENTRIES")
-    words = values.get(f"AMB_QEC_{array}_WORDS")
-    if entries is None or words is None:
-        sys.exit(f"gen: array {array} needs AMB_QEC_{array}_ENTRIES and AMB_QEC_{array}_WORDS")
-    if words != (entries + 7) // 8:
-        sys.exit(f"gen: array {array} has {words} words for {entries} entries")
-    base = values[f"AMB_QEC_{array}_BASE"]
-    rows = []
-    for word in range(words):
-        fields = min(8, entries - 8 * word)
-        mask = (1 << (4 * fields)) - 1
+def table_words(values, access, block):
+    """Words of a calibration table block, eight 4-bit entries to a word."""
+    base = f"{block}_BASE"
+    if base not in access:
+        return []
+    needed = [f"AMB_QEC_{block}_WORDS", f"AMB_QEC_{block}_ENTRIES", "AMB_QEC_TABLE_ENTRY_MASK",
+              "AMB_QEC_TABLE_WORD_RESET"]
+    missing = [name for name in needed if name not in values]
+    if missing:
+        sys.exit(f"gen: {block} has a base but no {', '.join(missing)}")
+    words = []
+    entry_mask = values["AMB_QEC_TABLE_ENTRY_MASK"]
+    entries = values[f"AMB_QEC_{block}_ENTRIES"]
+    for word in range(values[f"AMB_QEC_{block}_WORDS"]):
+        mask = 0
+        for k in range(min(8, entries - 8 * word)):
+            mask |= entry_mask << (4 * k)
+        offset = values[f"AMB_QEC_{base}"] + 4 * word
         reset = values["AMB_QEC_TABLE_WORD_RESET"] & mask
-        rows.append((base + 4 * word, f"{array}[{word}]", reset, mask))
-    return rows
+        words.append(f"reg {offset:03x} {block}[{word}] {access[base]} {reset:08x} {mask:08x}\n")
+    return words
 
 
 def field_mask(values, register):
@@ -80,11 +84,16 @@ def reset_value(values, register):
 def main():
     parser = argparse.ArgumentParser(description="Write the header's register map for tb_regs.")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--header", default=HEADER)
     options = parser.parse_args()
-    values, access, arrays = read_header(HEADER)
-    count = 0
+    values, access = read_header(options.header)
+    blocks = [name[:-len("_BASE")] for name in access if name.endswith("_BASE")]
     with open(options.out, "w", encoding="utf-8") as handle:
+        for block in blocks:
+            handle.writelines(table_words(values, access, block))
         for register, note in access.items():
+            if register.endswith("_BASE"):
+                continue
             offset = values[f"AMB_QEC_REG_{register}"]
             reset = reset_value(values, register)
             mask = field_mask(values, register)
@@ -92,12 +101,8 @@ def main():
                 offset, register, note,
                 "-" if reset is None else f"{reset:08x}",
                 "-" if mask is None else f"{mask:08x}"))
-            count += 1
-        for array, note in arrays.items():
-            for offset, name, reset, mask in array_words(values, array):
-                handle.write(f"reg {offset:03x} {name} {note} {reset:08x} {mask:08x}\n")
-                count += 1
-    print(f"gen: {count} registers from {os.path.relpath(HEADER, ROOT)}")
+    print(f"gen: {len(access) - len(blocks)} registers and {len(blocks)} table blocks "
+          f"from {os.path.relpath(options.header, ROOT)}")
 
 
 if __name__ == "__main__":
