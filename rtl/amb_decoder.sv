@@ -4,7 +4,7 @@ module amb_decoder
   import amb_pkg::DIST_W, amb_pkg::NODE_W, amb_pkg::SLOT_W, amb_pkg::EPOCH_W, amb_pkg::NODE_COUNT;
   import amb_pkg::layer_load_t, amb_pkg::window_shape_t, amb_pkg::correction_t;
   import amb_pkg::decode_status_e, amb_pkg::DECODE_OK, amb_pkg::DECODE_CAPPED;
-  import amb_pkg::stab_type_e, amb_pkg::TYPE_X;
+  import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::cal_rows_t;
 #(
     parameter stab_type_e  TYPE  = TYPE_X,
     parameter int unsigned LANES = amb_pkg::LANES
@@ -13,6 +13,7 @@ module amb_decoder
     input  logic                        i_rst_n,
     input  logic           [DIST_W-1:0] i_distance,
     input  logic           [NODE_W-1:0] i_cluster_cap,
+    input  cal_rows_t                   i_weights,
     input  logic                        i_run,
     input  logic                        i_open,
     input  logic                        i_load_valid,
@@ -26,7 +27,8 @@ module amb_decoder
     output logic                        o_done,
     output decode_status_e              o_status,
     output logic                        o_busy,
-    output logic                        o_init_done
+    output logic                        o_init_done,
+    output logic           [      15:0] o_passes
 );
 
   localparam int unsigned BANKS = 4;
@@ -157,6 +159,7 @@ module amb_decoder
       .i_node_addr     (node_addr),
       .i_node_defect   (node_defect),
       .i_node_zero     (node_zero),
+      .i_weights       (i_weights),
       .o_acc_en        (acc_en),
       .o_acc_we        (acc_we),
       .o_acc_word      (acc_word),
@@ -179,7 +182,8 @@ module amb_decoder
       .o_anchor        (anchor),
       .o_done          (grow_done),
       .o_capped        (grow_capped),
-      .o_busy          (grow_busy)
+      .o_busy          (grow_busy),
+      .o_passes        (o_passes)
   );
 
   amb_root #(

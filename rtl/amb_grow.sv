@@ -7,6 +7,8 @@ module amb_grow
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT, amb_pkg::BOUNDARY_NODE;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t, amb_pkg::geom_shape_t;
   import amb_pkg::COUNT_W, amb_pkg::node_entry_t, amb_pkg::NODE_ENTRY_W;
+  import amb_pkg::MAX_ANC, amb_pkg::SLOT_BOUND, amb_pkg::cal_row_t, amb_pkg::cal_rows_t;
+  import amb_pkg::flag_weight;
 #(
     parameter  stab_type_e  TYPE        = TYPE_X,
     parameter  int unsigned LANES       = amb_pkg::LANES,
@@ -14,7 +16,8 @@ module amb_grow
     localparam int unsigned PORTS       = 2,
     localparam int unsigned BANK_WORDS  = NODE_COUNT / BANKS,
     localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS),
-    localparam int unsigned ENTRY_W     = NODE_ENTRY_W
+    localparam int unsigned ENTRY_W     = NODE_ENTRY_W,
+    localparam int unsigned PASS_W      = 16
 ) (
     input  logic                                                           i_clk,
     input  logic                                                           i_rst_n,
@@ -27,6 +30,8 @@ module amb_grow
     input  logic          [     BANKS-1:0][   NODE_W-1:0]                  i_node_addr,
     input  logic          [     BANKS-1:0]                                 i_node_defect,
     input  logic          [     BANKS-1:0]                                 i_node_zero,
+    // Expanded calibration weights of this type
+    input  cal_rows_t                                                      i_weights,
     // Node store
     output logic          [     BANKS-1:0][    PORTS-1:0]                  o_acc_en,
     output logic          [     BANKS-1:0][    PORTS-1:0]                  o_acc_we,
@@ -52,14 +57,17 @@ module amb_grow
     // Status
     output logic                                                           o_done,
     output logic                                                           o_capped,
-    output logic                                                           o_busy
+    output logic                                                           o_busy,
+    output logic          [    PASS_W-1:0]                                 o_passes
 );
+
 
   localparam int unsigned READS = SLOT_COUNT + 1;
   localparam int unsigned OWN = SLOT_COUNT;
   localparam int unsigned REPORTS = LANES * SLOT_COUNT;
   localparam int unsigned GROUP_COUNT_W = 16;
   localparam int unsigned BANK_W = 2;
+  localparam int unsigned STEP_MAX = (1 << WEIGHT_W) - 1;
   localparam int unsigned FUSED_LSB = 0;
   localparam int unsigned COUNT_LSB = SLOT_COUNT;
 
@@ -68,7 +76,8 @@ module amb_grow
     PHASE_ZERO  = 3'd1,
     PHASE_QUERY = 3'd2,
     PHASE_GROW  = 3'd3,
-    PHASE_DONE  = 3'd4
+    PHASE_DONE  = 3'd4,
+    PHASE_LIMIT = 3'd5
   } phase_e;
 
   function automatic logic [SLOT_W-1:0] opposite(int slot);
@@ -76,6 +85,18 @@ module amb_grow
       return SLOT_W'(SPACE_SLOTS - 1 - slot);
     end
     return (slot == int'(SLOT_DOWN)) ? SLOT_UP : SLOT_DOWN;
+  endfunction
+
+  // Steps that an edge with this many half-edges left allows, bit j for a step of at most j + 1
+  // An edge that grows from both ends allows half its remainder, rounded up.
+  function automatic logic [STEP_MAX-1:0] step_limit(logic signed [WEIGHT_W+1:0] remaining,
+                                                     logic both_ends);
+    logic [STEP_MAX-1:0] mask;
+    for (int j = 0; j < STEP_MAX; j++) begin
+      mask[j] = both_ends ? (remaining <= $signed((WEIGHT_W + 2)'(2 * j + 2))) :
+          (remaining <= $signed((WEIGHT_W + 2)'(j + 1)));
+    end
+    return mask;
   endfunction
 
   // Phase and shape
@@ -88,13 +109,25 @@ module amb_grow
   logic          [GROUP_COUNT_W-1:0]                              queries_sent_r;
   logic          [GROUP_COUNT_W-1:0]                              queries_back_r;
   logic                                                           scan_start;
+  logic                                                           grow_start;
+  logic          [       PASS_W-1:0]                              passes_r;
+
+  // Step of the pass
+  logic          [     WEIGHT_W-1:0]                              step_r;
+  logic          [     WEIGHT_W-1:0]                              step_next;
+  logic          [     STEP_MAX-1:0]                              limit_r;
+  logic                                                           limit_stage_valid_r;
+  logic          [        LANES-1:0][  STEP_MAX-1:0]              limit_stage_r;
+  logic          [     STEP_MAX-1:0]                              limit_stage_any;
 
   // Bitmaps
   logic          [   MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              zero_r;
   logic          [   MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              cand_r;
   logic          [   MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              front_r;
+  logic          [   MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              last_front_r;
   logic          [   MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              anchor_r;
   logic          [   MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              scan_rows;
+  logic          [   MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              slot_rows;
   logic          [    ANC_SLOTS-1:0]                              anc_mask;
   logic          [    ANC_SLOTS-1:0]                              cand_set_same;
   logic          [    ANC_SLOTS-1:0]                              cand_clear_same;
@@ -116,18 +149,26 @@ module amb_grow
   logic          [        LANES-1:0][SLOT_COUNT-1:0]              slot_front;
   logic          [        LANES-1:0][SLOT_COUNT-1:0]              slot_below;
   logic          [        LANES-1:0][SLOT_COUNT-1:0][ NODE_W-1:0] slot_node;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0][  LANES-1:0] slot_peer;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0][  LANES-1:0] slot_forward;
   logic          [        LANES-1:0][     READS-1:0]              read_want;
+  logic                                                           last_valid_r;
 
   // Read stage
   logic                                                           read_valid_r;
   logic                                                           read_zero_r;
+  logic                                                           read_limit_r;
+  logic                                                           read_first_r;
   logic          [      LAYER_W-1:0]                              read_row_r;
   logic          [        LANES-1:0]                              read_lane_r;
   logic          [        LANES-1:0][    NODE_W-1:0]              read_node_r;
+  cal_row_t      [        LANES-1:0]                              read_weight_r;
   logic          [        LANES-1:0][SLOT_COUNT-1:0]              read_exists_r;
   logic          [        LANES-1:0][SLOT_COUNT-1:0]              read_boundary_r;
   logic          [        LANES-1:0][SLOT_COUNT-1:0]              read_front_r;
   logic          [        LANES-1:0][SLOT_COUNT-1:0]              read_below_r;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0][  LANES-1:0] read_peer_r;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0][  LANES-1:0] read_forward_r;
   logic          [        LANES-1:0][SLOT_COUNT-1:0][ NODE_W-1:0] read_other_r;
   logic          [        LANES-1:0][     READS-1:0]              read_need_r;
   logic          [        LANES-1:0][     READS-1:0]              read_wait_r;
@@ -146,8 +187,12 @@ module amb_grow
   node_entry_t   [        LANES-1:0]                              new_entry;
   logic          [        LANES-1:0][SLOT_COUNT-1:0]              new_report;
   logic          [        LANES-1:0]                              new_settled;
+  logic          [        LANES-1:0][  STEP_MAX-1:0]              new_limit;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0]              new_conflict;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0]              new_over;
 
   // Write and report stage
+  logic                                                           post_load;
   logic                                                           post_valid_r;
   logic          [        LANES-1:0]                              post_write_r;
   logic          [        LANES-1:0][    NODE_W-1:0]              post_node_r;
@@ -162,8 +207,9 @@ module amb_grow
   logic                                                           pipe_empty;
 
   // Row, ancilla and node helpers
+  // A window with no layers of this type (a final window at round 0) scans no row.
   assign first_layer = shape_r.bottom_open ? LAYER_W'(1) : LAYER_W'(0);
-  assign top_layer   = shape_r.layers - LAYER_W'(1);
+  assign top_layer   = (shape_r.layers == '0) ? '0 : shape_r.layers - LAYER_W'(1);
 
   always_comb begin
     for (int a = 0; a < ANC_SLOTS; a++) begin
@@ -174,9 +220,12 @@ module amb_grow
       case (phase_r)
         PHASE_ZERO:  row = zero_r[r];
         PHASE_QUERY: row = cand_r[r];
+        PHASE_LIMIT: row = front_r[r] & ~last_front_r[r];
         default:     row = front_r[r];
       endcase
-      scan_rows[r] = (LAYER_W'(r) >= first_layer && LAYER_W'(r) <= top_layer) ? (row & anc_mask) : '0;
+      scan_rows[r] = (LAYER_W'(r) >= first_layer && LAYER_W'(r) < shape_r.layers) ? (row & anc_mask)
+          : '0;
+      slot_rows[r] = (phase_r == PHASE_LIMIT) ? (front_r[r] | last_front_r[r]) : front_r[r];
     end
   end
 
@@ -213,28 +262,38 @@ module amb_grow
       .TYPE (TYPE),
       .LANES(LANES)
   ) u_slots (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
       .i_shape      (geom_shape),
       .i_grow       (phase_r == PHASE_GROW),
+      .i_limit      (phase_r == PHASE_LIMIT),
+      .i_first_pass (passes_r == '0),
       .i_first_layer(first_layer),
       .i_top_layer  (top_layer),
       .i_bottom_open(shape_r.bottom_open),
       .i_top_open   (shape_r.top_open),
-      .i_front      (front_r),
+      .i_front      (slot_rows),
       .i_row        (scan_row),
-      .i_lane       (scan_lane),
+      .i_lane       (scan_valid ? scan_lane : '0),
       .i_anc        (scan_anc),
+      .i_last_valid (last_valid_r),
+      .i_last_node  (read_node_r),
+      .i_last_lane  (read_lane_r),
       .o_exists     (slot_exists),
       .o_boundary   (slot_boundary),
       .o_front      (slot_front),
       .o_below      (slot_below),
       .o_node       (slot_node),
+      .o_peer       (slot_peer),
+      .o_forward    (slot_forward),
       .o_read_want  (read_want)
   );
 
   assign read_complete = read_valid_r && (read_need_r == '0) && (read_wait_r == '0);
   assign read_advance = read_complete && post_free;
   assign scan_take = scan_valid && ((phase_r == PHASE_QUERY) ? i_req_ready
-      : (phase_r == PHASE_ZERO || phase_r == PHASE_GROW) && (!read_valid_r || read_advance));
+      : (phase_r == PHASE_ZERO || phase_r == PHASE_GROW || phase_r == PHASE_LIMIT)
+      && (!read_valid_r || read_advance));
   assign read_load = scan_take && (phase_r != PHASE_QUERY);
 
   // Node store ports, own writes ahead of reads
@@ -249,6 +308,8 @@ module amb_grow
   amb_grow_ports #(
       .LANES(LANES)
   ) u_ports (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
       .i_write_valid(post_valid_r),
       .i_write_lane (post_write_r),
       .i_write_node (post_node_r),
@@ -285,18 +346,32 @@ module amb_grow
     end
   end
 
+  // Remember that the last group loaded belongs to this growth scan
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || scan_start) begin
+      last_valid_r <= 1'b0;
+    end else if (read_load) begin
+      last_valid_r <= (phase_r == PHASE_GROW);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (read_load) begin
       read_zero_r     <= (phase_r == PHASE_ZERO);
+      read_limit_r    <= (phase_r == PHASE_LIMIT);
+      read_first_r    <= (passes_r == '0);
       read_row_r      <= scan_row;
       read_lane_r     <= scan_lane;
       read_exists_r   <= slot_exists;
       read_boundary_r <= slot_boundary;
       read_front_r    <= slot_front;
       read_below_r    <= slot_below;
+      read_peer_r     <= slot_peer;
+      read_forward_r  <= slot_forward;
       read_other_r    <= slot_node;
       for (int lane = 0; lane < LANES; lane++) begin
-        read_node_r[lane] <= {scan_row, scan_anc[lane]};
+        read_node_r[lane]   <= {scan_row, scan_anc[lane]};
+        read_weight_r[lane] <= (scan_anc[lane] < ANC_W'(MAX_ANC)) ? i_weights[scan_anc[lane]] : '0;
       end
     end
     for (int lane = 0; lane < LANES; lane++) begin
@@ -312,68 +387,173 @@ module amb_grow
     end
   end
 
-  // Grow every unfused slot and find the edges that fuse
+  // Grow every unfused slot by the step and find the edges that fuse
+  // The far end's count is the one before this pass when it grows in this pass and has not been
+  // written yet (a later node, or an earlier lane of this group), so both ends reach the same sum.
+  // A far end grown in an earlier group has written its verdict into its fused flag.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      node_entry_t                own;
-      logic        [WEIGHT_W-1:0] weight;
-      logic        [   COUNT_W:0] grown;
-      logic        [  SLOT_W-1:0] far;
-      logic                       other_fused;
-      logic        [ COUNT_W-1:0] other_count;
-      logic                       fused_before;
-      own               = node_entry_t'(read_data_r[lane][OWN]);
-      new_entry[lane]   = own;
-      new_report[lane]  = '0;
-      new_settled[lane] = 1'b1;
+      node_entry_t own;
+      own                = node_entry_t'(read_data_r[lane][OWN]);
+      new_entry[lane]    = own;
+      new_report[lane]   = '0;
+      new_settled[lane]  = 1'b1;
+      new_limit[lane]    = '0;
+      new_conflict[lane] = '0;
+      new_over[lane]     = '0;
       for (int s = 0; s < SLOT_COUNT; s++) begin
-        far          = opposite(s);
-        other_fused  = read_data_r[lane][s][FUSED_LSB+int'(far)];
-        other_count  = read_data_r[lane][s][COUNT_LSB+COUNT_W*int'(far)+:COUNT_W];
-        weight       = WEIGHT_W'(own.code[s]);
-        grown        = {1'b0, own.count[s]} + 1'b1;
-        fused_before = own.fused[s] || other_fused || (weight == '0);
+        logic        [  SLOT_W-1:0] far_slot;
+        logic        [WEIGHT_W-1:0] weight;
+        logic        [WEIGHT_W-1:0] second;
+        logic        [ COUNT_W-1:0] far_count;
+        logic                       far_fused;
+        logic                       far_done;
+        logic                       far_grows;
+        logic        [   COUNT_W:0] own_sum;
+        logic        [   COUNT_W:0] far_sum;
+        logic        [ COUNT_W-1:0] own_grown;
+        logic        [ COUNT_W-1:0] far_grown;
+        logic        [ COUNT_W-1:0] own_use;
+        logic        [ COUNT_W-1:0] far_use;
+        logic signed [WEIGHT_W+1:0] remaining;
+        logic                       blocked;
+
+        // Select the far end's entry
+        far_slot  = opposite(s);
+        far_count = read_data_r[lane][s][COUNT_LSB+COUNT_W*int'(far_slot)+:COUNT_W];
+        far_fused = read_data_r[lane][s][FUSED_LSB+int'(far_slot)];
+        for (int j = 0; j < LANES; j++) begin
+          if (read_peer_r[lane][s][j]) begin
+            far_count = read_data_r[j][OWN][COUNT_LSB+COUNT_W*int'(far_slot)+:COUNT_W];
+            far_fused = read_data_r[j][OWN][FUSED_LSB+int'(far_slot)];
+          end
+        end
+        for (int p = 0; p < LANES; p++) begin
+          if (read_forward_r[lane][s][p]) begin
+            far_count = post_entry_r[p].count[far_slot];
+            far_fused = post_entry_r[p].fused[far_slot];
+          end
+        end
+        if (read_boundary_r[lane][s] || (read_limit_r && read_first_r)) begin
+          far_count = '0;
+          far_fused = 1'b0;
+        end
+
+        // Weight after the flags, the lower of both qubits for the boundary slot
+        weight = flag_weight(own.code[s], read_weight_r[lane].slot[s]);
+        if (s == int'(SLOT_BOUND)) begin
+          second = flag_weight(own.code2, read_weight_r[lane].second);
+          if (second < weight) begin
+            weight = second;
+          end
+        end
+
+        // Counts after the step, stopped at the weight
+        far_done = read_front_r[lane][s] && read_below_r[lane][s] && read_peer_r[lane][s] == '0;
+        far_grows = read_front_r[lane][s] && !far_done && !read_limit_r;
+        own_sum = {1'b0, own.count[s]} + {1'b0, step_r};
+        far_sum = {1'b0, far_count} + {1'b0, step_r};
+        own_grown = (own_sum > {1'b0, weight}) ? weight : own_sum[COUNT_W-1:0];
+        far_grown = (far_sum > {1'b0, weight}) ? weight : far_sum[COUNT_W-1:0];
+        own_use = read_limit_r ? own.count[s] : own_grown;
+        far_use = far_grows ? far_grown : far_count;
+        remaining = $signed({2'b00, weight}) - $signed({2'b00, own_use}) -
+            $signed({2'b00, far_use});
+        blocked = own.fused[s] || far_fused || (weight == '0);
+
         if (!read_exists_r[lane][s]) begin
           new_report[lane][s] = 1'b0;
         end else if (read_zero_r) begin
           new_report[lane][s] = (weight == '0)
               && (read_boundary_r[lane][s] || !read_below_r[lane][s]);
-        end else if (read_boundary_r[lane][s]) begin
-          if (!own.fused[s] && weight != '0) begin
-            new_entry[lane].count[s] = grown[COUNT_W-1:0];
-            if (grown >= {1'b0, weight}) begin
-              new_entry[lane].fused[s] = 1'b1;
-              new_report[lane][s]      = 1'b1;
-            end
+        end else if (read_limit_r) begin
+          if (!blocked) begin
+            new_limit[lane] = new_limit[lane] |
+                step_limit(remaining, !read_boundary_r[lane][s] && read_front_r[lane][s]);
           end
-        end else if (read_front_r[lane][s] && read_below_r[lane][s]) begin
-          new_entry[lane].fused[s] = 1'b1;
-        end else if (fused_before) begin
-          new_entry[lane].fused[s] = 1'b1;
-        end else begin
-          new_entry[lane].count[s] = grown[COUNT_W-1:0];
-          if (read_front_r[lane][s] || (grown + {1'b0, other_count}) >= {1'b0, weight}) begin
+        end else if (blocked) begin
+          if (!read_boundary_r[lane][s]) begin
             new_entry[lane].fused[s] = 1'b1;
-            new_report[lane][s]      = 1'b1;
+          end
+        end else begin
+          new_entry[lane].count[s] = own_grown;
+          if (remaining <= 0 && !far_done) begin
+            new_entry[lane].fused[s] = 1'b1;
+            new_report[lane][s]      = (read_peer_r[lane][s] == '0);
+          end else begin
+            new_limit[lane] = new_limit[lane] |
+                step_limit(remaining, !read_boundary_r[lane][s] && read_front_r[lane][s]);
+            new_conflict[lane][s] = (remaining <= 0);
           end
         end
         if (read_exists_r[lane][s] && !new_entry[lane].fused[s] && weight != '0) begin
           new_settled[lane] = 1'b0;
         end
+        new_over[lane][s] = read_exists_r[lane][s] && new_entry[lane].count[s] > weight;
       end
+    end
+  end
+
+  // Step limits of a finished group, merged into the running limit a cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      limit_stage_valid_r <= 1'b0;
+    end else begin
+      limit_stage_valid_r <= read_advance && !read_zero_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_advance) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        limit_stage_r[lane] <= read_lane_r[lane] ? new_limit[lane] : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    limit_stage_any = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      limit_stage_any = limit_stage_any | limit_stage_r[lane];
+    end
+  end
+
+  // Take the smallest limit as the step, and one where no edge sets a limit
+  always_comb begin
+    step_next = WEIGHT_W'(1);
+    for (int j = STEP_MAX - 1; j >= 0; j--) begin
+      if (limit_r[j]) begin
+        step_next = WEIGHT_W'(j + 1);
+      end
+    end
+  end
+
+  // The limits of a growth scan hold for the next pass, together with those of its new nodes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      limit_r <= '0;
+      step_r  <= WEIGHT_W'(1);
+    end else if (i_launch && phase_r == PHASE_IDLE) begin
+      limit_r <= '0;
+    end else if (grow_start) begin
+      limit_r <= '0;
+      step_r  <= step_next;
+    end else if (limit_stage_valid_r) begin
+      limit_r <= limit_r | limit_stage_any;
     end
   end
 
   // Write and report stage
   assign post_free = !post_valid_r || ((post_write_r & ~write_grant) == '0 && report_left == '0
       && (report_r == '0 || i_req_ready));
+  assign post_load = read_advance && !read_limit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       post_valid_r <= 1'b0;
       post_write_r <= '0;
       report_r     <= '0;
-    end else if (read_advance) begin
+    end else if (post_load) begin
       post_valid_r <= 1'b1;
       post_write_r <= read_zero_r ? '0 : read_lane_r;
       for (int lane = 0; lane < LANES; lane++) begin
@@ -393,7 +573,7 @@ module amb_grow
   end
 
   always_ff @(posedge i_clk) begin
-    if (read_advance) begin
+    if (post_load) begin
       post_node_r  <= read_node_r;
       post_entry_r <= new_entry;
       post_other_r <= read_other_r;
@@ -445,12 +625,13 @@ module amb_grow
     end
   end
 
-  assign pipe_empty = !read_valid_r && !post_valid_r;
+  assign pipe_empty = !read_valid_r && !post_valid_r && !limit_stage_valid_r;
 
-  // Phase sequence
+  // Phase sequence: zero-weight fusion, then activity, step limit and growth in turn
   always_comb begin
     phase_nxt  = phase_r;
     scan_start = 1'b0;
+    grow_start = 1'b0;
     case (phase_r)
       PHASE_IDLE: begin
         if (i_launch) begin
@@ -464,10 +645,26 @@ module amb_grow
           scan_start = 1'b1;
         end
       end
+      // Skip the limit scan when an edge already limits the step to one
       PHASE_QUERY: begin
         if (!scan_busy && queries_sent_r == queries_back_r) begin
-          phase_nxt  = (front_r == '0) ? PHASE_DONE : PHASE_GROW;
-          scan_start = (front_r != '0);
+          if (front_r == '0) begin
+            phase_nxt = PHASE_DONE;
+          end else if (limit_r[0]) begin
+            phase_nxt  = PHASE_GROW;
+            scan_start = 1'b1;
+            grow_start = 1'b1;
+          end else begin
+            phase_nxt  = PHASE_LIMIT;
+            scan_start = 1'b1;
+          end
+        end
+      end
+      PHASE_LIMIT: begin
+        if (!scan_busy && pipe_empty) begin
+          phase_nxt  = PHASE_GROW;
+          scan_start = 1'b1;
+          grow_start = 1'b1;
         end
       end
       default: phase_nxt = PHASE_IDLE;
@@ -496,6 +693,17 @@ module amb_grow
     end
   end
 
+  // Count the passes of the window, kept after it ends
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passes_r <= '0;
+    end else if (i_launch && phase_r == PHASE_IDLE) begin
+      passes_r <= '0;
+    end else if (grow_start && passes_r != '1) begin
+      passes_r <= passes_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_launch && phase_r == PHASE_IDLE) begin
       shape_r <= i_shape;
@@ -518,7 +726,7 @@ module amb_grow
       own                               = '0;
       own[read_node_r[lane][ANC_W-1:0]] = 1'b1;
       lane_set                          = '0;
-      if (read_lane_r[lane]) begin
+      if (read_lane_r[lane] && !read_limit_r) begin
         if (read_zero_r && new_report[lane] != '0) begin
           cand_set_same = cand_set_same | own;
         end
@@ -545,10 +753,11 @@ module amb_grow
   // Bitmaps
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      zero_r   <= '0;
-      cand_r   <= '0;
-      front_r  <= '0;
-      anchor_r <= '0;
+      zero_r       <= '0;
+      cand_r       <= '0;
+      front_r      <= '0;
+      last_front_r <= '0;
+      anchor_r     <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         if (i_node_valid[b] && i_node_zero[b]) begin
@@ -556,8 +765,9 @@ module amb_grow
         end
       end
       if (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY) begin
-        front_r  <= '0;
-        anchor_r <= '0;
+        front_r      <= '0;
+        last_front_r <= front_r;
+        anchor_r     <= '0;
       end
       if (i_res_fire && phase_r == PHASE_QUERY) begin
         for (int lane = 0; lane < LANES; lane++) begin
@@ -607,6 +817,7 @@ module amb_grow
   assign o_done   = (phase_r == PHASE_DONE);
   assign o_capped = capped_r;
   assign o_busy   = (phase_r != PHASE_IDLE);
+  assign o_passes = passes_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -619,17 +830,40 @@ module amb_grow
       i_res_fire && (i_res_query & i_res_lane) != '0 |-> phase_r == PHASE_QUERY)
   else $error("activity result outside the query phase");
 
-  a_read_data_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_advance && !read_zero_r |-> !$isunknown(
-      new_report
-  ))
-  else $error("growth decision from unknown node store data");
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_assertions
+    a_read_data_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        read_advance && !read_zero_r && read_lane_r[lane] |-> !$isunknown(
+        {new_report[lane], new_limit[lane], new_entry[lane]}
+    ))
+    else $error("growth decision of lane %0d from unknown node store data", lane);
+
+    // The earlier end of an edge that grows from both ends decides its fusion from the same sum
+    a_both_ends_agree :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        read_advance && !read_zero_r && !read_limit_r && read_lane_r[lane]
+        |-> new_conflict[lane] == '0)
+    else $error("lane %0d finds fused an edge that the grower below left unfused", lane);
+
+    a_count_within_weight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        post_load && !read_zero_r && read_lane_r[lane] |-> new_over[lane] == '0)
+    else $error("lane %0d grew a count past its edge weight", lane);
+  end
 
   a_reports_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_req_valid && phase_r != PHASE_QUERY |-> report_lane[0])
   else $error("report group without a first lane");
+
+  a_step_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PHASE_GROW |-> step_r != '0)
+  else $error("growth pass with a step of zero");
+
+  a_limit_scan_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r == PHASE_LIMIT |-> !post_valid_r && !o_req_valid)
+  else $error("step limit scan wrote or reported");
 `endif
 
 endmodule

@@ -13,6 +13,8 @@ module amb_grow_ports
     localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS),
     localparam int unsigned ENTRY_W     = NODE_ENTRY_W
 ) (
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
     // Writes of the post stage
     input  logic                                                 i_write_valid,
     input  logic        [LANES-1:0]                              i_write_lane,
@@ -130,5 +132,85 @@ module amb_grow_ports
       end
     end
   end
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [BANKS-1:0][PORTS-1:0][REQS-1:0] port_users;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int i = 0; i < REQS; i++) begin
+          port_users[b][p][i] = alloc_grant[i] && alloc_bank[i] == BANK_W'(b)
+              && alloc_port[i] == p[0];
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_assertions
+    for (genvar p = 0; p < PORTS; p++) begin : g_port_assertions
+      a_one_access :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(port_users[b][p]))
+      else $error("node store bank %0d port %0d granted twice", b, p);
+
+      a_enable_matches_grant :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          o_acc_en[b][p] == (port_users[b][p] != '0))
+      else $error("node store bank %0d port %0d enabled without a grant", b, p);
+    end
+
+    // The RAM model returns unknown data for a read and a write of one word in one cycle
+    a_no_read_during_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_acc_en[b][0] && o_acc_en[b][1] && o_acc_we[b][0] != o_acc_we[b][1]
+        |-> o_acc_word[b][0] != o_acc_word[b][1])
+    else $error("node store bank %0d reads a word that it writes in the same cycle", b);
+
+    a_no_double_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_acc_we[b][0] && o_acc_we[b][1] |-> o_acc_word[b][0] != o_acc_word[b][1])
+    else $error("node store bank %0d writes one word twice", b);
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_assertions
+    a_write_served :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_write_grant[lane] |-> o_acc_we[alloc_bank[lane]][alloc_port[lane]]
+        && o_acc_word[alloc_bank[lane]][alloc_port[lane]] == alloc_word[lane]
+        && o_acc_wdata[alloc_bank[lane]][alloc_port[lane]] == i_write_entry[lane])
+    else $error("write of lane %0d granted on a port that does not carry it", lane);
+
+    a_write_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_write_grant[lane] |-> i_write_valid && i_write_lane[lane])
+    else $error("write of lane %0d granted without a request", lane);
+
+    for (genvar k = 0; k < READS; k++) begin : g_read_assertions
+      a_read_served :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          o_read_grant[lane][k] |-> o_read_bank[lane][k] == i_read_node[lane][k][BANK_W-1:0]
+          && o_acc_en[o_read_bank[lane][k]][o_read_port[lane][k]]
+          && !o_acc_we[o_read_bank[lane][k]][o_read_port[lane][k]]
+          && o_acc_word[o_read_bank[lane][k]][o_read_port[lane][k]]
+          == BANK_ADDR_W'(i_read_node[lane][k] >> BANK_W))
+      else $error("read %0d of lane %0d granted on a port that does not serve it", k, lane);
+
+      a_read_requested :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          o_read_grant[lane][k] |-> i_read_valid && i_read_need[lane][k])
+      else $error("read %0d of lane %0d granted without a request", k, lane);
+
+      a_read_in_range :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_read_valid && i_read_need[lane][k] |-> i_read_node[lane][k] < NODE_W'(NODE_COUNT))
+      else $error("read %0d of lane %0d outside the node store", k, lane);
+    end
+  end
+
+  a_first_request_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_req != '0 |-> alloc_grant != '0)
+  else $error("node store requests waiting with every port idle");
+`endif
 
 endmodule

@@ -10,8 +10,12 @@ module amb_grow_slots
     parameter  int unsigned LANES = amb_pkg::LANES,
     localparam int unsigned READS = SLOT_COUNT + 1
 ) (
+    input  logic                                                     i_clk,
+    input  logic                                                     i_rst_n,
     input  geom_shape_t                                              i_shape,
     input  logic                                                     i_grow,
+    input  logic                                                     i_limit,
+    input  logic                                                     i_first_pass,
     input  logic        [   LAYER_W-1:0]                             i_first_layer,
     input  logic        [   LAYER_W-1:0]                             i_top_layer,
     input  logic                                                     i_bottom_open,
@@ -20,11 +24,17 @@ module amb_grow_slots
     input  logic        [   LAYER_W-1:0]                             i_row,
     input  logic        [     LANES-1:0]                             i_lane,
     input  logic        [     LANES-1:0][     ANC_W-1:0]             i_anc,
+    // Group taken before this one in the same growth scan
+    input  logic                                                     i_last_valid,
+    input  logic        [     LANES-1:0][    NODE_W-1:0]             i_last_node,
+    input  logic        [     LANES-1:0]                             i_last_lane,
     output logic        [     LANES-1:0][SLOT_COUNT-1:0]             o_exists,
     output logic        [     LANES-1:0][SLOT_COUNT-1:0]             o_boundary,
     output logic        [     LANES-1:0][SLOT_COUNT-1:0]             o_front,
     output logic        [     LANES-1:0][SLOT_COUNT-1:0]             o_below,
     output logic        [     LANES-1:0][SLOT_COUNT-1:0][NODE_W-1:0] o_node,
+    output logic        [     LANES-1:0][SLOT_COUNT-1:0][ LANES-1:0] o_peer,
+    output logic        [     LANES-1:0][SLOT_COUNT-1:0][ LANES-1:0] o_forward,
     output logic        [     LANES-1:0][     READS-1:0]             o_read_want
 );
 
@@ -125,14 +135,82 @@ module amb_grow_slots
         o_boundary[lane][SLOT_UP] = 1'b1;
         o_node[lane][SLOT_UP]     = BOUNDARY_NODE;
       end
+    end
+  end
 
-      // A grower below in this round has already fused or will fuse the edge, so it is not read
+  // Find the growers below that are not yet in the node store
+  // A grower below in this group is read as its own lane's entry, before the group grows. One in
+  // the group before is taken from the write stage, whose write can meet this group's read.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
       for (int s = 0; s < SLOT_COUNT; s++) begin
-        o_read_want[lane][s] = i_lane[lane] && i_grow && o_exists[lane][s] && !o_boundary[lane][s]
-            && !(o_front[lane][s] && o_below[lane][s]);
+        logic lower_grower;
+        lower_grower = i_grow && i_lane[lane] && o_exists[lane][s] && !o_boundary[lane][s]
+            && o_front[lane][s] && o_below[lane][s];
+        for (int j = 0; j < LANES; j++) begin
+          o_peer[lane][s][j] = lower_grower && s < SPACE_SLOTS && i_lane[j]
+              && i_anc[j] == o_node[lane][s][ANC_W-1:0];
+          o_forward[lane][s][j] = lower_grower && i_last_valid && i_last_lane[j]
+              && i_last_node[j] == o_node[lane][s];
+        end
+      end
+    end
+  end
+
+  // Read every far end of a grown or newly active node that has no other source
+  // Before the first pass no edge has grown or fused past its weight, so the limits of the first
+  // pass need no far end.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        o_read_want[lane][s] = i_lane[lane] && (i_grow || (i_limit && !i_first_pass))
+            && o_exists[lane][s]
+            && !o_boundary[lane][s] && o_peer[lane][s] == '0 && o_forward[lane][s] == '0;
       end
       o_read_want[lane][OWN] = i_lane[lane];
     end
   end
+
+  // Assertions
+`ifndef SYNTHESIS
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_assertions
+    a_own_node_real :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_lane[lane] |-> i_row >= i_first_layer && i_row <= i_top_layer
+        && i_anc[lane] < i_shape.anc_count)
+    else $error("growth lane %0d holds a node outside the window", lane);
+
+    a_missing_slot_unread :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_read_want[lane][SLOT_COUNT-1:0] & ~(o_exists[lane] & ~o_boundary[lane])) == '0)
+    else $error("read of a missing or boundary slot on lane %0d", lane);
+
+    a_idle_lane_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_lane[lane] |-> o_read_want[lane] == '0 && o_peer[lane] == '0 && o_forward[lane] == '0)
+    else $error("empty lane %0d asks for node store data", lane);
+
+    for (genvar s = 0; s < SLOT_COUNT; s++) begin : g_slot_assertions
+      a_one_source :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+          {o_peer[lane][s], o_forward[lane][s]}
+      ))
+      else $error("lane %0d slot %0d has two sources for its far end", lane, s);
+
+      a_peer_lower_lane :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (o_peer[lane][s] & ~((LANES)'((1 << lane) - 1))) == '0)
+      else $error("lane %0d slot %0d takes its far end from a later lane", lane, s);
+
+      a_far_node_real :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_lane[lane] && o_exists[lane][s] && !o_boundary[lane][s] |->
+          o_node[lane][s][ANC_W-1:0] < i_shape.anc_count
+          && o_node[lane][s][NODE_W-1:ANC_W] >= i_first_layer
+          && o_node[lane][s][NODE_W-1:ANC_W] <= i_top_layer)
+      else $error("lane %0d slot %0d points outside the window", lane, s);
+    end
+  end
+`endif
 
 endmodule

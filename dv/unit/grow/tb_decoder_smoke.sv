@@ -40,6 +40,8 @@ module tb_decoder_smoke;
   logic                        busy;
   logic                        init_done;
   logic           [NODE_W-1:0] cluster_cap;
+  cal_rows_t                   weights;
+  logic           [      15:0] passes;
 
   int                          errors;
   int                          windows;
@@ -73,6 +75,7 @@ module tb_decoder_smoke;
       .i_rst_n      (rst_n),
       .i_distance   (DIST_W'(DISTANCE)),
       .i_cluster_cap(cluster_cap),
+      .i_weights    (weights),
       .i_run        (run),
       .i_open       (open),
       .i_load_valid (load_valid),
@@ -86,7 +89,8 @@ module tb_decoder_smoke;
       .o_done       (done),
       .o_status     (status),
       .o_busy       (busy),
-      .o_init_done  (init_done)
+      .o_init_done  (init_done),
+      .o_passes     (passes)
   );
 
   initial begin
@@ -177,6 +181,10 @@ module tb_decoder_smoke;
     launch      = 1'b0;
     shape       = '0;
     cluster_cap = NODE_W'(NODE_COUNT);
+    for (int a = 0; a < MAX_ANC; a++) begin
+      weights[a].slot   = {SLOT_COUNT{WEIGHT_RESET}};
+      weights[a].second = WEIGHT_RESET;
+    end
 
     if (!$value$plusargs("windows=%s", path)) begin
       $fatal(1, "no +windows= file given");
@@ -221,8 +229,8 @@ module tb_decoder_smoke;
       code       = $fscanf(fd, "%s", tag);
       while (code == 1 && tag == "L") begin
         code = $fscanf(fd, "%d %h %h %h", layer, events, time_bits, space_bits);
-        load.layer        <= LAYER_W'(layer);
-        load.events       <= events;
+        load.layer      <= LAYER_W'(layer);
+        load.events     <= events;
         load.time_code  <= time_bits;
         load.space_code <= space_bits;
         // The buffer half of a window arrives one round at a time
