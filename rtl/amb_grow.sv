@@ -143,6 +143,31 @@ module amb_grow
   logic                                                           scan_take;
   logic                                                           scan_busy;
 
+  // Limit scan of the newly active nodes, which follows the activity results
+  logic                                                           limit_on;
+  logic          [   MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              limit_rows;
+  logic                                                           limit_valid;
+  logic          [      LAYER_W-1:0]                              limit_row;
+  logic          [        LANES-1:0]                              limit_lane;
+  logic          [        LANES-1:0][     ANC_W-1:0]              limit_anc;
+  logic                                                           limit_take;
+  logic                                                           limit_busy;
+  logic                                                           limit_start;
+  logic                                                           limit_running_r;
+  logic          [        LAYER_W:0]                              limit_next_r;
+  logic          [        LAYER_W:0]                              limit_end_r;
+  logic          [        LAYER_W:0]                              limit_ready;
+  logic          [        LAYER_W:0]                              result_row_r;
+  logic                                                           limit_idle;
+  logic                                                           query_done;
+
+  // Group offered to the read stage
+  logic                                                           group_limit;
+  logic                                                           group_valid;
+  logic          [      LAYER_W-1:0]                              group_row;
+  logic          [        LANES-1:0]                              group_lane;
+  logic          [        LANES-1:0][     ANC_W-1:0]              group_anc;
+
   // Slots of the scanned group
   logic          [        LANES-1:0][SLOT_COUNT-1:0]              slot_exists;
   logic          [        LANES-1:0][SLOT_COUNT-1:0]              slot_boundary;
@@ -220,12 +245,14 @@ module amb_grow
       case (phase_r)
         PHASE_ZERO:  row = zero_r[r];
         PHASE_QUERY: row = cand_r[r];
-        PHASE_LIMIT: row = front_r[r] & ~last_front_r[r];
         default:     row = front_r[r];
       endcase
       scan_rows[r] = (LAYER_W'(r) >= first_layer && LAYER_W'(r) < shape_r.layers) ? (row & anc_mask)
           : '0;
-      slot_rows[r] = (phase_r == PHASE_LIMIT) ? (front_r[r] | last_front_r[r]) : front_r[r];
+      limit_rows[r] = (LAYER_W'(r) >= first_layer && LAYER_W'(r) < shape_r.layers
+          && (LAYER_W + 1)'(r) >= limit_next_r && (LAYER_W + 1)'(r) < limit_end_r)
+          ? (front_r[r] & ~last_front_r[r] & anc_mask) : '0;
+      slot_rows[r] = group_limit ? (front_r[r] | last_front_r[r]) : front_r[r];
     end
   end
 
@@ -244,6 +271,66 @@ module amb_grow
       .o_anc  (scan_anc),
       .o_busy (scan_busy)
   );
+
+  // Rows up to two below the latest activity result are final, because the results come back in
+  // request order, so the limit scan of a row can run as soon as the row above it is final.
+  always_comb begin
+    limit_ready = '0;
+    if (phase_r == PHASE_LIMIT) begin
+      limit_ready = (LAYER_W + 1)'(MAX_LAYERS);
+    end else if (!query_done && result_row_r > (LAYER_W + 1)'(1)) begin
+      limit_ready = result_row_r - (LAYER_W + 1)'(1);
+    end
+  end
+
+  assign limit_idle  = !limit_running_r && !limit_busy;
+  assign limit_start = limit_on && limit_idle && limit_ready > limit_next_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      limit_running_r <= 1'b0;
+      limit_next_r    <= '0;
+      limit_end_r     <= '0;
+      result_row_r    <= '0;
+    end else begin
+      if (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY) begin
+        limit_next_r <= '0;
+        result_row_r <= '0;
+      end else if (limit_start) begin
+        limit_running_r <= 1'b1;
+        limit_end_r     <= limit_ready;
+      end else if (limit_running_r && !limit_busy) begin
+        limit_running_r <= 1'b0;
+        limit_next_r    <= limit_end_r;
+      end
+      if (i_res_fire && phase_r == PHASE_QUERY && (i_res_query & i_res_lane) != '0) begin
+        result_row_r <= {1'b0, i_res_node[0][NODE_W-1:ANC_W]};
+      end
+    end
+  end
+
+  amb_grow_iter #(
+      .LANES(LANES)
+  ) u_limit_iter (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(limit_start),
+      .i_stop (i_flush),
+      .i_rows (limit_rows),
+      .i_take (limit_take),
+      .o_valid(limit_valid),
+      .o_row  (limit_row),
+      .o_lane (limit_lane),
+      .o_anc  (limit_anc),
+      .o_busy (limit_busy)
+  );
+
+  // Offer the limit scan's groups to the read stage while activity is asked and after it
+  assign group_limit = (phase_r == PHASE_QUERY || phase_r == PHASE_LIMIT);
+  assign group_valid = group_limit ? limit_valid : scan_valid && phase_r != PHASE_QUERY;
+  assign group_row   = group_limit ? limit_row : scan_row;
+  assign group_lane  = group_limit ? limit_lane : scan_lane;
+  assign group_anc   = group_limit ? limit_anc : scan_anc;
 
   // Geometry and slots of the scanned group
   amb_geom_shape #(
@@ -266,16 +353,16 @@ module amb_grow
       .i_rst_n      (i_rst_n),
       .i_shape      (geom_shape),
       .i_grow       (phase_r == PHASE_GROW),
-      .i_limit      (phase_r == PHASE_LIMIT),
+      .i_limit      (group_limit),
       .i_first_pass (passes_r == '0),
       .i_first_layer(first_layer),
       .i_top_layer  (top_layer),
       .i_bottom_open(shape_r.bottom_open),
       .i_top_open   (shape_r.top_open),
       .i_front      (slot_rows),
-      .i_row        (scan_row),
-      .i_lane       (scan_valid ? scan_lane : '0),
-      .i_anc        (scan_anc),
+      .i_row        (group_row),
+      .i_lane       (group_valid ? group_lane : '0),
+      .i_anc        (group_anc),
       .i_last_valid (last_valid_r),
       .i_last_node  (read_node_r),
       .i_last_lane  (read_lane_r),
@@ -291,10 +378,9 @@ module amb_grow
 
   assign read_complete = read_valid_r && (read_need_r == '0) && (read_wait_r == '0);
   assign read_advance = read_complete && post_free;
-  assign scan_take = scan_valid && ((phase_r == PHASE_QUERY) ? i_req_ready
-      : (phase_r == PHASE_ZERO || phase_r == PHASE_GROW || phase_r == PHASE_LIMIT)
-      && (!read_valid_r || read_advance));
-  assign read_load = scan_take && (phase_r != PHASE_QUERY);
+  assign read_load = group_valid && (!read_valid_r || read_advance);
+  assign scan_take = (phase_r == PHASE_QUERY) ? scan_valid && i_req_ready : read_load && !group_limit;
+  assign limit_take = read_load && group_limit;
 
   // Node store ports, own writes ahead of reads
   always_comb begin
@@ -358,10 +444,10 @@ module amb_grow
   always_ff @(posedge i_clk) begin
     if (read_load) begin
       read_zero_r     <= (phase_r == PHASE_ZERO);
-      read_limit_r    <= (phase_r == PHASE_LIMIT);
+      read_limit_r    <= group_limit;
       read_first_r    <= (passes_r == '0);
-      read_row_r      <= scan_row;
-      read_lane_r     <= scan_lane;
+      read_row_r      <= group_row;
+      read_lane_r     <= group_lane;
       read_exists_r   <= slot_exists;
       read_boundary_r <= slot_boundary;
       read_front_r    <= slot_front;
@@ -370,8 +456,8 @@ module amb_grow
       read_forward_r  <= slot_forward;
       read_other_r    <= slot_node;
       for (int lane = 0; lane < LANES; lane++) begin
-        read_node_r[lane]   <= {scan_row, scan_anc[lane]};
-        read_weight_r[lane] <= (scan_anc[lane] < ANC_W'(MAX_ANC)) ? i_weights[scan_anc[lane]] : '0;
+        read_node_r[lane] <= {group_row, group_anc[lane]};
+        read_weight_r[lane] <= (group_anc[lane] < ANC_W'(MAX_ANC)) ? i_weights[group_anc[lane]] : '0;
       end
     end
     for (int lane = 0; lane < LANES; lane++) begin
@@ -626,6 +712,10 @@ module amb_grow
   end
 
   assign pipe_empty = !read_valid_r && !post_valid_r && !limit_stage_valid_r;
+  assign query_done = !scan_busy && queries_sent_r == queries_back_r;
+
+  // An edge already limits the step to one when limit_r[0] is set, so the limit scan is skipped
+  assign limit_on   = (phase_r == PHASE_QUERY || phase_r == PHASE_LIMIT) && !limit_r[0];
 
   // Phase sequence: zero-weight fusion, then activity, step limit and growth in turn
   always_comb begin
@@ -645,23 +735,22 @@ module amb_grow
           scan_start = 1'b1;
         end
       end
-      // Skip the limit scan when an edge already limits the step to one
+      // Wait for the limit scan of the rows already final, then finish it over the rest
       PHASE_QUERY: begin
-        if (!scan_busy && queries_sent_r == queries_back_r) begin
+        if (query_done && limit_idle && pipe_empty) begin
           if (front_r == '0) begin
             phase_nxt = PHASE_DONE;
-          end else if (limit_r[0]) begin
+          end else if (limit_on) begin
+            phase_nxt = PHASE_LIMIT;
+          end else begin
             phase_nxt  = PHASE_GROW;
             scan_start = 1'b1;
             grow_start = 1'b1;
-          end else begin
-            phase_nxt  = PHASE_LIMIT;
-            scan_start = 1'b1;
           end
         end
       end
       PHASE_LIMIT: begin
-        if (!scan_busy && pipe_empty) begin
+        if (limit_idle && pipe_empty && (limit_next_r == (LAYER_W + 1)'(MAX_LAYERS) || !limit_on)) begin
           phase_nxt  = PHASE_GROW;
           scan_start = 1'b1;
           grow_start = 1'b1;
@@ -862,8 +951,14 @@ module amb_grow
 
   a_limit_scan_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r == PHASE_LIMIT |-> !post_valid_r && !o_req_valid)
+      read_advance && read_limit_r |-> !post_load)
   else $error("step limit scan wrote or reported");
+
+  a_limit_rows_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_load && group_limit && phase_r == PHASE_QUERY |-> (LAYER_W + 1)'(group_row) + 2
+      <= result_row_r)
+  else $error("limit scan read row %0d before the activity of the row above was final", group_row);
 `endif
 
 endmodule
