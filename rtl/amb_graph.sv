@@ -16,6 +16,7 @@ module amb_graph
     input  logic        [     DIST_W-1:0]                              i_distance,
     input  logic        [    EPOCH_W-1:0]                              i_epoch,
     input  logic                                                       i_flush,
+    input  cal_rows_t                                                  i_weights,
     // Maintenance, only while idle
     input  logic                                                       i_clear_valid,
     input  logic        [BANK_ADDR_W-1:0]                              i_clear_word,
@@ -54,6 +55,51 @@ module amb_graph
     return entry;
   endfunction
 
+  // Existing space slots and boundary slot of every ancilla at one distance, from the same rules
+  // as amb_geom_anc
+  /* verilator coverage_off */
+  function automatic logic [MAX_ANC-1:0][SPACE_SLOTS:0] anc_slots_of(int unsigned d);
+    logic        [    MAX_ANC-1:0][SPACE_SLOTS:0] slots;
+    int unsigned                                  width;
+    int unsigned                                  last_row;
+    int unsigned                                  row;
+    int unsigned                                  column;
+    logic                                         odd_row;
+    logic                                         top;
+    logic                                         bottom;
+    logic                                         left_open;
+    logic                                         right_open;
+    logic        [SPACE_SLOTS-1:0]                bound;
+    width    = (TYPE == TYPE_X) ? (d - 1) / 2 : (d + 1) / 2;
+    last_row = (TYPE == TYPE_X) ? d : d - 2;
+    slots    = '0;
+    for (int unsigned a = 0; a < (d * d - 1) / 2; a++) begin
+      row        = a / width;
+      column     = a % width;
+      odd_row    = (TYPE == TYPE_X) ? row[0] : !row[0];
+      top        = (row == 0);
+      bottom     = (row == last_row);
+      left_open  = !(odd_row && column == 0);
+      right_open = !(!odd_row && column == width - 1);
+      if (TYPE == TYPE_X) begin
+        bound = {
+          !right_open && !bottom, !left_open && !bottom, !right_open && !top, !left_open && !top
+        };
+      end else begin
+        bound = {bottom && right_open, bottom && left_open, top && right_open, top && left_open};
+      end
+      slots[a] = {
+        bound != '0,
+        !bottom && right_open,
+        !bottom && left_open,
+        !top && right_open,
+        !top && left_open
+      };
+    end
+    return slots;
+  endfunction
+  /* verilator coverage_on */
+
   // RAM ports
   logic        [      BANKS-1:0][      PORTS-1:0]                  ram_en;
   logic        [      BANKS-1:0][      PORTS-1:0]                  ram_we;
@@ -65,9 +111,9 @@ module amb_graph
   logic                                                            layer_valid_r;
   logic        [    LAYER_W-1:0]                                   layer_r;
   logic        [    MAX_ANC-1:0]                                   events_r;
-  logic        [    MAX_ANC-1:0][   CODE_W-1:0]                  time_code_r;
-  logic        [    MAX_ANC-1:0][   CODE_W-1:0]                  down_code_r;
-  logic        [   MAX_DATA-1:0][   CODE_W-1:0]                  space_code_r;
+  logic        [    MAX_ANC-1:0][     CODE_W-1:0]                  time_code_r;
+  logic        [    MAX_ANC-1:0][     CODE_W-1:0]                  down_code_r;
+  logic        [   MAX_DATA-1:0][     CODE_W-1:0]                  space_code_r;
   logic        [     GROUPS-1:0]                                   pending_r;
   logic        [     GROUPS-1:0]                                   pending_nxt;
   logic        [     GROUPS-1:0]                                   pending_load;
@@ -76,23 +122,33 @@ module amb_graph
   logic                                                            group_valid;
   logic                                                            layer_accept;
 
+  // Ancillas with an edge of table weight 0
+  logic        [    MAX_ANC-1:0][  SPACE_SLOTS:0]                  anc_slots;
+  logic        [    MAX_ANC-1:0]                                   table_zero;
+  logic        [     GROUPS-1:0]                                   table_zero_group;
+
   // Scan stage per bank
   geom_shape_t                                                     shape;
   geom_pos_t                                                       group_pos;
   geom_pos_t   [      BANKS-1:0]                                   pos;
   logic        [      BANKS-1:0][      ANC_W-1:0]                  anc;
   logic        [      BANKS-1:0]                                   anc_valid;
+  logic        [      BANKS-1:0]                                   bound_exists;
+  logic        [      BANKS-1:0]                                   write_zero;
+  logic        [      BANKS-1:0]                                   write_zero_r;
+  logic        [      BANKS-1:0][     CODE_W-1:0]                  write_code2;
+  logic        [      BANKS-1:0][     CODE_W-1:0]                  write_code2_r;
   logic        [      BANKS-1:0][SPACE_SLOTS-1:0]                  slot_exists;
   logic        [      BANKS-1:0][SPACE_SLOTS-1:0][     DATA_W-1:0] corner_data;
   logic        [      BANKS-1:0][SPACE_SLOTS-1:0]                  corner_bound;
-  logic        [ DATA_SLOTS-1:0][   CODE_W-1:0]                  space_code;
+  logic        [ DATA_SLOTS-1:0][     CODE_W-1:0]                  space_code;
   logic                                                            write_valid_r;
   logic        [    LAYER_W-1:0]                                   write_layer_r;
   logic        [      BANKS-1:0]                                   write_anc_valid_r;
   logic        [      BANKS-1:0][      ANC_W-1:0]                  write_anc_r;
   logic        [      BANKS-1:0]                                   write_defect_r;
-  logic        [      BANKS-1:0][ SLOT_COUNT-1:0][   CODE_W-1:0] write_code_r;
-  logic        [      BANKS-1:0][ SLOT_COUNT-1:0][   CODE_W-1:0] write_code;
+  logic        [      BANKS-1:0][ SLOT_COUNT-1:0][     CODE_W-1:0] write_code_r;
+  logic        [      BANKS-1:0][ SLOT_COUNT-1:0][     CODE_W-1:0] write_code;
   logic        [      BANKS-1:0]                                   write_needed;
 
   // Scrub pipeline
@@ -136,7 +192,7 @@ module amb_graph
         .o_corner_valid(),
         .o_corner_data (corner_data[bank]),
         .o_corner_bound(corner_bound[bank]),
-        .o_bound_exists(),
+        .o_bound_exists(bound_exists[bank]),
         .o_bound_canon ()
     );
 
@@ -186,6 +242,42 @@ module amb_graph
     end
   end
 
+  // Pick the slot table of the distance
+  always_comb begin
+    anc_slots = '0;
+    for (int unsigned k = 0; k < (MAX_DISTANCE - MIN_DISTANCE) / 2 + 1; k++) begin
+      if (shape.distance == DIST_W'(MIN_DISTANCE + 2 * k)) begin
+        anc_slots = anc_slots_of(MIN_DISTANCE + 2 * k);
+      end
+    end
+  end
+
+  // Find the ancillas with an existing edge of table weight 0. The time-like slots count in
+  // every layer, which can only add a node to the zero scan.
+  always_comb begin
+    for (int a = 0; a < MAX_ANC; a++) begin
+      table_zero[a] = (i_weights[a].slot[SLOT_DOWN] == '0) || (i_weights[a].slot[SLOT_UP] == '0);
+      for (int s = 0; s < SPACE_SLOTS; s++) begin
+        if (anc_slots[a][s] && i_weights[a].slot[s] == '0) begin
+          table_zero[a] = 1'b1;
+        end
+      end
+      if (anc_slots[a][SPACE_SLOTS]
+          && (i_weights[a].slot[SLOT_BOUND] == '0 || i_weights[a].second == '0)) begin
+        table_zero[a] = 1'b1;
+      end
+      table_zero[a] = table_zero[a] && (ANC_W'(a) < shape.anc_count);
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      table_zero_group[g] = 1'b0;
+      for (int b = 0; b < BANKS; b++) begin
+        if (g * BANKS + b < MAX_ANC && table_zero[g*BANKS+b]) begin
+          table_zero_group[g] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Groups of four ancillas that can hold a non-default node
   always_comb begin
     space_flagged = 1'b0;
@@ -195,7 +287,7 @@ module amb_graph
       end
     end
     for (int g = 0; g < GROUPS; g++) begin
-      pending_load[g] = space_flagged;
+      pending_load[g] = space_flagged || table_zero_group[g];
       for (int b = 0; b < BANKS; b++) begin
         if (g * BANKS + b < MAX_ANC) begin
           if (i_load.events[g*BANKS+b] || i_load.time_code[g*BANKS+b] != CODE_NORMAL
@@ -233,11 +325,11 @@ module amb_graph
     if (!i_rst_n || i_flush) begin
       layer_valid_r <= 1'b0;
       pending_r     <= '0;
-      time_code_r <= {MAX_ANC{CODE_NORMAL}};
+      time_code_r   <= {MAX_ANC{CODE_NORMAL}};
     end else if (layer_accept) begin
       layer_valid_r <= 1'b1;
       pending_r     <= pending_load;
-      time_code_r <= i_load.time_code;
+      time_code_r   <= i_load.time_code;
     end else begin
       pending_r <= pending_nxt;
       if (pending_nxt == '0) begin
@@ -249,8 +341,8 @@ module amb_graph
   // The DOWN weight of a layer is the time weight of the layer below
   always_ff @(posedge i_clk) begin
     if (layer_accept) begin
-      layer_r        <= i_load.layer;
-      events_r       <= i_load.events;
+      layer_r      <= i_load.layer;
+      events_r     <= i_load.events;
       down_code_r  <= time_code_r;
       space_code_r <= i_load.space_code;
     end
@@ -259,28 +351,55 @@ module amb_graph
   // Pad the space weights to every value a corner index can take
   assign space_code = {{(DATA_SLOTS - MAX_DATA) {CODE_NORMAL}}, space_code_r};
 
-  // Slot weights of the four ancillas of the group
+  // Slot codes of the four ancillas of the group. The boundary slot keeps the canonical (lowest)
+  // boundary qubit's code and the other one's in code2.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      logic [      ANC_W-1:0]               a;
-      logic [   CODE_W-1:0]               bound_code;
-      logic [SPACE_SLOTS-1:0][CODE_W-1:0] corner_code;
+      logic     [      ANC_W-1:0]             a;
+      logic     [     CODE_W-1:0]             bound_code;
+      logic     [     CODE_W-1:0]             bound_code2;
+      logic     [SPACE_SLOTS-1:0][CODE_W-1:0] corner_code;
+      cal_row_t                               row;
       a = anc[b];
       for (int s = 0; s < SPACE_SLOTS; s++) begin
         corner_code[s]   = space_code[corner_data[b][s]];
         write_code[b][s] = slot_exists[b][s] ? corner_code[s] : CODE_NORMAL;
       end
-      bound_code = CODE_NORMAL;
-      for (int s = 0; s < SPACE_SLOTS; s++) begin
-        if (corner_bound[b][s] && corner_code[s] < bound_code) begin
+
+      bound_code  = CODE_NORMAL;
+      bound_code2 = CODE_NORMAL;
+      for (int s = SPACE_SLOTS - 1; s >= 0; s--) begin
+        if (corner_bound[b][s]) begin
           bound_code = corner_code[s];
         end
       end
+      for (int s = 0; s < SPACE_SLOTS; s++) begin
+        if (corner_bound[b][s]) begin
+          bound_code2 = corner_code[s];
+        end
+      end
       write_code[b][SLOT_BOUND] = bound_code;
+      write_code2[b] = bound_code2;
       write_code[b][SLOT_DOWN] = (int'(a) < MAX_ANC) ? down_code_r[a] : CODE_NORMAL;
       write_code[b][SLOT_UP] = (int'(a) < MAX_ANC) ? time_code_r[a] : CODE_NORMAL;
+
+      // Check for a weight of 0 after the flags and the table
+      row = (int'(a) < MAX_ANC) ? i_weights[a] : '0;
+      write_zero[b] = (write_code[b][SLOT_DOWN] == CODE_ERASED) || (row.slot[SLOT_DOWN] == '0)
+          || (write_code[b][SLOT_UP] == CODE_ERASED) || (row.slot[SLOT_UP] == '0);
+      for (int s = 0; s < SPACE_SLOTS; s++) begin
+        if (slot_exists[b][s] && (corner_code[s] == CODE_ERASED || row.slot[s] == '0)) begin
+          write_zero[b] = 1'b1;
+        end
+      end
+      if (bound_exists[b] && (bound_code == CODE_ERASED || row.slot[SLOT_BOUND] == '0
+          || bound_code2 == CODE_ERASED || row.second == '0)) begin
+        write_zero[b] = 1'b1;
+      end
+
       write_needed[b] = anc_valid[b] && (((int'(a) < MAX_ANC) && events_r[a])
-          || write_code[b] != {SLOT_COUNT{CODE_NORMAL}});
+          || write_code[b] != {SLOT_COUNT{CODE_NORMAL}} || write_code2[b] != CODE_NORMAL
+          || write_zero[b]);
     end
   end
 
@@ -299,7 +418,9 @@ module amb_graph
       write_anc_valid_r[b] <= write_needed[b];
       write_anc_r[b]       <= anc[b];
       write_defect_r[b]    <= (int'(anc[b]) < MAX_ANC) && events_r[anc[b]];
-      write_code_r[b]    <= write_code[b];
+      write_code_r[b]      <= write_code[b];
+      write_code2_r[b]     <= write_code2[b];
+      write_zero_r[b]      <= write_zero[b];
     end
   end
 
@@ -337,8 +458,8 @@ module amb_graph
       for (int b = 0; b < BANKS; b++) begin
         entry           = default_entry(i_epoch);
         entry.defect    = write_defect_r[b];
-        entry.code     = write_code_r[b];
-        entry.code2    = write_code_r[b][SLOT_BOUND];
+        entry.code      = write_code_r[b];
+        entry.code2     = write_code2_r[b];
         ram_en[b][0]    = write_anc_valid_r[b];
         ram_we[b][0]    = 1'b1;
         ram_addr[b][0]  = {write_layer_r, write_anc_r[b][ANC_W-1:BANK_W]};
@@ -358,12 +479,7 @@ module amb_graph
       o_node_valid[b]  = write_valid_r && write_anc_valid_r[b];
       o_node_addr[b]   = {write_layer_r, write_anc_r[b]};
       o_node_defect[b] = write_defect_r[b];
-      o_node_zero[b]   = 1'b0;
-      for (int s = 0; s < SLOT_COUNT; s++) begin
-        if (write_code_r[b][s] == CODE_ERASED) begin
-          o_node_zero[b] = 1'b1;
-        end
-      end
+      o_node_zero[b]   = write_zero_r[b];
     end
   end
 
@@ -402,6 +518,14 @@ module amb_graph
   a_load_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_valid |-> !$isunknown(i_load))
   else $error("graph store load with unknown fields");
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_assert_slots
+    a_slot_table :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        layer_valid_r && group_valid && anc_valid[bank] && int'(anc[bank]) < MAX_ANC
+        |-> anc_slots[anc[bank]] == {bound_exists[bank], slot_exists[bank]})
+    else $error("graph store slot table differs from the geometry at ancilla %0d", anc[bank]);
+  end
 
   a_layer_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
