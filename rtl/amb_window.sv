@@ -10,6 +10,8 @@ module amb_window
     input  logic           [      DIST_W-1:0] i_distance,
     input  basis_e                            i_init_basis,
     input  logic           [     CYCLE_W-1:0] i_window_budget,
+    input  logic                              i_table_ready,
+    input  logic           [       GEN_W-1:0] i_table_generation,
     output logic                              o_rd_valid,
     output logic           [QUEUE_ADDR_W-1:0] o_rd_offset,
     input  logic                              i_rd_valid,
@@ -96,6 +98,10 @@ module amb_window
   logic          [  MAX_ANC-1:0] carry_z_nxt;
 
   logic                          loaded;
+  logic                          table_taken_r;
+  logic                          table_taken_nxt;
+  logic          [    GEN_W-1:0] generation_r;
+  logic          [    GEN_W-1:0] generation_nxt;
   logic                          final_window;
   logic          [  LAYER_W-1:0] final_layer;
   basis_e                        final_basis;
@@ -142,6 +148,8 @@ module amb_window
   logic          [  ROUND_W-1:0] send_first_nxt;
   logic          [  LAYER_W-1:0] send_count_r;
   logic          [  LAYER_W-1:0] send_count_nxt;
+  logic          [    GEN_W-1:0] send_generation_r;
+  logic          [    GEN_W-1:0] send_generation_nxt;
   logic                          send_final_r;
   logic                          send_final_nxt;
   logic          [  ROUND_W-1:0] final_round_r;
@@ -181,6 +189,7 @@ module amb_window
       .i_rst_n       (i_rst_n),
       .i_clear       (clear || state_r == WIN_OPEN),
       .i_enable      (state_r == WIN_LOAD),
+      .i_offer       (table_taken_r),
       .i_distance    (distance_r),
       .i_init_basis  (init_basis_r),
       .i_first_window(first_window_r),
@@ -206,45 +215,47 @@ module amb_window
 
   // Corrections of each type
   amb_window_ring u_ring_x (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_clear       (clear),
-      .i_distance    (distance_r),
-      .i_launch      (launch_r),
-      .i_final_window(final_window),
-      .i_collect     (state_r == WIN_DECODE && !done_x_r),
-      .i_corr_valid  (i_corr_valid_x),
-      .o_corr_ready  (o_corr_ready_x),
-      .i_corr        (i_corr_x),
-      .o_carry       (toggles_x),
-      .i_commit      (commit),
-      .i_first_round (send_first_r),
-      .i_marker      (marker),
-      .i_marker_count(send_count_r),
-      .o_idle        (idle_x),
-      .o_trace_valid (o_trace_x_valid),
-      .o_trace       (o_trace_x)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_clear            (clear),
+      .i_distance         (distance_r),
+      .i_launch           (launch_r),
+      .i_final_window     (final_window),
+      .i_collect          (state_r == WIN_DECODE && !done_x_r),
+      .i_corr_valid       (i_corr_valid_x),
+      .o_corr_ready       (o_corr_ready_x),
+      .i_corr             (i_corr_x),
+      .o_carry            (toggles_x),
+      .i_commit           (commit),
+      .i_first_round      (send_first_r),
+      .i_marker           (marker),
+      .i_marker_count     (send_count_r),
+      .i_marker_generation(send_generation_r),
+      .o_idle             (idle_x),
+      .o_trace_valid      (o_trace_x_valid),
+      .o_trace            (o_trace_x)
   );
 
   amb_window_ring u_ring_z (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_clear       (clear),
-      .i_distance    (distance_r),
-      .i_launch      (launch_r),
-      .i_final_window(final_window),
-      .i_collect     (state_r == WIN_DECODE && !done_z_r),
-      .i_corr_valid  (i_corr_valid_z),
-      .o_corr_ready  (o_corr_ready_z),
-      .i_corr        (i_corr_z),
-      .o_carry       (toggles_z),
-      .i_commit      (commit),
-      .i_first_round (send_first_r),
-      .i_marker      (marker),
-      .i_marker_count(send_count_r),
-      .o_idle        (idle_z),
-      .o_trace_valid (o_trace_z_valid),
-      .o_trace       (o_trace_z)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_clear            (clear),
+      .i_distance         (distance_r),
+      .i_launch           (launch_r),
+      .i_final_window     (final_window),
+      .i_collect          (state_r == WIN_DECODE && !done_z_r),
+      .i_corr_valid       (i_corr_valid_z),
+      .o_corr_ready       (o_corr_ready_z),
+      .i_corr             (i_corr_z),
+      .o_carry            (toggles_z),
+      .i_commit           (commit),
+      .i_first_round      (send_first_r),
+      .i_marker           (marker),
+      .i_marker_count     (send_count_r),
+      .i_marker_generation(send_generation_r),
+      .o_idle             (idle_z),
+      .o_trace_valid      (o_trace_z_valid),
+      .o_trace            (o_trace_z)
   );
 
   // Commit once both types are done, within budget and after the previous window's trace.
@@ -291,6 +302,30 @@ module amb_window
     end
     return shape;
   endfunction
+
+  // Take the table for the window once its expansion has finished. The queue reads go ahead
+  // meanwhile, and only the layers wait, because loading applies the table's zero weights.
+  always_comb begin
+    table_taken_nxt = table_taken_r;
+    generation_nxt  = generation_r;
+    if (state_r == WIN_LOAD && !table_taken_r && i_table_ready) begin
+      table_taken_nxt = 1'b1;
+      generation_nxt  = i_table_generation;
+    end
+    if (clear || state_r == WIN_OPEN) begin
+      table_taken_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      table_taken_r <= 1'b0;
+      generation_r  <= '0;
+    end else begin
+      table_taken_r <= table_taken_nxt;
+      generation_r  <= generation_nxt;
+    end
+  end
 
   // Window sequence
   always_comb begin
@@ -456,26 +491,28 @@ module amb_window
   // Send each committed window: corrections, then the FINAL record, then both markers.
   // A committed window is sent to the end even when the run ends, and the next commit waits for it.
   always_comb begin
-    send_nxt        = send_r;
-    send_first_nxt  = send_first_r;
-    send_count_nxt  = send_count_r;
-    send_final_nxt  = send_final_r;
-    final_round_nxt = final_round_r;
-    final_basis_nxt = final_basis_r;
-    final_raw_nxt   = final_raw_r;
-    final_valid_nxt = 1'b0;
-    marker          = 1'b0;
+    send_nxt            = send_r;
+    send_first_nxt      = send_first_r;
+    send_count_nxt      = send_count_r;
+    send_generation_nxt = send_generation_r;
+    send_final_nxt      = send_final_r;
+    final_round_nxt     = final_round_r;
+    final_basis_nxt     = final_basis_r;
+    final_raw_nxt       = final_raw_r;
+    final_valid_nxt     = 1'b0;
+    marker              = 1'b0;
 
     case (send_r)
       SEND_IDLE: begin
         if (commit) begin
-          send_nxt        = SEND_STREAM;
-          send_first_nxt  = head_round_r;
-          send_count_nxt  = commit_count;
-          send_final_nxt  = final_window;
-          final_round_nxt = head_plus(head_round_r, head_high_plus_r, final_layer);
-          final_basis_nxt = final_basis;
-          final_raw_nxt   = final_raw;
+          send_nxt            = SEND_STREAM;
+          send_first_nxt      = head_round_r;
+          send_count_nxt      = commit_count;
+          send_generation_nxt = generation_r;
+          send_final_nxt      = final_window;
+          final_round_nxt     = head_plus(head_round_r, head_high_plus_r, final_layer);
+          final_basis_nxt     = final_basis;
+          final_raw_nxt       = final_raw;
         end
       end
       SEND_STREAM: begin
@@ -514,23 +551,25 @@ module amb_window
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      send_r        <= SEND_IDLE;
-      send_first_r  <= '0;
-      send_count_r  <= '0;
-      send_final_r  <= 1'b0;
-      final_round_r <= '0;
-      final_basis_r <= BASIS_Z;
-      final_raw_r   <= 1'b0;
-      final_valid_r <= 1'b0;
+      send_r            <= SEND_IDLE;
+      send_first_r      <= '0;
+      send_count_r      <= '0;
+      send_generation_r <= '0;
+      send_final_r      <= 1'b0;
+      final_round_r     <= '0;
+      final_basis_r     <= BASIS_Z;
+      final_raw_r       <= 1'b0;
+      final_valid_r     <= 1'b0;
     end else begin
-      send_r        <= send_nxt;
-      send_first_r  <= send_first_nxt;
-      send_count_r  <= send_count_nxt;
-      send_final_r  <= send_final_nxt;
-      final_round_r <= final_round_nxt;
-      final_basis_r <= final_basis_nxt;
-      final_raw_r   <= final_raw_nxt;
-      final_valid_r <= final_valid_nxt;
+      send_r            <= send_nxt;
+      send_first_r      <= send_first_nxt;
+      send_count_r      <= send_count_nxt;
+      send_generation_r <= send_generation_nxt;
+      send_final_r      <= send_final_nxt;
+      final_round_r     <= final_round_nxt;
+      final_basis_r     <= final_basis_nxt;
+      final_raw_r       <= final_raw_nxt;
+      final_valid_r     <= final_valid_nxt;
     end
   end
 
@@ -597,6 +636,15 @@ module amb_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     commit |-> head_high_plus_r == head_round_r[ROUND_W-1:LOW_W] + 1'b1)
   else $error("head round carry is stale at the commit");
+
+  a_table_before_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_load_valid_x || o_load_valid_z) |-> table_taken_r)
+  else $error("layer offered before the window took its table");
+
+  a_commit_after_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> table_taken_r)
+  else $error("window committed without a table");
 
   a_release_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,6 +11,7 @@ module amb_window_load
     input  logic                           i_rst_n,
     input  logic                           i_clear,
     input  logic                           i_enable,
+    input  logic                           i_offer,
     input  logic        [      DIST_W-1:0] i_distance,
     input  basis_e                         i_init_basis,
     input  logic                           i_first_window,
@@ -36,42 +37,42 @@ module amb_window_load
 
   localparam logic [LAYER_W-1:0] LAYER_ZERO = '0;
 
-  logic       [       LAYER_W-1:0]               window_layers;
-  logic       [       LAYER_W-1:0]               offset_r;
-  logic       [       LAYER_W-1:0]               offset_nxt;
-  logic       [       LAYER_W-1:0]               layer_r;
-  logic       [       LAYER_W-1:0]               layer_nxt;
-  logic       [BUFFER_COUNT_W-1:0]               slots_r;
-  logic       [BUFFER_COUNT_W-1:0]               slots_nxt;
-  logic       [  READ_LATENCY-1:0]               pending_r;
-  logic       [  READ_LATENCY-1:0]               pending_nxt;
-  logic                                          complete_r;
-  logic                                          complete_nxt;
-  logic                                          final_r;
-  logic                                          final_nxt;
-  logic       [       LAYER_W-1:0]               final_layer_r;
-  logic       [       LAYER_W-1:0]               final_layer_nxt;
-  basis_e                                        final_basis_r;
-  basis_e                                        final_basis_nxt;
-  logic                                          final_raw_r;
-  logic                                          final_raw_nxt;
-  logic                                          issue;
-  logic                                          take;
-  logic                                          fire_x;
-  logic                                          fire_z;
-  logic                                          taken_x_r;
-  logic                                          taken_z_r;
+  logic       [       LAYER_W-1:0]             window_layers;
+  logic       [       LAYER_W-1:0]             offset_r;
+  logic       [       LAYER_W-1:0]             offset_nxt;
+  logic       [       LAYER_W-1:0]             layer_r;
+  logic       [       LAYER_W-1:0]             layer_nxt;
+  logic       [BUFFER_COUNT_W-1:0]             slots_r;
+  logic       [BUFFER_COUNT_W-1:0]             slots_nxt;
+  logic       [  READ_LATENCY-1:0]             pending_r;
+  logic       [  READ_LATENCY-1:0]             pending_nxt;
+  logic                                        complete_r;
+  logic                                        complete_nxt;
+  logic                                        final_r;
+  logic                                        final_nxt;
+  logic       [       LAYER_W-1:0]             final_layer_r;
+  logic       [       LAYER_W-1:0]             final_layer_nxt;
+  basis_e                                      final_basis_r;
+  basis_e                                      final_basis_nxt;
+  logic                                        final_raw_r;
+  logic                                        final_raw_nxt;
+  logic                                        issue;
+  logic                                        take;
+  logic                                        fire_x;
+  logic                                        fire_z;
+  logic                                        taken_x_r;
+  logic                                        taken_z_r;
 
-  logic                                          buffer_rst_n;
-  logic                                          buffer_ready;
-  logic                                          buffer_valid;
-  queue_rec_t                                    head;
-  logic       [BUFFER_COUNT_W-1:0]               unused_buffer_count;
+  logic                                        buffer_rst_n;
+  logic                                        buffer_ready;
+  logic                                        buffer_valid;
+  queue_rec_t                                  head;
+  logic       [BUFFER_COUNT_W-1:0]             unused_buffer_count;
 
-  logic                                          head_final;
-  logic                                          bottom_layer;
-  logic                                          blank_x;
-  logic                                          blank_z;
+  logic                                        head_final;
+  logic                                        bottom_layer;
+  logic                                        blank_x;
+  logic                                        blank_z;
   logic       [      MAX_DATA-1:0][CODE_W-1:0] space_code;
 
   assign window_layers = {i_distance, 1'b0};
@@ -101,8 +102,8 @@ module amb_window_load
   );
 
   // Offer each layer to both decoders, and drop it once both have taken it
-  assign o_load_valid_x = buffer_valid && !taken_x_r;
-  assign o_load_valid_z = buffer_valid && !taken_z_r;
+  assign o_load_valid_x = buffer_valid && i_offer && !taken_x_r;
+  assign o_load_valid_z = buffer_valid && i_offer && !taken_z_r;
   assign fire_x         = o_load_valid_x && i_load_ready_x;
   assign fire_z         = o_load_valid_z && i_load_ready_z;
   assign take           = (taken_x_r || fire_x) && (taken_z_r || fire_z);
@@ -141,27 +142,27 @@ module amb_window_load
 
   // The data layer of a FINAL record has no time edge, and an absent layer must not fuse anything
   always_comb begin
-    o_load_x.layer        = layer_r;
-    o_load_x.events       = head.events_x ^ (bottom_layer ? i_carry_x : '0);
+    o_load_x.layer      = layer_r;
+    o_load_x.events     = head.events_x ^ (bottom_layer ? i_carry_x : '0);
     o_load_x.time_code  = head.time_code_x;
     o_load_x.space_code = space_code;
     if (head_final) begin
       o_load_x.time_code = {MAX_ANC{CODE_NORMAL}};
     end
     if (blank_x) begin
-      o_load_x.events       = '0;
+      o_load_x.events     = '0;
       o_load_x.space_code = {MAX_DATA{CODE_NORMAL}};
     end
 
-    o_load_z.layer        = layer_r;
-    o_load_z.events       = head.events_z ^ (bottom_layer ? i_carry_z : '0);
+    o_load_z.layer      = layer_r;
+    o_load_z.events     = head.events_z ^ (bottom_layer ? i_carry_z : '0);
     o_load_z.time_code  = head.time_code_z;
     o_load_z.space_code = space_code;
     if (head_final) begin
       o_load_z.time_code = {MAX_ANC{CODE_NORMAL}};
     end
     if (blank_z) begin
-      o_load_z.events       = '0;
+      o_load_z.events     = '0;
       o_load_z.space_code = {MAX_DATA{CODE_NORMAL}};
     end
   end

@@ -23,6 +23,7 @@ module amb_window_ring
     input  logic        [ROUND_W-1:0] i_first_round,
     input  logic                      i_marker,
     input  logic        [LAYER_W-1:0] i_marker_count,
+    input  logic        [  GEN_W-1:0] i_marker_generation,
     output logic                      o_idle,
     output logic                      o_trace_valid,
     output trace_t                    o_trace
@@ -185,15 +186,17 @@ module amb_window_ring
     trace_valid_nxt = 1'b0;
     trace_nxt       = trace_r;
     if (data_valid_r) begin
-      trace_valid_nxt = 1'b1;
-      trace_nxt.kind  = data_r.kind;
-      trace_nxt.round = i_first_round + ROUND_W'(data_r.layer);
-      trace_nxt.index = data_r.index;
+      trace_valid_nxt      = 1'b1;
+      trace_nxt.kind       = data_r.kind;
+      trace_nxt.round      = i_first_round + ROUND_W'(data_r.layer);
+      trace_nxt.index      = data_r.index;
+      trace_nxt.generation = '0;
     end else if (i_marker) begin
-      trace_valid_nxt = 1'b1;
-      trace_nxt.kind  = CORR_MARKER;
-      trace_nxt.round = i_first_round;
-      trace_nxt.index = DATA_W'(i_marker_count);
+      trace_valid_nxt      = 1'b1;
+      trace_nxt.kind       = CORR_MARKER;
+      trace_nxt.round      = i_first_round;
+      trace_nxt.index      = DATA_W'(i_marker_count);
+      trace_nxt.generation = i_marker_generation;
     end
   end
 
