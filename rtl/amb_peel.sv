@@ -525,11 +525,12 @@ module amb_peel
     end
   end
 
-  // A tree edge exists only where its slot does, so the open ends need no flags here
+  // A tree edge exists only where its slot does, so the open ends need no flags here.
+  // A type with no layer in the final window takes layer 0 as its top to avoid a wrapped count.
   always_ff @(posedge i_clk) begin
     if (i_launch) begin
       first_layer <= i_shape.bottom_open ? LAYER_W'(1) : LAYER_W'(0);
-      top_layer   <= i_shape.layers - LAYER_W'(1);
+      top_layer   <= (i_shape.layers == '0) ? '0 : i_shape.layers - LAYER_W'(1);
       top_open_r  <= i_shape.top_open;
     end
   end
@@ -548,6 +549,12 @@ module amb_peel
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       maintain |-> build_idle && (phase_r == PEEL_IDLE || phase_r == PEEL_FLUSH))
   else $error("forest maintenance during a build or peel");
+
+  a_top_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_launch
+  ) |-> top_layer < LAYER_W'(MAX_LAYERS))
+  else $error("top layer %0d outside the window", top_layer);
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_checks
     a_peel_known :
