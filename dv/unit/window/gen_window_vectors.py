@@ -29,6 +29,7 @@ END_RESET = 4
 END_CUT = 5
 
 DEFAULT_BUDGET = 12000
+GENERATIONS = 16
 
 
 def measured_type(basis):
@@ -86,6 +87,20 @@ def make_records(geom, rng, final_round, final_basis, density, flag_density, era
         erase[:n_data] = rng.random(n_data) < flag_density / 2
         records.append(Record(NORMAL, 0, 0, events, weights, leak, erase))
     return records
+
+
+def plan_tables(windows, rng, copy_rate, hold):
+    """Table generation of each window and the cycles the table stays not ready before it.
+
+    The first window's hold follows the start, every other one follows the previous commit. A
+    window whose generation differs from the one before it gets a copy at that commit.
+    """
+    generation = int(rng.integers(GENERATIONS))
+    for index, w in enumerate(windows):
+        if index > 0 and rng.random() < copy_rate:
+            generation = (generation + 1) % GENERATIONS
+        w.generation = generation
+        w.hold = int(rng.integers(hold[0], hold[1] + 1)) if rng.random() < 0.7 else 0
 
 
 def layer_load(record, t, layer, carry, blank):
@@ -186,7 +201,8 @@ def plan_experiment(geom, rng, records, init_basis, end, end_window, delays):
 class Experiment:
     def __init__(self, d, init_basis, final_round, final_basis, seed, end=END_FINAL, end_window=0,
                  budget=DEFAULT_BUDGET, pace=(40, 90), density=0.08, flag_density=0.03,
-                 erase_rate=0.05, delay=(5, 120), abandon_after=60, restart_after=40):
+                 erase_rate=0.05, delay=(5, 120), abandon_after=60, restart_after=40,
+                 copy_rate=0.5, hold=(1, 64)):
         rng = np.random.default_rng(seed)
         self.geom = Geometry(d)
         self.d = d
@@ -207,6 +223,7 @@ class Experiment:
         self.windows = plan_experiment(self.geom, rng, self.records, init_basis, end, end_window,
                                        delays)
         assert end_window < len(self.windows), "end window beyond the final window"
+        plan_tables(self.windows, np.random.default_rng([seed, 1]), copy_rate, hold)
 
 
 def write_experiment(handle, exp):
@@ -222,7 +239,7 @@ def write_experiment(handle, exp):
     handle.write(f"windows {len(exp.windows)}\n")
     for w in exp.windows:
         handle.write(f"w {w.first} {int(w.final)} {w.final_round} {w.final_basis} {w.final_raw} "
-                     f"{w.commit} {w.outcome}\n")
+                     f"{w.commit} {w.outcome} {w.generation} {w.hold}\n")
         for t in (TYPE_X, TYPE_Z):
             shape = w.shapes[t]
             handle.write(f"t {shape.layers} {int(shape.bottom_open)} {int(shape.top_open)} "
@@ -294,6 +311,15 @@ def scenario(name, seed):
         exps.append(Experiment(7, BASIS_X, 40, BASIS_X, base + 6, end=END_CUT, end_window=1,
                                density=0.2, abandon_after=4))
         exps.append(Experiment(3, BASIS_X, 9, BASIS_X, base + 7))
+    elif name == "table":
+        # A copy at every commit, long and zero holds, and generations that wrap
+        exps.append(Experiment(3, BASIS_Z, 60, BASIS_X, base + 1, copy_rate=1.0, hold=(0, 3)))
+        exps.append(Experiment(5, BASIS_X, 40, BASIS_Z, base + 2, copy_rate=1.0, hold=(100, 400),
+                               pace=(0, 0)))
+        exps.append(Experiment(3, BASIS_X, 30, BASIS_X, base + 3, copy_rate=0.0, hold=(0, 200)))
+        exps.append(Experiment(3, BASIS_Z, 20, BASIS_Z, base + 4, end=END_ABANDON, end_window=2,
+                               delay=(200, 300), abandon_after=10, copy_rate=1.0, hold=(50, 80)))
+        exps.append(Experiment(7, BASIS_Z, 40, BASIS_Z, base + 5, copy_rate=0.7))
     elif name == "final_small":
         # FINAL at rounds 0, 1 and 2: the unmeasured type gets a window of zero to two layers
         k = 0

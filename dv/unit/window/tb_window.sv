@@ -29,6 +29,8 @@ module tb_window;
     int final_raw;
     int commit;
     int outcome;
+    int generation;
+    int hold;
     window_shape_t shape[TYPES];
     int delay[TYPES];
     decode_status_e status[TYPES];
@@ -61,6 +63,9 @@ module tb_window;
   logic           [      DIST_W-1:0] distance = DIST_W'(3);
   basis_e                            init_basis = BASIS_Z;
   logic           [     CYCLE_W-1:0] budget = '0;
+  logic                              table_ready;
+  logic                              table_ready_r = 1'b0;
+  logic           [       GEN_W-1:0] table_generation = '0;
 
   logic                              rd_valid;
   logic           [QUEUE_ADDR_W-1:0] rd_offset;
@@ -120,6 +125,11 @@ module tb_window;
   int                                exp_index = 0;
   int                                cuts = 0;
   int                                cuts_in_trace = 0;
+  int                                table_window = 0;
+  int                                table_hold = 0;
+  int                                table_waits = 0;
+  int                                table_holds = 0;
+  bit                                copy_at_commit = 1'b0;
 
   initial begin
     for (int t = 0; t < TYPES; t++) begin
@@ -128,56 +138,58 @@ module tb_window;
   end
 
   amb_window u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_run          (run),
-      .i_start        (start),
-      .i_distance     (distance),
-      .i_init_basis   (init_basis),
-      .i_window_budget(budget),
-      .o_rd_valid     (rd_valid),
-      .o_rd_offset    (rd_offset),
-      .i_rd_valid     (rd_return_valid),
-      .i_rd_rec       (rd_return),
-      .o_release      (release_pulse),
-      .o_release_count(release_count),
-      .i_depth        (depth),
-      .i_newest_final (newest_final),
-      .o_open         (open_pulse),
-      .o_load_valid_x (load_valid[TYPE_X]),
-      .o_load_valid_z (load_valid[TYPE_Z]),
-      .i_load_ready_x (load_ready[TYPE_X]),
-      .i_load_ready_z (load_ready[TYPE_Z]),
-      .o_load_x       (load[TYPE_X]),
-      .o_load_z       (load[TYPE_Z]),
-      .o_launch       (launch),
-      .o_shape_x      (shape[TYPE_X]),
-      .o_shape_z      (shape[TYPE_Z]),
-      .i_corr_valid_x (corr_valid[TYPE_X]),
-      .o_corr_ready_x (corr_ready[TYPE_X]),
-      .i_corr_x       (corr[TYPE_X]),
-      .i_corr_valid_z (corr_valid[TYPE_Z]),
-      .o_corr_ready_z (corr_ready[TYPE_Z]),
-      .i_corr_z       (corr[TYPE_Z]),
-      .i_done_x       (done[TYPE_X]),
-      .i_done_z       (done[TYPE_Z]),
-      .i_status_x     (status[TYPE_X]),
-      .i_status_z     (status[TYPE_Z]),
-      .o_trace_x_valid(trace_valid[TYPE_X]),
-      .o_trace_x      (trace[TYPE_X]),
-      .o_trace_z_valid(trace_valid[TYPE_Z]),
-      .o_trace_z      (trace[TYPE_Z]),
-      .o_final_valid  (final_valid),
-      .o_final_round  (final_round),
-      .o_final_basis  (final_basis),
-      .o_final_raw    (final_raw),
-      .o_window_launch(window_launch),
-      .o_window_commit(window_commit),
-      .o_commit_round (commit_round),
-      .o_commit_any   (commit_any),
-      .o_done         (window_done),
-      .o_lost_budget  (lost_budget),
-      .o_lost_capped  (lost_capped)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_run             (run),
+      .i_start           (start),
+      .i_distance        (distance),
+      .i_init_basis      (init_basis),
+      .i_window_budget   (budget),
+      .i_table_ready     (table_ready),
+      .i_table_generation(table_generation),
+      .o_rd_valid        (rd_valid),
+      .o_rd_offset       (rd_offset),
+      .i_rd_valid        (rd_return_valid),
+      .i_rd_rec          (rd_return),
+      .o_release         (release_pulse),
+      .o_release_count   (release_count),
+      .i_depth           (depth),
+      .i_newest_final    (newest_final),
+      .o_open            (open_pulse),
+      .o_load_valid_x    (load_valid[TYPE_X]),
+      .o_load_valid_z    (load_valid[TYPE_Z]),
+      .i_load_ready_x    (load_ready[TYPE_X]),
+      .i_load_ready_z    (load_ready[TYPE_Z]),
+      .o_load_x          (load[TYPE_X]),
+      .o_load_z          (load[TYPE_Z]),
+      .o_launch          (launch),
+      .o_shape_x         (shape[TYPE_X]),
+      .o_shape_z         (shape[TYPE_Z]),
+      .i_corr_valid_x    (corr_valid[TYPE_X]),
+      .o_corr_ready_x    (corr_ready[TYPE_X]),
+      .i_corr_x          (corr[TYPE_X]),
+      .i_corr_valid_z    (corr_valid[TYPE_Z]),
+      .o_corr_ready_z    (corr_ready[TYPE_Z]),
+      .i_corr_z          (corr[TYPE_Z]),
+      .i_done_x          (done[TYPE_X]),
+      .i_done_z          (done[TYPE_Z]),
+      .i_status_x        (status[TYPE_X]),
+      .i_status_z        (status[TYPE_Z]),
+      .o_trace_x_valid   (trace_valid[TYPE_X]),
+      .o_trace_x         (trace[TYPE_X]),
+      .o_trace_z_valid   (trace_valid[TYPE_Z]),
+      .o_trace_z         (trace[TYPE_Z]),
+      .o_final_valid     (final_valid),
+      .o_final_round     (final_round),
+      .o_final_basis     (final_basis),
+      .o_final_raw       (final_raw),
+      .o_window_launch   (window_launch),
+      .o_window_commit   (window_commit),
+      .o_commit_round    (commit_round),
+      .o_commit_any      (commit_any),
+      .o_done            (window_done),
+      .o_lost_budget     (lost_budget),
+      .o_lost_capped     (lost_capped)
   );
 
   always #5 clk = ~clk;
@@ -266,15 +278,15 @@ module tb_window;
             field[4],
             field[5]
         ));
-        record.status        = round_status_e'(rec_status);
-        record.basis         = basis_e'(rec_basis);
-        record.raw_parity    = rec_raw[0];
-        record.events_x      = field[0][MAX_ANC-1:0];
-        record.events_z      = field[1][MAX_ANC-1:0];
+        record.status      = round_status_e'(rec_status);
+        record.basis       = basis_e'(rec_basis);
+        record.raw_parity  = rec_raw[0];
+        record.events_x    = field[0][MAX_ANC-1:0];
+        record.events_z    = field[1][MAX_ANC-1:0];
         record.time_code_x = field[2][MAX_ANC*CODE_W-1:0];
         record.time_code_z = field[3][MAX_ANC*CODE_W-1:0];
-        record.data_leak     = field[4][MAX_DATA-1:0];
-        record.data_erase    = field[5][MAX_DATA-1:0];
+        record.data_leak   = field[4][MAX_DATA-1:0];
+        record.data_erase  = field[5][MAX_DATA-1:0];
         x.records.push_back(record);
         x.arrival.push_back(arrival);
       end
@@ -284,7 +296,7 @@ module tb_window;
         w = new();
         void'($fscanf(
             handle,
-            "%s %d %d %d %d %d %d %d",
+            "%s %d %d %d %d %d %d %d %d %d",
             keyword,
             w.first,
             value,
@@ -292,7 +304,9 @@ module tb_window;
             w.final_basis,
             w.final_raw,
             w.commit,
-            w.outcome
+            w.outcome,
+            w.generation,
+            w.hold
         ));
         w.final_flag = value[0];
         for (int t = 0; t < TYPES; t++) begin
@@ -320,8 +334,8 @@ module tb_window;
           for (int l = 0; l < layers; l++) begin
             layer_load_t layer;
             void'($fscanf(handle, "%s %d %h %h %h", keyword, value, field[0], field[1], field[2]));
-            layer.layer        = LAYER_W'(value);
-            layer.events       = field[0][MAX_ANC-1:0];
+            layer.layer      = LAYER_W'(value);
+            layer.events     = field[0][MAX_ANC-1:0];
             layer.time_code  = field[1][MAX_ANC*CODE_W-1:0];
             layer.space_code = field[2][MAX_DATA*CODE_W-1:0];
             if (t == TYPE_X) w.loads_x.push_back(layer);
@@ -345,9 +359,10 @@ module tb_window;
             longint unsigned round;
             int              index;
             void'($fscanf(handle, "%s %d %d %d", keyword, kind, round, index));
-            item.kind  = corr_kind_e'(kind);
-            item.round = ROUND_W'(round);
-            item.index = DATA_W'(index);
+            item.kind       = corr_kind_e'(kind);
+            item.round      = ROUND_W'(round);
+            item.index      = DATA_W'(index);
+            item.generation = '0;
             if (t == TYPE_X) w.trace_x.push_back(item);
             else w.trace_z.push_back(item);
           end
@@ -358,6 +373,58 @@ module tb_window;
     end
     $fclose(handle);
   endtask
+
+  // Weight table stand-in. Ready falls in the cycle of a start or of a copy at a commit, and
+  // stays low for the window's planned hold. A copy changes the generation at the end of its cycle.
+  assign table_ready = table_ready_r && !start && !(window_commit && copy_at_commit);
+
+  function automatic bit copy_before(int index);
+    return index < exp.windows.size()
+        && exp.windows[index].generation != exp.windows[index-1].generation;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_ready_r <= 1'b0;
+      table_hold     = 0;
+      copy_at_commit = 1'b0;
+    end else if (start) begin
+      table_window = 0;
+      table_generation <= GEN_W'(exp.windows[0].generation);
+      table_hold = exp.windows[0].hold;
+      table_ready_r <= (table_hold == 0);
+      copy_at_commit = copy_before(1);
+      if (table_hold != 0) table_holds++;
+    end else if (window_commit && run) begin
+      table_window++;
+      if (table_window < exp.windows.size()) begin
+        if (copy_at_commit) begin
+          table_generation <= GEN_W'(exp.windows[table_window].generation);
+        end
+        table_hold = exp.windows[table_window].hold;
+        table_ready_r <= (table_hold == 0);
+        copy_at_commit = copy_before(table_window + 1);
+        if (table_hold != 0) table_holds++;
+      end
+    end else if (table_hold > 0) begin
+      table_hold--;
+      table_ready_r <= (table_hold == 0);
+    end else if (!table_ready_r) begin
+      table_ready_r <= 1'b1;
+    end
+  end
+
+  // No layer is offered while the table is not ready
+  always @(posedge clk) begin
+    if (rst_n && run && !table_ready) begin
+      checks++;
+      if (load_valid != '0) begin
+        fail($sformatf("layer offered while the weight table is not ready, window %0d", table_window
+             ));
+      end
+      if (depth != '0) table_waits++;
+    end
+  end
 
   // Syndrome queue: arrivals, 2-cycle reads by offset, releases
   queue_rec_t held                    [$];
@@ -520,9 +587,7 @@ module tb_window;
                 if (load[t].events !== expected.events)
                   $display("  events %h, expected %h", load[t].events, expected.events);
                 if (load[t].time_code !== expected.time_code)
-                  $display(
-                      "  time weights %h, expected %h", load[t].time_code, expected.time_code
-                  );
+                  $display("  time weights %h, expected %h", load[t].time_code, expected.time_code);
                 if (load[t].space_code !== expected.space_code)
                   $display(
                       "  space weights %h, expected %h", load[t].space_code, expected.space_code
@@ -758,6 +823,8 @@ module tb_window;
               end
               expect_equal($sformatf("type %0d marker round", t), trace[t].round, w.first);
               expect_equal($sformatf("type %0d marker count", t), trace[t].index, w.commit);
+              expect_equal($sformatf("type %0d marker generation", t), trace[t].generation,
+                           w.generation);
               if (w.final_flag && !pending_cut[t][0]) begin
                 expect_equal($sformatf("type %0d FINAL record ahead of the marker", t), final_seen,
                              1);
@@ -916,6 +983,11 @@ module tb_window;
                      experiments[e].end_window + 1);
       end
     end
+    $display("window: %0d table holds, %0d cycles with rounds queued and the table not ready",
+             table_holds, table_waits);
+    checks++;
+    if (table_holds != 0 && table_waits == 0) fail("no table hold met a queued round");
+
     if (cuts != 0) begin
       $display("window: %0d runs cut after a commit, %0d of them before its markers left", cuts,
                cuts_in_trace);
