@@ -480,8 +480,12 @@ module tb_window;
 
 `ifdef REAL_DECODERS
   // Both decoders of the design in place of the stand-ins
-  logic [TYPES-1:0] unused_busy;
-  logic [TYPES-1:0] init_done;
+  logic      [TYPES-1:0] unused_busy;
+  logic      [TYPES-1:0] init_done;
+  cal_rows_t             reset_weights;
+
+  // Every user masks the rows with slot existence, so the reset table can fill every slot
+  assign reset_weights = {($bits(cal_rows_t) / WEIGHT_W) {WEIGHT_RESET}};
 
   amb_decoder #(
       .TYPE (TYPE_X),
@@ -491,6 +495,7 @@ module tb_window;
       .i_rst_n      (rst_n),
       .i_distance   (distance),
       .i_cluster_cap(NODE_W'(NODE_COUNT)),
+      .i_weights    (reset_weights),
       .i_run        (run),
       .i_open       (open_pulse),
       .i_load_valid (load_valid[TYPE_X]),
@@ -504,7 +509,8 @@ module tb_window;
       .o_done       (done[TYPE_X]),
       .o_status     (status[TYPE_X]),
       .o_busy       (unused_busy[TYPE_X]),
-      .o_init_done  (init_done[TYPE_X])
+      .o_init_done  (init_done[TYPE_X]),
+      .o_passes     ()
   );
 
   amb_decoder #(
@@ -515,6 +521,7 @@ module tb_window;
       .i_rst_n      (rst_n),
       .i_distance   (distance),
       .i_cluster_cap(NODE_W'(NODE_COUNT)),
+      .i_weights    (reset_weights),
       .i_run        (run),
       .i_open       (open_pulse),
       .i_load_valid (load_valid[TYPE_Z]),
@@ -528,7 +535,8 @@ module tb_window;
       .o_done       (done[TYPE_Z]),
       .o_status     (status[TYPE_Z]),
       .o_busy       (unused_busy[TYPE_Z]),
-      .o_init_done  (init_done[TYPE_Z])
+      .o_init_done  (init_done[TYPE_Z]),
+      .o_passes     ()
   );
 
   task automatic wait_decoders();
