@@ -44,10 +44,12 @@ module amb_qec
     output logic [           1:0] o_trace_x_kind,
     output logic [   ROUND_W-1:0] o_trace_x_round,
     output logic [    DATA_W-1:0] o_trace_x_index,
+    output logic [     GEN_W-1:0] o_trace_x_gen,
     output logic                  o_trace_z_valid,
     output logic [           1:0] o_trace_z_kind,
     output logic [   ROUND_W-1:0] o_trace_z_round,
     output logic [    DATA_W-1:0] o_trace_z_index,
+    output logic [     GEN_W-1:0] o_trace_z_gen,
     output logic                  o_irq
 );
 
@@ -80,6 +82,16 @@ module amb_qec
   logic           [        THROTTLE_LEVELS-1:0][CYCLE_W-1:0] grant_spacing;
   logic           [                CYCLE_W-1:0]              rate_hyst;
   logic           [            AVG_SHIFT_W-1:0]              avg_shift;
+
+  // Weight table
+  cal_table_t                                                shadow_table;
+  logic                                                      table_pending;
+  logic                                                      table_copy;
+  logic           [                  GEN_W-1:0]              table_generation;
+  logic                                                      table_ready;
+  logic                                                      config_write;
+  cal_rows_t                                                 weights_x;
+  cal_rows_t                                                 weights_z;
 
   // Register crossing
   logic                                                      cross_req;
@@ -277,7 +289,29 @@ module amb_qec
       .i_count_timeout_rounds(count_timeout),
       .i_count_windows       (window_commit),
       .i_count_grants        (o_tinj_grant),
-      .i_count_ff_requests   (count_request)
+      .i_count_ff_requests   (count_request),
+      .o_shadow              (shadow_table),
+      .o_table_pending       (table_pending),
+      .o_config_write        (config_write),
+      .i_table_copy          (table_copy),
+      .i_table_generation    (table_generation)
+  );
+
+  // Active weight table and its expansion
+  amb_calib u_calib (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_enable      (enable),
+      .i_distance    (distance),
+      .i_config_write(config_write),
+      .i_shadow      (shadow_table),
+      .i_pending     (table_pending),
+      .i_commit      (window_commit),
+      .o_copy        (table_copy),
+      .o_generation  (table_generation),
+      .o_rows_x      (weights_x),
+      .o_rows_z      (weights_z),
+      .o_ready       (table_ready)
   );
 
   // Syndrome ingest
@@ -384,8 +418,8 @@ module amb_qec
       .i_distance        (distance),
       .i_init_basis      (init_basis),
       .i_window_budget   (window_budget),
-      .i_table_ready     (1'b1),
-      .i_table_generation('0),
+      .i_table_ready     (table_ready),
+      .i_table_generation(table_generation),
       .o_rd_valid        (queue_rd_valid),
       .o_rd_offset       (queue_rd_offset),
       .i_rd_valid        (queue_rd_data_valid),
@@ -448,13 +482,15 @@ module amb_qec
       .i_load       (load_x),
       .i_launch     (launch),
       .i_shape      (shape_x),
+      .i_weights    (weights_x),
       .o_corr_valid (corr_valid_x),
       .i_corr_ready (corr_ready_x),
       .o_corr       (corr_x),
       .o_done       (decode_done_x),
       .o_status     (decode_status_x),
       .o_busy       (),
-      .o_init_done  (init_done[2])
+      .o_init_done  (init_done[2]),
+      .o_passes     ()
   );
 
   // Decoder, Z type
@@ -473,13 +509,15 @@ module amb_qec
       .i_load       (load_z),
       .i_launch     (launch),
       .i_shape      (shape_z),
+      .i_weights    (weights_z),
       .o_corr_valid (corr_valid_z),
       .i_corr_ready (corr_ready_z),
       .o_corr       (corr_z),
       .o_done       (decode_done_z),
       .o_status     (decode_status_z),
       .o_busy       (),
-      .o_init_done  (init_done[3])
+      .o_init_done  (init_done[3]),
+      .o_passes     ()
   );
 
   // Frame tracker, which takes no entry of an experiment that has ended
@@ -572,10 +610,12 @@ module amb_qec
   assign o_trace_x_kind  = trace_x.kind;
   assign o_trace_x_round = trace_x.round;
   assign o_trace_x_index = trace_x.index;
+  assign o_trace_x_gen   = trace_x.generation;
   assign o_trace_z_valid = trace_z_valid;
   assign o_trace_z_kind  = trace_z.kind;
   assign o_trace_z_round = trace_z.round;
   assign o_trace_z_index = trace_z.index;
+  assign o_trace_z_gen   = trace_z.generation;
 
   // Assertions
 `ifndef SYNTHESIS
