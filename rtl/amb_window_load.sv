@@ -66,6 +66,7 @@ module amb_window_load
   logic                                        buffer_rst_n;
   logic                                        buffer_ready;
   logic                                        buffer_valid;
+  logic                                        buffer_head;
   queue_rec_t                                  head;
   logic       [BUFFER_COUNT_W-1:0]             unused_buffer_count;
 
@@ -95,15 +96,17 @@ module amb_window_load
       .i_valid(i_rd_valid && pending_r[READ_LATENCY-1]),
       .o_ready(buffer_ready),
       .i_data (i_rd_rec),
-      .o_valid(buffer_valid),
+      .o_valid(buffer_head),
       .i_ready(take),
       .o_data (head),
       .o_count(unused_buffer_count)
   );
 
-  // Offer each layer to both decoders, and drop it once both have taken it
-  assign o_load_valid_x = buffer_valid && i_offer && !taken_x_r;
-  assign o_load_valid_z = buffer_valid && i_offer && !taken_z_r;
+  // Offer each layer to both decoders once the window has its weight table, and drop it once both
+  // have taken it
+  assign buffer_valid   = buffer_head && i_offer;
+  assign o_load_valid_x = buffer_valid && !taken_x_r;
+  assign o_load_valid_z = buffer_valid && !taken_z_r;
   assign fire_x         = o_load_valid_x && i_load_ready_x;
   assign fire_z         = o_load_valid_z && i_load_ready_z;
   assign take           = (taken_x_r || fire_x) && (taken_z_r || fire_z);
@@ -280,12 +283,12 @@ module amb_window_load
   else $error("more records in flight than slots");
 
   a_no_load_after_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) complete_r |-> !buffer_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) complete_r |-> !buffer_head)
   else $error("record left over after the window was complete");
 
   a_final_newest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    buffer_valid && head_final |-> !issue && !pending_r[0] && !pending_r[READ_LATENCY-1])
+    buffer_head && head_final |-> !issue && !pending_r[0] && !pending_r[READ_LATENCY-1])
   else $error("record read beyond the FINAL record");
 `endif
 
