@@ -6,13 +6,14 @@ import sys
 import numpy as np
 
 from . import TYPE_X, TYPE_Z
+from .calib import spread_rates, table_from_rates
 from .decoder import decode_window
-from .generator import generate
+from .generator import generate, rates_for_density
 from .geometry import geometry
 from .instance import InstanceModel
 from .windows import WEIGHTS_CLEAN, WEIGHTS_MIXED, random_window
 
-STAT_KEYS = ("defects", "load_fusions", "growth_rounds", "node_grows", "slot_grows",
+STAT_KEYS = ("defects", "load_fusions", "growth_rounds", "passes", "node_grows", "slot_grows",
              "reports", "unions", "dropped", "corrections", "max_cluster")
 
 
@@ -30,7 +31,7 @@ def hex_bits(bits):
 def hex_weights(weights):
     value = 0
     for k, weight in enumerate(weights):
-        value |= (int(weight) & 3) << (2 * k)
+        value |= (int(weight) & 15) << (4 * k)
     return f"{value:x}"
 
 
@@ -47,16 +48,25 @@ def command_stats(args):
     samples = []
     seed = args.seed
     while len(samples) < args.windows:
-        exp = generate(args.d, args.rounds, seed, density=args.density,
-                       leak_rate=args.leak, erase_rate=args.erase)
-        model = InstanceModel(args.d, 0)
+        rates = {"density": args.density}
+        table = None
+        if args.scale:
+            # Spread the rates of each experiment over a decade and calibrate to them
+            geom = geometry(args.d)
+            p_data, _ = rates_for_density(args.d, args.density)
+            p_data, p_meas = spread_rates(geom, p_data, np.random.default_rng(seed))
+            rates = {"p_data": p_data, "p_meas": p_meas}
+            table = table_from_rates(geom, p_data, p_meas, args.scale)
+        exp = generate(args.d, args.rounds, seed, leak_rate=args.leak, erase_rate=args.erase, **rates)
+        model = InstanceModel(args.d, 0, tables=table)
         model.feed_frames(exp.frames())
         for stats in model.results().window_stats:
             samples.extend(stats.values())
         progress(f"seed {seed}: {len(samples)} window decodes")
         seed += 1
     samples = samples[:args.windows]
-    print(f"d={args.d} density={args.density} leak={args.leak} erase={args.erase} "
+    table = f" calibrated scale={args.scale}" if args.scale else ""
+    print(f"d={args.d} density={args.density} leak={args.leak} erase={args.erase}{table} "
           f"decodes={len(samples)}")
     summarize(samples, STAT_KEYS, sys.stdout)
 
@@ -126,6 +136,8 @@ def main(argv=None):
     stats.add_argument("--rounds", type=int, default=200)
     stats.add_argument("--leak", type=float, default=0.0)
     stats.add_argument("--erase", type=float, default=0.0)
+    stats.add_argument("--scale", type=float, default=0.0,
+                       help="calibrated table of this scale from rates spread over a decade")
     stats.add_argument("--seed", type=int, default=1)
     stats.set_defaults(run=command_stats)
 

@@ -12,6 +12,9 @@ TIME = 1
 DECODE_OK = 0
 DECODE_CAPPED = 1
 DEFAULT_CLUSTER_CAP = 1408
+WEIGHT_MAX = 15
+GROWTH_UNIT = "unit"
+GROWTH_PASSES = "passes"
 
 
 @dataclass
@@ -272,19 +275,25 @@ def peel(graph, uf, tree, defects):
 
 
 def decode_window(geom, t, layers, shape, cluster_cap=DEFAULT_CLUSTER_CAP,
-                  report_order=None, record=False):
+                  report_order=None, record=False, growth=GROWTH_PASSES):
     """Decode one window of one type.
 
-    report_order, when given, reorders each batch of unions (the load batch
-    and every growth round's reports) and serves the order-independence
-    checks. record keeps each round's fused edges and clusters.
+    growth selects unit rounds (GROWTH_UNIT, the specification's order) or
+    passes of several unit rounds (GROWTH_PASSES), which give the same
+    result. report_order, when given, reorders each batch of unions (the load
+    batch and every round's or pass's reports) and serves the
+    order-independence checks. record keeps each round's or pass's fused
+    edges, clusters and reports.
     """
+    if growth not in (GROWTH_UNIT, GROWTH_PASSES):
+        raise ValueError(f"unknown growth mode {growth}")
     if len(layers) < shape.layers:
         raise ValueError("fewer layers than the shape needs")
     graph = graph_for(geom, t, shape)
     n_nodes = graph.n_nodes
-    n_anc = graph.n_anc
     weight_array = graph.weights(layers)
+    if np.any(weight_array > WEIGHT_MAX):
+        raise ValueError("edge weight above 15")
     weight = weight_array.tolist()
     events = np.stack([np.asarray(layers[k].events, dtype=np.uint8) & 1 for k in range(shape.layers)])
     if shape.bottom_open:
@@ -294,13 +303,15 @@ def decode_window(geom, t, layers, shape, cluster_cap=DEFAULT_CLUSTER_CAP,
     uf = UnionFind(graph, defects, cluster_cap)
     edge_u, edge_v = graph.edge_u, graph.edge_v
     edge_slot_u, edge_slot_v = graph.edge_slot_u, graph.edge_slot_v
+    node_slots = graph.node_slots
+    boundary = graph.boundary
     address = graph.address
     fused = [False] * graph.n_edges
     count_u = [0] * graph.n_edges
     count_v = [0] * graph.n_edges
     tree = []
     tree_edges = []
-    stats = {"defects": sum(defects), "load_fusions": 0, "growth_rounds": 0,
+    stats = {"defects": sum(defects), "load_fusions": 0, "growth_rounds": 0, "passes": 0,
              "reports": 0, "unions": 0, "dropped": 0, "node_grows": 0,
              "slot_grows": 0, "frontier_max": 0}
     rounds = []
@@ -324,31 +335,53 @@ def decode_window(geom, t, layers, shape, cluster_cap=DEFAULT_CLUSTER_CAP,
     stats["load_fusions"] = len(batch)
     apply(batch)
     if record:
-        rounds.append({"fused": {e for _, _, e in batch}, "clusters": clusters_of(uf, graph)})
+        rounds.append({"round": 0, "fused": {e for _, _, e in batch},
+                       "reports": [(address[n], s) for n, s, _ in batch],
+                       "clusters": clusters_of(uf, graph)})
 
     # Grow until no cluster is active
+    previous = set()
     while True:
         roots = [r for r in uf.odd_roots if not uf.capped[r]]
         if not roots:
             break
-        stats["growth_rounds"] += 1
-        grown_by = {}
-        frontier = 0
-        for r in roots:
-            for n in uf.members[r]:
-                frontier += 1
-                for s, e in graph.node_slots[n]:
+        front = [n for r in roots for n in uf.members[r]]
+
+        # Step of this pass: the smallest limit over the edges of G = previous front and front
+        step = 1
+        if growth == GROWTH_PASSES:
+            growing = set(front)
+            near = growing | previous
+            limit = None
+            for n in near:
+                for s, e in node_slots[n]:
                     if fused[e]:
                         continue
-                    if edge_u[e] == n:
-                        count_u[e] += 1
-                    else:
-                        count_v[e] += 1
-                    stats["slot_grows"] += 1
-                    previous = grown_by.get(e)
-                    grown_by[e] = n if previous is None else min(previous, n)
-        stats["node_grows"] += frontier
-        stats["frontier_max"] = max(stats["frontier_max"], frontier)
+                    far = edge_v[e] if edge_u[e] == n else edge_u[e]
+                    remaining = weight[e] - count_u[e] - count_v[e]
+                    if far != boundary and far in near:
+                        remaining = (remaining + 1) // 2
+                    if limit is None or remaining < limit:
+                        limit = remaining
+            step = max(1, limit or 1)
+            previous = growing
+
+        stats["passes"] += 1
+        stats["growth_rounds"] += step
+        grown_by = {}
+        for n in front:
+            for s, e in node_slots[n]:
+                if fused[e]:
+                    continue
+                if edge_u[e] == n:
+                    count_u[e] = min(count_u[e] + step, weight[e])
+                else:
+                    count_v[e] = min(count_v[e] + step, weight[e])
+                stats["slot_grows"] += 1
+                reporter = grown_by.get(e)
+                grown_by[e] = n if reporter is None else min(reporter, n)
+        stats["node_grows"] += len(front)
+        stats["frontier_max"] = max(stats["frontier_max"], len(front))
 
         # Report the newly fused edges in (reporter, slot) order
         batch = []
@@ -361,7 +394,9 @@ def decode_window(geom, t, layers, shape, cluster_cap=DEFAULT_CLUSTER_CAP,
         stats["reports"] += len(batch)
         apply(batch)
         if record:
-            rounds.append({"fused": {e for _, _, e in batch}, "clusters": clusters_of(uf, graph)})
+            rounds.append({"round": stats["growth_rounds"], "fused": {e for _, _, e in batch},
+                           "reports": [(address[n], s) for n, s, _ in batch],
+                           "clusters": clusters_of(uf, graph)})
 
     # Capped clusters left odd
     status = DECODE_OK

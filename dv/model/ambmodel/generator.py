@@ -194,7 +194,9 @@ def generate(d, rounds, seed, init_basis=0, final_basis=0, p_data=0.0, p_meas=0.
              random_faults=True):
     """Simulate one memory experiment of `rounds` syndrome rounds and a FINAL round.
 
-    density, when given, sets p_data and p_meas (rates_for_density). Explicit
+    density, when given, sets p_data and p_meas (rates_for_density). p_data
+    may instead give one rate per data qubit, and p_meas one rate per ancilla
+    in frame order (X ancillas, then Z). Explicit
     faults are tuples ('data', round, qubit, pauli) with round 0..rounds (an
     error just before that round's measurement), ('meas', round, type,
     ancilla), ('leak', round, qubit) and ('erase', round, qubit) with qubit in
@@ -209,6 +211,16 @@ def generate(d, rounds, seed, init_basis=0, final_basis=0, p_data=0.0, p_meas=0.
         p_data, p_meas = rates_for_density(d, density)
     exp.p_data, exp.p_meas = p_data, p_meas
     n_data, n_anc, n_qubits = geom.n_data, geom.n_anc, geom.n_qubits
+    p_meas_of = [p_meas, p_meas]
+    if np.ndim(p_data):
+        p_data = np.asarray(p_data, dtype=float)
+        if p_data.shape != (n_data,):
+            raise ValueError("p_data needs one rate per data qubit")
+    if np.ndim(p_meas):
+        p_meas = np.asarray(p_meas, dtype=float)
+        if p_meas.shape != (2 * n_anc,):
+            raise ValueError("p_meas needs one rate per ancilla")
+        p_meas_of = [p_meas[:n_anc], p_meas[n_anc:]]
 
     # Ideal data pattern in the final basis
     if init_basis == final_basis:
@@ -289,7 +301,7 @@ def generate(d, rounds, seed, init_basis=0, final_basis=0, p_data=0.0, p_meas=0.
             stabilizers[t][r] = true
             flips = np.zeros(n_anc, dtype=np.uint8)
             if random_faults:
-                flips |= rng.random(n_anc) < p_meas
+                flips |= rng.random(n_anc) < p_meas_of[t]
                 flips |= rng.random(n_anc) < hot_rates[t]
                 for a in range(n_anc):
                     flag = geom.ancilla_qubit(t, a)

@@ -6,6 +6,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import TYPE_X, TYPE_Z
+from .calib import CalTable, layer_weights, reset_table
 from .decoder import DECODE_CAPPED, SPACE, TIME, Layer, Shape, decode_window
 from .frames import FRAME_FINAL, check_frame
 from .generator import fixed_type, measured_type
@@ -107,9 +108,26 @@ class Results:
         return getattr(self.experiments[-1], name)
 
 
+def table_lookup(tables):
+    """Function of the window index that returns its CalTable."""
+    if tables is None:
+        table = reset_table()
+        return lambda index: table
+    if isinstance(tables, CalTable):
+        return lambda index: tables
+    if callable(tables):
+        return tables
+    tables = list(tables)
+    if not tables:
+        raise ValueError("empty table list")
+    return lambda index: tables[min(index, len(tables) - 1)]
+
+
 class _Run:
-    def __init__(self, d, init_basis, regs):
+    def __init__(self, d, init_basis, regs, tables=None):
         self.d = d
+        self.table_for = table_lookup(tables)
+        self.window_index = 0
         self.geom = geometry(d)
         self.init_basis = init_basis
         self.regs = regs
@@ -375,6 +393,7 @@ class _Run:
         found = [set(), set()]
         carry = [np.zeros(geom.n_anc, dtype=np.uint8), np.zeros(geom.n_anc, dtype=np.uint8)]
         stats = {}
+        table = self.table_for(self.window_index)
         for t in (TYPE_X, TYPE_Z):
             count = len(records)
             if final and t != measured_type(basis):
@@ -388,7 +407,9 @@ class _Run:
                 events = record.events[t].copy()
                 if layer == 0:
                     events ^= self.carry[t]
-                layers.append(Layer(events, record.time_weight[t], record.space_weight))
+                time_weight, space_weight = layer_weights(geom, t, table, record.time_weight[t],
+                                                          record.space_weight)
+                layers.append(Layer(events, time_weight, space_weight))
             shape = Shape(count, bottom_open, top_open)
             result = decode_window(geom, t, layers, shape, self.regs["CLUSTER_CAP"])
             stats[t] = result.stats
@@ -413,6 +434,7 @@ class _Run:
             result.carried[t].append(carry[t].copy())
             self.carry[t] = carry[t]
         result.window_stats.append(stats)
+        self.window_index += 1
 
         # Observable changes per round
         for t in (TYPE_X, TYPE_Z):
@@ -478,9 +500,10 @@ class InstanceModel:
     after_frame=N arrives after the first N frames and before the next one.
     """
 
-    def __init__(self, d, init_basis, regs=None, enable_cycle=0):
+    def __init__(self, d, init_basis, regs=None, enable_cycle=0, tables=None):
         self.d = d
         self.init_basis = init_basis
+        self.tables = tables
         self.regs = dict(DEFAULT_REGS)
         self.regs.update(regs or {})
         self.enable_cycle = enable_cycle
@@ -524,13 +547,34 @@ class InstanceModel:
     def clear_counters(self, after_frame=None):
         self._add(after_frame, "clear", None)
 
+    def set_tables(self, tables):
+        """Tables by window index: None (reset table), one CalTable, a list, or a function."""
+        self.tables = tables
+        self._results = None
+
+    def recompute(self, generations, tables):
+        """Results with window k decoded with tables[generations[k]].
+
+        generations lists the generation that each committed window's marker
+        named, in commit order. Windows past the list take its last entry.
+        """
+        generations = list(generations)
+
+        def lookup(index):
+            if not generations:
+                return reset_table()
+            return tables[generations[min(index, len(generations) - 1)]]
+
+        self.set_tables(lookup)
+        return self.results()
+
     def results(self):
         if self._results is None:
             self._results = self._replay()
         return self._results
 
     def _replay(self):
-        run = _Run(self.d, self.init_basis, self.regs)
+        run = _Run(self.d, self.init_basis, self.regs, self.tables)
         run.enable(self.enable_cycle)
         for _, _, _, kind, payload in sorted(self.inputs):
             if kind == "frame":
