@@ -5,8 +5,12 @@ import argparse
 
 import numpy as np
 
-from ambmodel.decoder import DECODE_OK, Layer, Shape, decode_window
-from ambmodel.geometry import geometry
+from ambmodel import TYPE_X
+from ambmodel.calib import (expand_rows, pack_rows, random_table, reset_table, spread_rates,
+                            table_from_rates, uniform_table, weighted_layers)
+from ambmodel.decoder import DECODE_OK, SPACE, TIME, Layer, Shape, clean_layer, decode_window
+from ambmodel.generator import rates_for_density
+from ambmodel.geometry import SLOT_BOUND, geometry
 from ambmodel.windows import WEIGHTS_CLEAN, WEIGHTS_MIXED, fault_window, random_window
 
 DISTANCES = (3, 5, 7, 9, 11)
@@ -15,6 +19,7 @@ MAX_DATA = 121
 WEIGHT_NORMAL = 2
 DEFAULT_CAP = 1408
 WEIGHTS_ERASED = (0.15, 0.10, 0.75)
+WEIGHTS_LEAKED = (0.02, 0.30, 0.68)
 
 # Window kinds of the functional set, in the order they are drawn at each distance
 FUNCTIONAL_KINDS = (
@@ -125,14 +130,180 @@ def two_lane_window(geom, t, rng):
     return layers, shape
 
 
-def write_window(handle, index, geom, t, layers, shape, cap, kind):
-    result = decode_window(geom, t, layers, shape, cluster_cap=cap)
+# Window kinds of the calibrated set, in the order they are drawn at each distance
+CALIBRATED_KINDS = (
+    "table_1",
+    "table_10",
+    "long_1",
+    "long_10",
+    "ties",
+    "ties_narrow",
+    "both_ends",
+    "one_sided",
+    "leaked",
+    "zero",
+)
+
+
+def code_layers(geom, shape, events, mix, rng):
+    """Layers of flag codes with the given events, codes drawn from mix."""
+    layers = []
+    for layer in range(shape.layers):
+        time_code = rng.choice(3, size=geom.n_anc, p=mix).astype(np.uint8)
+        space_code = rng.choice(3, size=geom.n_data, p=mix).astype(np.uint8)
+        layers.append(Layer(np.array(events[layer], dtype=np.uint8), time_code, space_code))
+    return layers
+
+
+def neighbour_pairs(geom, t, shape, rng, count):
+    """Events of defect pairs on the two ends of random edges, apart from each other."""
+    events = np.zeros((shape.layers, geom.n_anc), dtype=np.uint8)
+    used = set()
+    first = 1 if shape.bottom_open else 0
+    for _ in range(count):
+        layer = int(rng.integers(first, shape.layers))
+        a = int(rng.integers(geom.n_anc))
+        if shape.layers - layer > 1 and rng.random() < 0.3:
+            other = (layer + 1, a)
+        else:
+            slots = [s for s in range(4) if geom.slot_exists[t][a][s]]
+            other = (layer, geom.slot_neighbor[t][a][int(rng.choice(slots))])
+        if (layer, a) in used or other in used:
+            continue
+        used.update({(layer, a), other})
+        events[layer, a] = 1
+        events[other] = 1
+    return events
+
+
+def one_sided_triples(geom, t):
+    """Boundary ancilla u, its neighbour v and boundary ancilla x, a neighbour of v."""
+    triples = []
+    for u in range(geom.n_anc):
+        if not geom.boundary_qubits[t][u]:
+            continue
+        for su in range(4):
+            v = geom.slot_neighbor[t][u][su]
+            if v is None:
+                continue
+            for sv in range(4):
+                x = geom.slot_neighbor[t][v][sv]
+                if x is not None and x != u and geom.boundary_qubits[t][x]:
+                    triples.append((u, v, x, geom.slot_qubit[t][u][su], geom.slot_qubit[t][v][sv]))
+    return triples
+
+
+def one_sided_window(geom, t, rng, exact):
+    """One layer with defects u, v, x: u-v 6, v-x 8, u-B 6, x-B 7 and 12 or more elsewhere.
+
+    The exact case checks the model against the corrections worked by hand,
+    u-v and x-B. Otherwise the four weights are drawn at random.
+    """
+    triples = one_sided_triples(geom, t)
+    u, v, x, q_uv, q_vx = triples[int(rng.integers(len(triples)))]
+    weights = (6, 8, 6, 7) if exact else tuple(int(w) for w in rng.integers(1, 12, 4))
+    table = random_table(geom, rng, 12, 15)
+    data = table.data(t)
+    data[q_uv], data[q_vx] = weights[0], weights[1]
+    data[geom.boundary_qubits[t][u]] = weights[2]
+    data[geom.boundary_qubits[t][x]] = weights[3]
+    events = np.zeros((1, geom.n_anc), dtype=np.uint8)
+    events[0, [u, v, x]] = 1
+    shape = Shape(1)
+    layers = code_layers(geom, shape, events, WEIGHTS_CLEAN, rng)
+    if exact:
+        result = decode_window(geom, t, weighted_layers(geom, t, table, layers), shape)
+        expected = sorted([(SPACE, 0, q_uv), (SPACE, 0, geom.slot_qubit[t][x][SLOT_BOUND])])
+        assert result.corrections == expected, (result.corrections, expected)
+    return layers, shape, table
+
+
+def calibrated_window(geom, t, rng, kind):
+    d = geom.d
+    shape = random_shape(rng, d)
+    if kind.startswith("one_sided"):
+        return one_sided_window(geom, t, rng, exact=False)
+    if kind in ("table_1", "table_10"):
+        table = random_table(geom, rng, 0, 15)
+        layers, shape = random_window(geom, rng, 0.01 if kind == "table_1" else 0.10, shape=shape,
+                                      mix=WEIGHTS_MIXED)
+    elif kind in ("long_1", "long_10"):
+        table = random_table(geom, rng, 12, 15)
+        layers, shape = random_window(geom, rng, 0.01 if kind == "long_1" else 0.10, shape=shape)
+    elif kind == "ties":
+        table = uniform_table(int(rng.integers(1, 16)))
+        layers, shape = random_window(geom, rng, 0.05, shape=shape)
+    elif kind == "ties_narrow":
+        table = random_table(geom, rng, 3, 4)
+        layers, shape = random_window(geom, rng, 0.05, shape=shape)
+    elif kind == "both_ends":
+        # Pairs whose joining edge is grown from both ends, other edges slower
+        table = random_table(geom, rng, 10, 15)
+        events = neighbour_pairs(geom, t, shape, rng, int(rng.integers(1, 2 * d)))
+        layers = code_layers(geom, shape, events, WEIGHTS_CLEAN, rng)
+        data = table.data(t)
+        for a in range(geom.n_anc):
+            if rng.random() < 0.5:
+                for s in range(4):
+                    if geom.slot_exists[t][a][s]:
+                        data[geom.slot_qubit[t][a][s]] = int(rng.integers(1, 16))
+    elif kind == "leaked":
+        table = random_table(geom, rng, 1, 15)
+        layers, shape = random_window(geom, rng, 0.05, shape=shape, mix=WEIGHTS_LEAKED)
+    else:
+        # Qubits permanently erased by a table weight of 0
+        table = random_table(geom, rng, 1, 15)
+        for entries in (table.x_data, table.z_data, table.time):
+            entries[rng.random(entries.size) < 0.08] = 0
+        layers, shape = random_window(geom, rng, 0.05, shape=shape, mix=WEIGHTS_MIXED)
+    return layers, shape, table
+
+
+def two_boundary_windows(geom, t):
+    """Both cases of a boundary slot with two qubits, the canonical one leaked.
+
+    A single defect on the ancilla in a one-layer window with an open top can
+    leave through its boundary slot or through its time-like edge to B, of
+    weight T. The lower weight wins, and the boundary slot wins a tie, so T
+    on either side of the expected boundary weight tells the weights apart.
+    Weights 14 and 5 need 5, and 4 and 14 need 2.
+    """
+    a = next(a for a in range(geom.n_anc) if len(geom.boundary_qubits[t][a]) == 2)
+    canonical, second = geom.boundary_qubits[t][a]
+    windows = []
+    for first_weight, second_weight, bound in ((14, 5, 5), (4, 14, 2)):
+        for time_weight in (bound - 1, bound, bound + 1):
+            table = uniform_table(15)
+            table.data(t)[canonical] = first_weight
+            table.data(t)[second] = second_weight
+            table.time[t * geom.n_anc + a] = time_weight
+            shape = Shape(1, False, True)
+            layer = clean_layer(geom)
+            layer.events[a] = 1
+            layer.space_weight[canonical] = 1
+            expected = [(SPACE, 0, canonical)] if bound <= time_weight else [(TIME, 0, a)]
+            result = decode_window(geom, t, weighted_layers(geom, t, table, [layer]), shape)
+            assert result.corrections == expected, (first_weight, second_weight, time_weight)
+            kind = f"two_boundary_{first_weight}_{second_weight}_t{time_weight}"
+            windows.append(([layer], shape, table, kind))
+    return windows
+
+
+def timing_table(geom, rng, density, scale):
+    p_data, _ = rates_for_density(geom.d, density)
+    p_data, p_meas = spread_rates(geom, p_data, rng)
+    return table_from_rates(geom, p_data, p_meas, scale)
+
+
+def write_window(handle, index, geom, t, layers, shape, cap, kind, table):
+    result = decode_window(geom, t, weighted_layers(geom, t, table, layers), shape, cluster_cap=cap)
     stats = result.stats
     handle.write(
         f"W {index} {kind} {geom.d} {shape.layers} {int(shape.bottom_open)} {int(shape.top_open)} "
         f"{cap} {result.status} {len(result.corrections)} {stats['defects']} "
-        f"{stats['growth_rounds']} {stats['tree_edges']}\n"
+        f"{stats['growth_rounds']} {stats['tree_edges']} {stats['passes']}\n"
     )
+    handle.write(f"R {pack_rows(expand_rows(geom, t, table)):x}\n")
     for number in range(shape.layers):
         layer = layers[number]
         events = pack(layer.events, 1, MAX_ANC, 0)
@@ -148,15 +319,19 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--type", type=int, choices=(0, 1), default=0)
-    parser.add_argument("--set", choices=("functional", "timing", "directed"), default="functional")
+    parser.add_argument("--set", choices=("functional", "timing", "directed", "calibrated", "two_boundary"),
+                        default="functional")
     parser.add_argument("--windows", type=int, default=3, help="windows of each kind per distance")
     parser.add_argument("--density", type=float, default=0.01, help="event density of the timing set")
     parser.add_argument("--distance", type=int, default=0, help="only this distance")
+    parser.add_argument("--scale", type=float, default=0.0,
+                        help="timing set: calibrated tables of this scale from rates spread over a decade")
     parser.add_argument("--out", default="decoder_vectors.txt")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
     t = args.type
+    reset = reset_table()
     windows = []
     if args.set == "functional":
         for d in DISTANCES:
@@ -166,35 +341,54 @@ def main():
             for _ in range(args.windows):
                 for kind in FUNCTIONAL_KINDS:
                     layers, shape, cap = functional_window(geom, t, rng, kind)
-                    windows.append((geom, layers, shape, cap, kind))
+                    windows.append((geom, layers, shape, cap, kind, reset))
     elif args.set == "directed":
         d = args.distance or 11
         geom = geometry(d)
         for _ in range(args.windows):
             layers, shape = boundary_cap_window(geom, rng)
-            windows.append((geom, layers, shape, 50, "boundary_cap"))
+            windows.append((geom, layers, shape, 50, "boundary_cap", reset))
             layers, shape = two_lane_window(geom, t, rng)
-            windows.append((geom, layers, shape, DEFAULT_CAP, "two_lane"))
+            windows.append((geom, layers, shape, DEFAULT_CAP, "two_lane", reset))
+    elif args.set == "calibrated":
+        for d in DISTANCES:
+            if args.distance and d != args.distance:
+                continue
+            geom = geometry(d)
+            if d >= 5:
+                layers, shape, table = one_sided_window(geom, t, rng, exact=True)
+                windows.append((geom, layers, shape, DEFAULT_CAP, "one_sided_exact", table))
+            for _ in range(args.windows):
+                for kind in CALIBRATED_KINDS:
+                    layers, shape, table = calibrated_window(geom, t, rng, kind)
+                    windows.append((geom, layers, shape, DEFAULT_CAP, kind, table))
+    elif args.set == "two_boundary":
+        geom = geometry(args.distance or 11)
+        for layers, shape, table, kind in two_boundary_windows(geom, t):
+            windows.append((geom, layers, shape, DEFAULT_CAP, kind, table))
     else:
         d = args.distance or 11
         geom = geometry(d)
         kind = f"timing_{round(args.density * 100)}"
         for _ in range(args.windows):
             layers, shape = random_window(geom, rng, args.density, shape=Shape(2 * d, False, True))
-            windows.append((geom, layers, shape, DEFAULT_CAP, kind))
+            table = timing_table(geom, rng, args.density, args.scale) if args.scale else reset
+            windows.append((geom, layers, shape, DEFAULT_CAP, kind, table))
 
     corrections = 0
     capped = 0
+    passes = 0
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write(f"{len(windows)}\n")
-        for index, (geom, layers, shape, cap, kind) in enumerate(windows):
-            result = write_window(handle, index, geom, t, layers, shape, cap, kind)
+        for index, (geom, layers, shape, cap, kind, table) in enumerate(windows):
+            result = write_window(handle, index, geom, t, layers, shape, cap, kind, table)
             corrections += len(result.corrections)
             capped += result.status != DECODE_OK
+            passes += result.stats["passes"]
             if index % 100 == 99:
                 print(f"decoder vectors: {index + 1} of {len(windows)} windows")
     print(f"decoder vectors: {len(windows)} windows of type {t}, {corrections} corrections, "
-          f"{capped} capped, written to {args.out}")
+          f"{capped} capped, {passes} growth passes, written to {args.out}")
 
 
 if __name__ == "__main__":

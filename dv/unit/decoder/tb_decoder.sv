@@ -16,6 +16,7 @@ module tb_decoder;
   localparam int unsigned WINDOW_CYCLES_MAX = 200_000;
   localparam int unsigned ABANDON_CYCLES_MAX = 400;
   localparam int unsigned RESET_CYCLES = 4;
+  localparam int unsigned PASSES_W = 16;
 
   logic                        clk = 1'b0;
   logic                        rst_n = 1'b0;
@@ -35,6 +36,8 @@ module tb_decoder;
   decode_status_e              status;
   logic                        busy;
   logic                        init_done;
+  cal_rows_t                   weights;
+  logic         [PASSES_W-1:0] passes;
 
   tb_grow_rate #(
       .LANES(`DEC_LANES)
@@ -61,11 +64,13 @@ module tb_decoder;
       .i_load       (load),
       .i_launch     (launch),
       .i_shape      (shape),
+      .i_weights    (weights),
       .o_corr_valid (corr_valid),
       .i_corr_ready (corr_ready),
       .o_corr       (corr),
       .o_done       (done),
       .o_status     (status),
+      .o_passes     (passes),
       .o_busy       (busy),
       .o_init_done  (init_done)
   );
@@ -93,6 +98,8 @@ module tb_decoder;
   logic           [CORR_W-1:0] seen              [$];
   bit                          done_seen;
   decode_status_e              done_status;
+  logic         [PASSES_W-1:0] done_passes;
+  bit                          passes_held;
 
   // Timing by window kind
   int                          kind_windows      [string];
@@ -141,6 +148,7 @@ module tb_decoder;
         end
         done_seen   = 1'b1;
         done_status = status;
+        done_passes = passes;
         done_cycle  = cycle;
       end
       if (quiet && (corr_valid || done || busy)) begin
@@ -177,6 +185,8 @@ module tb_decoder;
   int                       defects;
   int                       growth_rounds;
   int                       tree_edges;
+  int                       expect_passes;
+  cal_rows_t                window_weights;
   layer_load_t              layers        [MAX_LAYERS];
   logic        [CORR_W-1:0] expected      [         $];
 
@@ -193,7 +203,7 @@ module tb_decoder;
 
     fields = $fscanf(
         handle,
-        " W %d %s %d %d %d %d %d %d %d %d %d %d",
+        " W %d %s %d %d %d %d %d %d %d %d %d %d %d",
         window_index,
         kind,
         d,
@@ -205,10 +215,16 @@ module tb_decoder;
         expect_count,
         defects,
         growth_rounds,
-        tree_edges
+        tree_edges,
+        expect_passes
     );
-    if (fields != 12 || layer_count < 1 || layer_count > MAX_LAYERS) begin
+    if (fields != 13 || layer_count < 1 || layer_count > MAX_LAYERS) begin
       $display("FAIL: malformed window header after window %0d", window_index);
+      $fatal(1, "bad vectors");
+    end
+    fields = $fscanf(handle, " R %h", window_weights);
+    if (fields != 1) begin
+      $display("FAIL: malformed weight rows of window %0d", window_index);
       $fatal(1, "bad vectors");
     end
     for (int k = 0; k < layer_count; k++) begin
@@ -242,6 +258,7 @@ module tb_decoder;
 
   // Wait for the clear pass that follows a reset
   task automatic reset_decoder();
+    passes_held = 1'b0;
     rst_n <= 1'b0;
     run   <= 1'b0;
     idle_cycles(RESET_CYCLES);
@@ -292,6 +309,14 @@ module tb_decoder;
     next_shape.bottom_open = bottom_open[0];
     next_shape.top_open    = top_open[0];
     idle_cycles($urandom_range(2));
+
+    // Check that the last window's pass count was held until this launch
+    if (passes_held && passes !== done_passes) begin
+      errors++;
+      $error("o_passes changed from %0d to %0d before the launch of window %0d", done_passes,
+             passes, window_index);
+    end
+    passes_held = 1'b0;
     seen.delete();
     done_seen        = 1'b0;
     first_corr_cycle = -1;
@@ -350,6 +375,12 @@ module tb_decoder;
       $error("window %0d (%s, d %0d): status %0d, expected %0d", window_index, kind, d,
              done_status, expect_status);
     end
+    if (done_passes !== PASSES_W'(expect_passes)) begin
+      errors++;
+      $error("window %0d (%s, d %0d): %0d growth passes, expected %0d", window_index, kind, d,
+             done_passes, expect_passes);
+    end
+    passes_held = 1'b1;
 
     // A capped window does not commit, so only its status is compared
     if (expect_status != DECODE_OK) begin
@@ -402,8 +433,8 @@ module tb_decoder;
     end
     kind_decode_all[kind].push_back(decode_cycles);
     if (handle != 0) begin
-      $fdisplay(handle, "%0d,%s,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d", window_index, kind, d, defects,
-                growth_rounds, tree_edges, seen.size(), load_cycles,
+      $fdisplay(handle, "%0d,%s,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d", window_index, kind, d,
+                defects, growth_rounds, expect_passes, tree_edges, seen.size(), load_cycles,
                 (first_corr_cycle < 0) ? -1 : first_corr_cycle - launch_cycle, decode_cycles);
     end
   endtask
@@ -467,7 +498,7 @@ module tb_decoder;
     if ($value$plusargs("cycles_file=%s", cycles_file)) begin
       cycles_handle = $fopen(cycles_file, "w");
       $fdisplay(cycles_handle,
-                "window,kind,d,defects,growth_rounds,tree_edges,corrections,load,first,decode");
+                "window,kind,d,defects,growth_rounds,passes,tree_edges,corrections,load,first,decode");
     end
 
     handle = $fopen(vectors, "r");
@@ -488,6 +519,8 @@ module tb_decoder;
     launch      = 1'b0;
     shape       = '0;
     corr_ready  = 1'b0;
+    weights     = '0;
+    passes_held = 1'b0;
     reset_decoder();
     $display("decoder: clear pass done after reset");
 
@@ -496,11 +529,12 @@ module tb_decoder;
     for (int w = 0; w < window_total; w++) begin
       read_window(handle);
 
-      // Change the registers only while the decoder is idle
-      if (distance != DIST_W'(d) || cluster_cap != CAP_W'(cap)) begin
+      // Change the registers and weights only while the decoder is idle
+      if (distance != DIST_W'(d) || cluster_cap != CAP_W'(cap) || weights != window_weights) begin
         idle_cycles(2);
         distance    <= DIST_W'(d);
         cluster_cap <= CAP_W'(cap);
+        weights     <= window_weights;
         idle_cycles(2);
       end
       window_cycles = 0;
