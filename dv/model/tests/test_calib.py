@@ -193,3 +193,21 @@ def test_calibrated_table_from_rates():
     assert table.x_data[q] == table.z_data[q]
     assert table.time[7] == weight_of_probability(p_meas[7], 2.0)
     assert table.x_data[q] < table.x_data[int(np.argmin(p_data))]
+
+
+@pytest.mark.parametrize("d", (3, 7))
+def test_calibrated_runs_stay_consistent(d):
+    from test_instance import check_windows
+
+    geom = geometry(d)
+    for seed in range(3):
+        rng = np.random.default_rng(200 + seed)
+        p_data, p_meas = spread_rates(geom, 0.01, rng)
+        exp = generate(d, 5 * d, seed=seed, init_basis=seed % 2, final_basis=seed % 2,
+                       p_data=p_data, p_meas=p_meas, leak_rate=0.01, erase_rate=0.01)
+        tables = [table_from_rates(geom, p_data, p_meas, 2.0), random_table(geom, rng, 0, 15)]
+        model = InstanceModel(d, exp.init_basis, tables=lambda index: tables[index % 2])
+        model.feed_frames(exp.frames())
+        results = model.results()
+        assert results.done
+        check_windows(exp, results)
