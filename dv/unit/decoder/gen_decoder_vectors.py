@@ -289,6 +289,46 @@ def two_boundary_windows(geom, t):
     return windows
 
 
+def table_zero_windows(geom, t):
+    """Small windows with one edge of table weight 0, which must be fused at load.
+
+    A defect on the ancilla of a boundary slot of table weight 0 is in B's
+    cluster from the load on, so it takes no growth pass and corrects the
+    canonical qubit, whichever of its two qubits has the 0.
+    """
+    windows = []
+    a = next(a for a in range(geom.n_anc) if sum(geom.slot_exists[t][a][:4]) >= 2)
+    s = next(s for s in range(4) if geom.slot_exists[t][a][s])
+    b = geom.slot_neighbor[t][a][s]
+    q = geom.slot_qubit[t][a][s]
+    for ends, name in (((), "space_zero_empty"), ((a,), "space_zero_near"), ((b,), "space_zero_far"),
+                       ((a, b), "space_zero_both")):
+        table = reset_table()
+        table.data(t)[q] = 0
+        layer = clean_layer(geom)
+        layer.events[list(ends)] = 1
+        windows.append(([layer], Shape(1), table, name))
+
+    for index, name in ((0, "bound_zero_canonical"), (-1, "bound_zero_second")):
+        c = next(c for c in range(geom.n_anc) if len(geom.boundary_qubits[t][c]) == 2)
+        table = reset_table()
+        table.data(t)[geom.boundary_qubits[t][c][index]] = 0
+        layer = clean_layer(geom)
+        layer.events[c] = 1
+        result = decode_window(geom, t, weighted_layers(geom, t, table, [layer]), Shape(1))
+        assert result.corrections == [(SPACE, 0, geom.boundary_qubits[t][c][0])]
+        assert result.stats["passes"] == 0
+        windows.append(([layer], Shape(1), table, name))
+
+    for layer_number, name in ((0, "time_zero_below"), (1, "time_zero_above")):
+        table = reset_table()
+        table.time[t * geom.n_anc + a] = 0
+        layers = [clean_layer(geom) for _ in range(3)]
+        layers[layer_number].events[a] = 1
+        windows.append((layers, Shape(3), table, name))
+    return windows
+
+
 def timing_table(geom, rng, density, scale):
     p_data, _ = rates_for_density(geom.d, density)
     p_data, p_meas = spread_rates(geom, p_data, rng)
@@ -319,7 +359,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--type", type=int, choices=(0, 1), default=0)
-    parser.add_argument("--set", choices=("functional", "timing", "directed", "calibrated", "two_boundary"),
+    parser.add_argument("--set", choices=("functional", "timing", "directed", "calibrated", "two_boundary",
+                                          "table_zero"),
                         default="functional")
     parser.add_argument("--windows", type=int, default=3, help="windows of each kind per distance")
     parser.add_argument("--density", type=float, default=0.01, help="event density of the timing set")
@@ -362,6 +403,11 @@ def main():
                 for kind in CALIBRATED_KINDS:
                     layers, shape, table = calibrated_window(geom, t, rng, kind)
                     windows.append((geom, layers, shape, DEFAULT_CAP, kind, table))
+    elif args.set == "table_zero":
+        for d in (3, 5):
+            geom = geometry(d)
+            for layers, shape, table, kind in table_zero_windows(geom, t):
+                windows.append((geom, layers, shape, DEFAULT_CAP, kind, table))
     elif args.set == "two_boundary":
         geom = geometry(args.distance or 11)
         for layers, shape, table, kind in two_boundary_windows(geom, t):
