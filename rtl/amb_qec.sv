@@ -44,10 +44,12 @@ module amb_qec
     output logic [           1:0] o_trace_x_kind,
     output logic [   ROUND_W-1:0] o_trace_x_round,
     output logic [    DATA_W-1:0] o_trace_x_index,
+    output logic [     GEN_W-1:0] o_trace_x_gen,
     output logic                  o_trace_z_valid,
     output logic [           1:0] o_trace_z_kind,
     output logic [   ROUND_W-1:0] o_trace_z_round,
     output logic [    DATA_W-1:0] o_trace_z_index,
+    output logic [     GEN_W-1:0] o_trace_z_gen,
     output logic                  o_irq
 );
 
@@ -80,6 +82,16 @@ module amb_qec
   logic           [        THROTTLE_LEVELS-1:0][CYCLE_W-1:0] grant_spacing;
   logic           [                CYCLE_W-1:0]              rate_hyst;
   logic           [            AVG_SHIFT_W-1:0]              avg_shift;
+
+  // Weight table
+  cal_table_t                                                shadow_table;
+  logic                                                      table_pending;
+  logic                                                      table_copy;
+  logic           [                  GEN_W-1:0]              table_generation;
+  logic                                                      table_ready;
+  logic                                                      config_write;
+  cal_rows_t                                                 weights_x;
+  cal_rows_t                                                 weights_z;
 
   // Register crossing
   logic                                                      cross_req;
@@ -277,7 +289,29 @@ module amb_qec
       .i_count_timeout_rounds(count_timeout),
       .i_count_windows       (window_commit),
       .i_count_grants        (o_tinj_grant),
-      .i_count_ff_requests   (count_request)
+      .i_count_ff_requests   (count_request),
+      .o_shadow              (shadow_table),
+      .o_table_pending       (table_pending),
+      .o_config_write        (config_write),
+      .i_table_copy          (table_copy),
+      .i_table_generation    (table_generation)
+  );
+
+  // Active weight table and its expansion
+  amb_calib u_calib (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_enable      (enable),
+      .i_distance    (distance),
+      .i_config_write(config_write),
+      .i_shadow      (shadow_table),
+      .i_pending     (table_pending),
+      .i_commit      (window_commit),
+      .o_copy        (table_copy),
+      .o_generation  (table_generation),
+      .o_rows_x      (weights_x),
+      .o_rows_z      (weights_z),
+      .o_ready       (table_ready)
   );
 
   // Syndrome ingest
@@ -377,57 +411,59 @@ module amb_qec
 
   // Window manager
   amb_window u_window (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_run          (run),
-      .i_start        (start),
-      .i_distance     (distance),
-      .i_init_basis   (init_basis),
-      .i_window_budget(window_budget),
-      .o_rd_valid     (queue_rd_valid),
-      .o_rd_offset    (queue_rd_offset),
-      .i_rd_valid     (queue_rd_data_valid),
-      .i_rd_rec       (queue_rd_rec),
-      .o_release      (queue_release),
-      .o_release_count(queue_release_count),
-      .i_depth        (depth),
-      .i_newest_final (newest_final),
-      .o_open         (window_open),
-      .o_load_valid_x (load_valid_x),
-      .o_load_valid_z (load_valid_z),
-      .i_load_ready_x (load_ready_x),
-      .i_load_ready_z (load_ready_z),
-      .o_load_x       (load_x),
-      .o_load_z       (load_z),
-      .o_launch       (launch),
-      .o_shape_x      (shape_x),
-      .o_shape_z      (shape_z),
-      .i_corr_valid_x (corr_valid_x),
-      .o_corr_ready_x (corr_ready_x),
-      .i_corr_x       (corr_x),
-      .i_corr_valid_z (corr_valid_z),
-      .o_corr_ready_z (corr_ready_z),
-      .i_corr_z       (corr_z),
-      .i_done_x       (decode_done_x),
-      .i_done_z       (decode_done_z),
-      .i_status_x     (decode_status_x),
-      .i_status_z     (decode_status_z),
-      .o_trace_x_valid(trace_x_valid),
-      .o_trace_x      (trace_x),
-      .o_trace_z_valid(trace_z_valid),
-      .o_trace_z      (trace_z),
-      .o_trace_stale  (trace_stale),
-      .o_final_valid  (final_valid),
-      .o_final_round  (final_round),
-      .o_final_basis  (final_basis),
-      .o_final_raw    (final_raw),
-      .o_window_launch(window_launch),
-      .o_window_commit(window_commit),
-      .o_commit_round (commit_round),
-      .o_commit_any   (commit_any),
-      .o_done         (experiment_done),
-      .o_lost_budget  (lost_budget),
-      .o_lost_capped  (lost_capped)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_run             (run),
+      .i_start           (start),
+      .i_distance        (distance),
+      .i_init_basis      (init_basis),
+      .i_window_budget   (window_budget),
+      .i_table_ready     (table_ready),
+      .i_table_generation(table_generation),
+      .o_rd_valid        (queue_rd_valid),
+      .o_rd_offset       (queue_rd_offset),
+      .i_rd_valid        (queue_rd_data_valid),
+      .i_rd_rec          (queue_rd_rec),
+      .o_release         (queue_release),
+      .o_release_count   (queue_release_count),
+      .i_depth           (depth),
+      .i_newest_final    (newest_final),
+      .o_open            (window_open),
+      .o_load_valid_x    (load_valid_x),
+      .o_load_valid_z    (load_valid_z),
+      .i_load_ready_x    (load_ready_x),
+      .i_load_ready_z    (load_ready_z),
+      .o_load_x          (load_x),
+      .o_load_z          (load_z),
+      .o_launch          (launch),
+      .o_shape_x         (shape_x),
+      .o_shape_z         (shape_z),
+      .i_corr_valid_x    (corr_valid_x),
+      .o_corr_ready_x    (corr_ready_x),
+      .i_corr_x          (corr_x),
+      .i_corr_valid_z    (corr_valid_z),
+      .o_corr_ready_z    (corr_ready_z),
+      .i_corr_z          (corr_z),
+      .i_done_x          (decode_done_x),
+      .i_done_z          (decode_done_z),
+      .i_status_x        (decode_status_x),
+      .i_status_z        (decode_status_z),
+      .o_trace_x_valid   (trace_x_valid),
+      .o_trace_x         (trace_x),
+      .o_trace_z_valid   (trace_z_valid),
+      .o_trace_z         (trace_z),
+      .o_trace_stale     (trace_stale),
+      .o_final_valid     (final_valid),
+      .o_final_round     (final_round),
+      .o_final_basis     (final_basis),
+      .o_final_raw       (final_raw),
+      .o_window_launch   (window_launch),
+      .o_window_commit   (window_commit),
+      .o_commit_round    (commit_round),
+      .o_commit_any      (commit_any),
+      .o_done            (experiment_done),
+      .o_lost_budget     (lost_budget),
+      .o_lost_capped     (lost_capped)
   );
 
   // Decoder, X type
@@ -446,13 +482,15 @@ module amb_qec
       .i_load       (load_x),
       .i_launch     (launch),
       .i_shape      (shape_x),
+      .i_weights    (weights_x),
       .o_corr_valid (corr_valid_x),
       .i_corr_ready (corr_ready_x),
       .o_corr       (corr_x),
       .o_done       (decode_done_x),
       .o_status     (decode_status_x),
       .o_busy       (),
-      .o_init_done  (init_done[2])
+      .o_init_done  (init_done[2]),
+      .o_passes     ()
   );
 
   // Decoder, Z type
@@ -471,13 +509,15 @@ module amb_qec
       .i_load       (load_z),
       .i_launch     (launch),
       .i_shape      (shape_z),
+      .i_weights    (weights_z),
       .o_corr_valid (corr_valid_z),
       .i_corr_ready (corr_ready_z),
       .o_corr       (corr_z),
       .o_done       (decode_done_z),
       .o_status     (decode_status_z),
       .o_busy       (),
-      .o_init_done  (init_done[3])
+      .o_init_done  (init_done[3]),
+      .o_passes     ()
   );
 
   // Frame tracker, which takes no entry of an experiment that has ended
@@ -570,10 +610,12 @@ module amb_qec
   assign o_trace_x_kind  = trace_x.kind;
   assign o_trace_x_round = trace_x.round;
   assign o_trace_x_index = trace_x.index;
+  assign o_trace_x_gen   = trace_x.generation;
   assign o_trace_z_valid = trace_z_valid;
   assign o_trace_z_kind  = trace_z.kind;
   assign o_trace_z_round = trace_z.round;
   assign o_trace_z_index = trace_z.index;
+  assign o_trace_z_gen   = trace_z.generation;
 
   // Assertions
 `ifndef SYNTHESIS
