@@ -138,6 +138,7 @@ module amb_decoder
       .o_node_addr  (node_addr),
       .o_node_defect(node_defect),
       .o_node_zero  (node_zero),
+      .i_weights    (i_weights),
       .i_acc_en     (acc_en),
       .i_acc_we     (acc_we),
       .i_acc_word   (acc_word),
