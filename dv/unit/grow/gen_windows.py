@@ -6,6 +6,7 @@ import random
 
 import numpy as np
 
+from ambmodel.calib import expand_rows, pack_rows, random_table, reset_table, weighted_layers
 from ambmodel.decoder import Layer, Shape, decode_window
 from ambmodel.geometry import geometry
 
@@ -27,6 +28,7 @@ def random_window(rng, geom, t, layers, density, flag_rate, bottom_open, top_ope
                 events[layer, a] ^= 1
     result = []
     for layer in range(layers):
+        # Flag codes: erased 0, leaked 1, normal 2
         time_weight = np.full(n_anc, 2, dtype=np.uint8)
         space_weight = np.full(n_data, 2, dtype=np.uint8)
         for a in range(n_anc):
@@ -56,13 +58,24 @@ def main():
     parser.add_argument("--shapes", default="normal", choices=["normal", "mixed"])
     parser.add_argument("--cap", type=int, default=1408)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--weights", nargs=2, type=int, metavar=("LOW", "HIGH"),
+                        help="draw a calibration table from LOW to HIGH instead of the reset table")
     parser.add_argument("--out", default="windows.txt")
     options = parser.parse_args()
     rng = random.Random(options.seed)
     geom = geometry(options.distance)
     d = options.distance
 
-    lines = []
+    # Calibration table and its expanded rows for the decoder's type
+    if options.weights:
+        table_rng = np.random.default_rng(options.seed)
+        table = random_table(geom, table_rng, options.weights[0], options.weights[1])
+    else:
+        table = reset_table()
+    rows = expand_rows(geom, options.type, table)
+    lines = [f"T {pack_rows(rows):x}"]
+    print(f"gen_windows: table weights {int(table.data(options.type).min())} to "
+          f"{int(table.data(options.type).max())}")
     for window in range(options.windows):
         layers = 2 * d
         bottom_open = False
@@ -76,9 +89,11 @@ def main():
         data = random_window(rng, geom, options.type, layers, options.density,
                              options.flag_rate, bottom_open, top_open)
         shape = Shape(layers, bottom_open, top_open)
-        result = decode_window(geom, options.type, data, shape, cap)
+        result = decode_window(geom, options.type, weighted_layers(geom, options.type, table, data),
+                               shape, cap)
         lines.append(f"W {layers} {int(bottom_open)} {int(top_open)} {cap} {result.status} "
-                     f"{len(result.corrections)} {sum(int(x.events.sum()) for x in data)}")
+                     f"{len(result.corrections)} {sum(int(x.events.sum()) for x in data)} "
+                     f"{result.stats['passes']}")
         for layer, entry in enumerate(data):
             lines.append(f"L {layer} {hex_of(entry.events, 1)} {hex_of(entry.time_weight, 2)} "
                          f"{hex_of(entry.space_weight, 2)}")
@@ -86,7 +101,7 @@ def main():
             lines.append(f"C {kind} {layer} {index}")
         print(f"gen_windows: window {window}: {layers} layers, {result.stats['defects']} defects, "
               f"{len(result.corrections)} corrections, status {result.status}, "
-              f"{result.stats['growth_rounds']} rounds")
+              f"{result.stats['growth_rounds']} rounds in {result.stats['passes']} passes")
     lines.append("X")
     with open(options.out, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines) + "\n")

@@ -143,6 +143,7 @@ module tb_decoder_smoke;
     int                           cap;
     int                           want_status;
     int                           want_count;
+    int                           want_passes;
     int                           defect_total;
     int                           layer;
     int                           kind;
@@ -203,18 +204,24 @@ module tb_decoder_smoke;
     run <= 1'b1;
     @(posedge clk);
 
+    // Take the expanded weight table, then the windows
     code = $fscanf(fd, "%s", tag);
+    if (code == 1 && tag == "T") begin
+      code = $fscanf(fd, "%h", weights);
+      code = $fscanf(fd, "%s", tag);
+    end
     while (code == 1 && tag == "W") begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d",
           layers,
           bottom_open,
           top_open,
           cap,
           want_status,
           want_count,
-          defect_total
+          defect_total,
+          want_passes
       );
       window_cycles = 0;
       expected.delete();
@@ -269,6 +276,10 @@ module tb_decoder_smoke;
 
       received.sort();
       expected.sort();
+      if (passes != 16'(want_passes)) begin
+        errors++;
+        $error("window %0d: %0d growth passes, expected %0d", windows, passes, want_passes);
+      end
       if (received != expected || status != decode_status_e'(want_status)) begin
         errors++;
         $error("window %0d: %0d corrections, status %0d, expected %0d, status %0d", windows,
@@ -290,8 +301,8 @@ module tb_decoder_smoke;
         phase_total[p] += phase_cycles[p];
       end
       $display(
-          "tb_decoder_smoke: window %0d, %0d layers, %0d defects, %0d corrections, cycles scrub %0d zero %0d activity %0d growth %0d drain %0d peel %0d",
-          windows, layers, defect_total, received.size(), phase_cycles[0], phase_cycles[1],
+          "tb_decoder_smoke: window %0d, %0d layers, %0d defects, %0d corrections, %0d passes, cycles scrub %0d zero %0d activity %0d growth %0d drain %0d peel %0d",
+          windows, layers, defect_total, received.size(), passes, phase_cycles[0], phase_cycles[1],
           phase_cycles[2], phase_cycles[3], phase_cycles[4], phase_cycles[5]);
       windows++;
     end
