@@ -347,7 +347,7 @@ def decode_window(geom, t, layers, shape, cluster_cap=DEFAULT_CLUSTER_CAP,
             break
         front = [n for r in roots for n in uf.members[r]]
 
-        # Step of this pass: the smallest limit over the edges of G = previous front and front
+        # Take the smallest limit over the edges of the last front and this one
         step = 1
         if growth == GROWTH_PASSES:
             growing = set(front)

@@ -33,7 +33,7 @@ def test_weight_of_probability():
     for p, scale, expected in cases:
         assert weight_of_probability(p, scale) == expected, (p, scale)
 
-    # Half-way values round up
+    # Round half-way values up
     p = 1.0 / (1.0 + math.exp(2.5))
     assert weight_of_probability(p, 1.0) == 3
 
@@ -58,7 +58,7 @@ def test_table_layout():
     assert words[0x17C] == 0x2
     assert words[0x1B8] == 0x22222222
 
-    # One entry at a time lands in its nibble
+    # Place single entries in their nibbles
     table = CalTable(np.zeros(121), np.zeros(121), np.zeros(120))
     table.x_data[9] = 5
     table.z_data[120] = 7
@@ -91,7 +91,7 @@ def test_expand_rows(d):
                 continue
             i, j = geom.plaquette[t][a]
 
-            # Diagonal neighbours share one qubit, from the supports alone
+            # Find the qubit that diagonal neighbours share from the supports alone
             for s, (di, dj) in enumerate(((-1, -1), (-1, 1), (1, -1), (1, 1))):
                 if (i + di, j + dj) in geom.plaquette[t]:
                     b = geom.plaquette[t].index((i + di, j + dj))
@@ -99,7 +99,7 @@ def test_expand_rows(d):
                 else:
                     assert rows[a][s] == 0
 
-            # Boundary qubits lie in this stabilizer only
+            # Take the qubits that lie in this stabilizer alone
             alone = sorted(q for q in geom.support[t][a]
                            if sum(q in support for support in geom.support[t]) == 1)
             if alone:
@@ -109,7 +109,7 @@ def test_expand_rows(d):
                 assert rows[a][4] == 0 and rows[a][7] == 0
             assert rows[a][5] == rows[a][6] == table.time[t * geom.n_anc + a]
 
-    # Packing puts row a at bit 32a, slot s at 4s and the second weight on top
+    # Pack row a at bit 32a, slot s at 4s and the second weight on top
     rows = np.zeros((60, 8), dtype=np.uint8)
     rows[1, 0] = 3
     rows[59, 7] = 9
@@ -128,7 +128,7 @@ def test_layer_weights():
     assert time_weight.tolist() == [1, 1, 0, 2]
     assert space_weight.tolist() == [5, 3, 0, 8, 9, 5, 11, 12, 13]
 
-    # Z ancillas take entries n_anc and up
+    # Read Z ancillas from entry n_anc up
     time_weight, _ = layer_weights(geom, TYPE_Z, table, time_code, space_code)
     assert time_weight.tolist() == [5, 3, 0, 4]
 
@@ -164,7 +164,7 @@ def test_instance_tables():
     assert reset.windows == plain.windows
     assert reset.carried[TYPE_Z][0].tolist() == plain.carried[TYPE_Z][0].tolist()
 
-    # A per-window list and the generations of the markers give the same windows
+    # Compare a per-window list with tables by marker generation
     rng = np.random.default_rng(3)
     other = random_table(geom, rng, 0, 15)
     listed = run([reset_table(), other, reset_table()]).results()
@@ -175,7 +175,7 @@ def test_instance_tables():
     assert listed.windows != plain.windows
     assert all("passes" in stats[TYPE_X] for stats in listed.window_stats)
 
-    # A function of the window index
+    # Look tables up by window index
     function = run(lambda index: other if index == 1 else reset_table()).results()
     assert function.windows == listed.windows
     print(f"d={d}: {len(plain.windows[TYPE_X])} windows, window 1 differs with a random table")

@@ -47,7 +47,7 @@ def test_passes_match_unit_rounds(d, density):
             shape = Shape(2, True, shape.top_open)
             layers, shape = random_window(geom, rng, density, shape=shape, mix=mix)
 
-        # Tables from 0 to 15, narrow ones for ties, and wide ones for long steps
+        # Draw full tables, narrow ones for ties and high ones for long steps
         low, high = ((0, 15), (1, 3), (8, 15), (14, 15))[k % 4]
         table = random_table(geom, rng, low, high)
         weighted = weighted_layers(geom, t, table, layers)

@@ -30,7 +30,7 @@ def wilson(failures, runs):
 
 
 def test_calibrated_table_lowers_logical_errors(capsys):
-    # Four data qubits of the middle row at ten times the base rate
+    # Raise four data qubits of the middle row to ten times the base rate
     geom = geometry(DISTANCE)
     p_data = np.full(geom.n_data, BASE_RATE)
     p_data[list(HOT_QUBITS)] = 10 * BASE_RATE
@@ -58,7 +58,7 @@ def test_calibrated_table_lowers_logical_errors(capsys):
             with capsys.disabled():
                 print(f"\nstudy: {seed + 1} of {RUNS} runs, failures {failures}", flush=True)
 
-    # Paired difference of the rates with its 95% interval
+    # Compare the paired rates with a 95% interval
     difference = (only_uniform - only_calibrated) / RUNS
     spread = math.sqrt(only_uniform + only_calibrated - (only_uniform - only_calibrated) ** 2 / RUNS) / RUNS
     low, high = difference - Z_95 * spread, difference + Z_95 * spread

@@ -237,7 +237,7 @@ def calibrated_window(geom, t, rng, kind):
         table = random_table(geom, rng, 3, 4)
         layers, shape = random_window(geom, rng, 0.05, shape=shape)
     elif kind == "both_ends":
-        # Pairs whose joining edge is grown from both ends, other edges slower
+        # Join pairs by edges grown from both ends, with slower edges around them
         table = random_table(geom, rng, 10, 15)
         events = neighbour_pairs(geom, t, shape, rng, int(rng.integers(1, 2 * d)))
         layers = code_layers(geom, shape, events, WEIGHTS_CLEAN, rng)
@@ -251,7 +251,7 @@ def calibrated_window(geom, t, rng, kind):
         table = random_table(geom, rng, 1, 15)
         layers, shape = random_window(geom, rng, 0.05, shape=shape, mix=WEIGHTS_LEAKED)
     else:
-        # Qubits permanently erased by a table weight of 0
+        # Erase qubits permanently with a table weight of 0
         table = random_table(geom, rng, 1, 15)
         for entries in (table.x_data, table.z_data, table.time):
             entries[rng.random(entries.size) < 0.08] = 0
