@@ -3,11 +3,13 @@
 
 import argparse
 import os
+import pickle
 import sys
 
 import numpy as np
 
 from ambmodel import TYPE_X, TYPE_Z
+from ambmodel.calib import reset_table
 from ambmodel.generator import generate, rates_for_density
 from ambmodel.geometry import geometry
 from ambmodel.instance import COUNTERS, DEFAULT_REGS, IRQ_DONE, IRQ_FRAME_ERROR, IRQ_HOT, IRQ_LOST
@@ -114,6 +116,16 @@ class Experiment:
         self.controls = []
         self.model = None
 
+        # Calibration: the table and generation of each window (the last entry holds
+        # for every later window), the table actions, and whether the copy point is
+        # decided at run time so that only the checker can compare the windows
+        self.book = None
+        self.window_tables = [0]
+        self.window_gens = [0]
+        self.actions = []
+        self.deferred = False
+        self.cut = False
+
         # Overrides where the model has no decode timing
         self.all_lost = False
         self.expected_windows = True
@@ -133,22 +145,28 @@ class Experiment:
         tag = (self.tag_base + len(self.requests)) & 0xFF
         self.requests.append((after_frame, round_number, basis, raw, tag))
 
-    def run_model(self):
+    def window_generation(self, window):
+        return self.window_gens[min(window, len(self.window_gens) - 1)]
+
+    def table_of_window(self, window):
+        number = self.window_tables[min(window, len(self.window_tables) - 1)]
+        return self.book.tables[number] if self.book else reset_table()
+
+    def spec(self):
+        """What the checker needs to replay the model with other tables."""
         self.requests.sort(key=lambda request: request[0])
-        model_regs = {name: value for name, value in self.regs.items() if name in DEFAULT_REGS}
-        model = InstanceModel(self.d, self.init_basis, regs=model_regs)
-        model.feed_frames(self.frames, cycle_of=lambda frame: frame.send_cycle + len(frame.words)
-                          + WORD_MARGIN)
-        for after_frame, round_number, basis, raw, tag in self.requests:
-            model.feed_request(round_number, basis, raw, tag,
-                               after_frame=min(after_frame, len(self.frames)))
-        for kind, after_frame in self.controls:
-            if kind == "disable":
-                model.disable(after_frame=after_frame)
-        last = max((frame.send_cycle for frame in self.frames), default=0) + 100000
-        model.advance(last)
-        self.model = model.results()
+        return {"d": self.d, "init_basis": self.init_basis, "frames": self.frames,
+                "requests": self.requests, "controls": self.controls,
+                "regs": {name: value for name, value in self.regs.items() if name in DEFAULT_REGS},
+                "cut": self.cut}
+
+    def run_model(self):
+        self.model = replay(self.spec(), self.table_of_window)
         return self.model
+
+    def action(self, when, value, name, *args):
+        args = list(args) + [0] * (3 - len(args))
+        self.actions.append((when, value, name, *args))
 
     def check_events(self):
         """On a clean link the model's detection must equal the generator's."""
@@ -165,6 +183,14 @@ class Experiment:
         result = self.model
         d = self.d
         geom = geometry(d)
+
+        # Table actions and the replay spec for the checker
+        with open(base + ".actions", "w") as handle:
+            for when, value, name, *args in self.actions:
+                handle.write(f"{when} {value} {name} {' '.join(str(a) for a in args)}\n")
+        if self.book is not None:
+            with open(base + ".spec", "wb") as handle:
+                pickle.dump(self.spec(), handle)
 
         # Frames: send cycle, round, word count, tlast count and positions, words
         with open(base + ".frames", "w") as handle:
@@ -193,8 +219,9 @@ class Experiment:
         # Committed windows
         with open(base + ".trace", "w") as handle:
             for t in (TYPE_X, TYPE_Z) if self.expected_windows else ():
-                for first, count, corrections in result.windows[t]:
-                    handle.write(f"W {t} {first} {count} {len(corrections)}\n")
+                for window, (first, count, corrections) in enumerate(result.windows[t]):
+                    generation = self.window_generation(window)
+                    handle.write(f"W {t} {first} {count} {len(corrections)} {generation}\n")
                     for kind, round_number, index in sorted(corrections):
                         handle.write(f"C {kind} {round_number} {index}\n")
 
@@ -232,6 +259,8 @@ class Experiment:
             basis, outcome, raw = result.final
             settings.update(final_round=first + count - 1, final_valid=1, final_basis_out=basis,
                             final_outcome=outcome, final_raw=raw)
+        if self.deferred:
+            settings["deferred"] = 1
         settings.update(self.settings)
         irq = sum(1 << bit for bit in result.irq)
         with open(base + ".cfg", "w") as handle:
@@ -269,6 +298,22 @@ class Experiment:
         causes = ",".join(str(c) for c in sorted(result.lost_causes)) or "none"
         return (f"d={self.d} {len(self.frames)} frames, {windows} windows, {corrections} corrections, "
                 f"{len(result.responses)} responses, final {result.final}, lost {causes}")
+
+
+def replay(spec, table_of_window):
+    """Model results of one experiment with the table of each window."""
+    model = InstanceModel(spec["d"], spec["init_basis"], regs=spec["regs"], tables=table_of_window)
+    frames = spec["frames"]
+    model.feed_frames(frames, cycle_of=lambda frame: frame.send_cycle + len(frame.words)
+                      + WORD_MARGIN)
+    for after_frame, round_number, basis, raw, tag in spec["requests"]:
+        model.feed_request(round_number, basis, raw, tag, after_frame=min(after_frame, len(frames)))
+    for kind, after_frame in spec["controls"]:
+        if kind == "disable":
+            model.disable(after_frame=after_frame)
+    last = max((frame.send_cycle for frame in frames), default=0) + 100000
+    model.advance(last)
+    return model.results()
 
 
 def spread_requests(exp, per_window=1, old=False):
@@ -420,7 +465,8 @@ def burst_experiment(d, start, burst, rounds, density, seed, **options):
     target = density
     for _ in range(6):
         extra = burst_faults(d, start, burst, target, 0.01, seed)
-        exp = Experiment(d, rounds, seed, density=0.01, extra_faults=extra, **options)
+        base = None if "p_data" in options else 0.01
+        exp = Experiment(d, rounds, seed, density=base, extra_faults=extra, **options)
         events = sum(int(exp.experiment.detection_events(t)[start:start + burst].sum())
                      for t in (TYPE_X, TYPE_Z))
         measured = events / (burst * 2 * geometry(d).n_anc)
@@ -806,6 +852,34 @@ def scenario_trace_disable(args):
     spread_requests(clean)
     return "trace_disable", [exp, clean]
 
+# Calibrated weights
+
+class TableBook:
+    """Numbered calibration tables of one test, table 0 being the reset table."""
+
+    def __init__(self):
+        self.tables = [reset_table()]
+
+    def add(self, table):
+        self.tables.append(table)
+        return len(self.tables) - 1
+
+    def write(self, out, prefix=""):
+        with open(os.path.join(out, prefix + "tables"), "w") as handle:
+            for number, table in enumerate(self.tables):
+                words = " ".join(f"{value:08x}" for _, value in table.register_words())
+                handle.write(f"T {number} {words}\n")
+        with open(os.path.join(out, prefix + "tables.pkl"), "wb") as handle:
+            pickle.dump(self.tables, handle)
+
+
+def static_table(exp, book, number, generation):
+    """Every window of the experiment decodes with one table and generation."""
+    exp.book = book
+    exp.window_tables = [number]
+    exp.window_gens = [generation]
+
+
 SCENARIOS = {
     "clean": scenario_clean,
     "faults": scenario_faults,
@@ -875,6 +949,9 @@ def main():
     elif kind in ("registers", "trace_disable"):
         write_lane(args.out, "", experiments, kind,
                    {"enable_during_init": 1} if kind == "registers" else None)
+    elif kind == "calibration":
+        experiments[0].book.write(args.out)
+        write_lane(args.out, "", experiments, "plain", {"dump": 1})
     else:
         write_lane(args.out, "", experiments, kind)
     print("gen: done")

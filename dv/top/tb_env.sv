@@ -43,10 +43,12 @@ module tb_env
     input logic [ 1:0] trace_x_kind,
     input logic [31:0] trace_x_round,
     input logic [ 6:0] trace_x_index,
+    input logic [ 3:0] trace_x_gen,
     input logic        trace_z_valid,
     input logic [ 1:0] trace_z_kind,
     input logic [31:0] trace_z_round,
     input logic [ 6:0] trace_z_index,
+    input logic [ 3:0] trace_z_gen,
 
     // Interrupt and the instance's view of the APB bus
     input logic irq,
@@ -142,6 +144,22 @@ module tb_env
   logic          disable_watch = 1'b0;
   longint        disable_effect = -1;
 
+  // Calibration tables: the words of each numbered table, the shadow as written,
+  // the copies taken and the table actions of the experiment
+  logic   [31:0] table_words               [int] [TABLE_WORDS];
+  logic   [31:0] shadow_words              [TABLE_WORDS];
+  int            shadow_table = 0;
+  int            generation = 0;
+  logic          ctrl_enable = 1'b0;
+  int            dump_fd = 0;
+  string         action_when               [$];
+  longint        action_at_value           [$];
+  string         action_name               [$];
+  int            action_arg                [$] [3];
+  int            action_next = 0;
+  logic          actions_done = 1'b1;
+  logic          actions_stop = 1'b0;
+
   tb_readout #(
       .NAME($sformatf("%sreadout", PREFIX))
   ) readout (
@@ -187,10 +205,12 @@ module tb_env
       .trace_x_kind (trace_x_kind),
       .trace_x_round(trace_x_round),
       .trace_x_index(trace_x_index),
+      .trace_x_gen  (trace_x_gen),
       .trace_z_valid(trace_z_valid),
       .trace_z_kind (trace_z_kind),
       .trace_z_round(trace_z_round),
-      .trace_z_index(trace_z_index)
+      .trace_z_index(trace_z_index),
+      .trace_z_gen  (trace_z_gen)
   );
 
   initial begin
@@ -205,6 +225,7 @@ module tb_env
     apb_start     = START_NOW;
     finished      = 1'b0;
     foreach (stall_reasons[k]) stall_reasons[k] = 0;
+    foreach (shadow_words[k]) shadow_words[k] = TABLE_RESET_WORD & table_mask(k);
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -310,6 +331,228 @@ module tb_env
     for (logic [11:0] address = REG_FRAMES_OK; address <= REG_FF_REQUESTS; address += 12'd4) begin
       check_reg(address, 32'd0, 32'hFFFF_FFFF, "counter after reset");
     end
+    check_reg(REG_TABLE_STATUS, 32'd0, 32'hFFFF_FFFF, "TABLE_STATUS after reset");
+    for (int k = 0; k < TABLE_WORDS; k++) begin
+      check_reg(table_address(k), TABLE_RESET_WORD & table_mask(k), 32'hFFFF_FFFF,
+                "table word after reset");
+    end
+  endtask
+
+  // Calibration table
+
+  // Forget the tables and copies, as a core reset does
+  function automatic void table_reset();
+    foreach (shadow_words[k]) shadow_words[k] = TABLE_RESET_WORD & table_mask(k);
+    shadow_table = 0;
+    generation   = 0;
+    if (dump_fd != 0) $fdisplay(dump_fd, "R %0d", cycle);
+  endfunction
+
+  // Tables: T number, then the 47 words in hex
+  task automatic read_tables(string path);
+    int    fd;
+    int    code;
+    string tag;
+    int    number;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    forever begin
+      code = $fscanf(fd, "%s %d", tag, number);
+      if (code != 2 || tag != "T") break;
+      for (int k = 0; k < TABLE_WORDS; k++) begin
+        code = $fscanf(fd, "%h", table_words[number][k]);
+        if (code != 1) error(name, $sformatf("%s: table %0d is short", path, number));
+      end
+    end
+    $fclose(fd);
+    $display("[%s] %0d calibration tables loaded", name, table_words.num());
+  endtask
+
+  // Write the words of a table that differ from the shadow
+  task automatic write_table(int number);
+    int written;
+    if (!table_words.exists(number)) begin
+      error(name, $sformatf("table %0d was never loaded", number));
+      return;
+    end
+    written = 0;
+    for (int k = 0; k < TABLE_WORDS; k++) begin
+      if (table_words[number][k] !== shadow_words[k]) begin
+        write_reg(table_address(k), table_words[number][k]);
+        shadow_words[k] = table_words[number][k] & table_mask(k);
+        written++;
+      end
+    end
+    shadow_table = number;
+    if (dump_fd != 0) $fdisplay(dump_fd, "W %0d %0d", cycle, number);
+    $display("[%s] cycle %0d: table %0d in the shadow, %0d words written", name, cycle, number,
+             written);
+  endtask
+
+  task automatic check_shadow(string what);
+    for (int k = 0; k < TABLE_WORDS; k++) begin
+      check_reg(table_address(k), shadow_words[k], 32'hFFFF_FFFF, what);
+    end
+  endtask
+
+  // Write CTRL and note a table copy. A copy requested while disabled is taken at once.
+  task automatic write_ctrl(logic [31:0] value, logic expect_error = 1'b0);
+    logic was_enabled;
+    was_enabled = ctrl_enable;
+    if (value[CTRL_APPLY] && !expect_error && dump_fd != 0) begin
+      $fdisplay(dump_fd, "A %0d %0d %0d", cycle, shadow_table, was_enabled);
+    end
+    write_reg(REG_CTRL, value, 4'hF, expect_error);
+    if (expect_error) return;
+    ctrl_enable = value[CTRL_ENABLE];
+    if (value[CTRL_APPLY]) begin
+      generation = (generation + 1) % 16;
+      $display("[%s] cycle %0d: APPLY of table %0d as generation %0d%s", name, cycle, shadow_table,
+               generation, was_enabled ? ", copied at a window commit" : ", copied at once");
+    end
+  endtask
+
+  task automatic apply_table();
+    write_ctrl((32'(ctrl_enable) << CTRL_ENABLE) | (32'd1 << CTRL_APPLY));
+  endtask
+
+  task automatic check_table_status(int expect_generation, int expect_pending, string what);
+    logic [31:0] data;
+    read_reg(REG_TABLE_STATUS, data);
+    if (expect_generation == -2) expect_generation = generation;
+    if ((expect_generation >= 0 && data[3:0] !== 4'(expect_generation))
+        || (expect_pending >= 0 && data[TABLE_PENDING] !== expect_pending[0])
+        || (data & ~32'h0000_010F) !== 32'd0) begin
+      error(name, $sformatf(
+            "TABLE_STATUS %s reads 0x%08h, expected GENERATION %0d PENDING %0d",
+            what,
+            data,
+            expect_generation,
+            expect_pending
+            ));
+    end
+  endtask
+
+  // Poll TABLE_STATUS until no copy is pending
+  task automatic wait_copied();
+    logic [31:0] data;
+    for (int poll = 0; poll < 2000; poll++) begin
+      read_reg(REG_TABLE_STATUS, data);
+      if (!data[TABLE_PENDING]) return;
+      repeat (20) @(posedge clk);
+    end
+    error(name, "a table copy stayed pending for 2000 polls");
+  endtask
+
+  // A shadow write while a copy is pending completes with PSLVERR and changes nothing
+  task automatic refused_write(int number, int word, logic [3:0] strobes);
+    write_reg(table_address(word), table_words[number][word], strobes, 1'b1);
+    check_reg(table_address(word), shadow_words[word], 32'hFFFF_FFFF,
+              "table word after a write refused while a copy is pending");
+  endtask
+
+  // Write a table word with byte strobes and keep the shadow in step
+  task automatic strobe_write(int number, int word, logic [3:0] strobes);
+    logic [31:0] merged;
+    merged = shadow_words[word];
+    for (int b = 0; b < 4; b++) begin
+      if (strobes[b]) merged[8*b+:8] = table_words[number][word][8*b+:8];
+    end
+    write_reg(table_address(word), table_words[number][word], strobes);
+    shadow_words[word] = merged & table_mask(word);
+    check_reg(table_address(word), shadow_words[word], 32'hFFFF_FFFF,
+              "table word after a write with byte strobes");
+  endtask
+
+  // Actions: when, its value, action, three arguments
+  task automatic read_actions(string path);
+    int     fd;
+    int     code;
+    string  when;
+    string  what;
+    longint value;
+    int     args    [3];
+    action_when.delete();
+    action_at_value.delete();
+    action_name.delete();
+    action_arg.delete();
+    action_next = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) return;
+    forever begin
+      code = $fscanf(fd, "%s %d %s %d %d %d", when, value, what, args[0], args[1], args[2]);
+      if (code != 6) break;
+      action_when.push_back(when);
+      action_at_value.push_back(value);
+      action_name.push_back(what);
+      action_arg.push_back(args);
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic do_action(int k);
+    int a[3];
+    a = action_arg[k];
+    $display("[%s] cycle %0d: action %s %0d %s %0d %0d %0d", name, cycle, action_when[k],
+             action_at_value[k], action_name[k], a[0], a[1], a[2]);
+    case (action_name[k])
+      "table":   write_table(a[0]);
+      "apply":   apply_table();
+      "status":  check_table_status(a[0], a[1], $sformatf("at action %0d", k));
+      "idle":    wait_copied();
+      "refused": refused_write(a[0], a[1], 4'(a[2]));
+      "strobe":  strobe_write(a[0], a[1], 4'(a[2]));
+      "shadow":  check_shadow("table word read back");
+      "config":  write_reg(REG_CONFIG, 32'(a[0]) | (32'(a[1]) << 4), 4'hF, a[2] != 0);
+      "ctrl": begin
+        if (a[0] % 2 == 1) disabled_phase = 1'b0;
+        write_ctrl(32'(a[0]), a[1] != 0);
+      end
+      "repeat": begin
+        // APPLY while a copy is pending has no further effect
+        write_reg(REG_CTRL, (32'(ctrl_enable) << CTRL_ENABLE) | (32'd1 << CTRL_APPLY));
+      end
+      "reserved": begin
+        write_reg(table_address(a[0]), ~table_mask(a[0]) | shadow_words[a[0]]);
+        check_reg(table_address(a[0]), shadow_words[a[0]], 32'hFFFF_FFFF,
+                  "table word after a write to its reserved bits");
+      end
+      "wait":    repeat (a[0]) @(posedge clk);
+      "reset": begin
+        pulse_core_reset(a[0]);
+        table_reset();
+        wait_ready();
+        check_reset_registers();
+        ctrl_enable = 1'b0;
+      end
+      default:   error(name, $sformatf("unknown action %s", action_name[k]));
+    endcase
+  endtask
+
+  // Run the actions of one phase in order, each once its condition holds
+  task automatic run_actions(string phase);
+    while (action_next < action_when.size()) begin
+      string  when;
+      longint value;
+      when  = action_when[action_next];
+      value = action_at_value[action_next];
+      if (phase == "start" && when != "start") break;
+      if (phase == "run" && (when == "start" || when == "end")) break;
+      if (phase == "end" && when != "end") break;
+      if (when == "frame") wait (readout.frames_sent >= value || actions_stop);
+      else if (when == "cycle") wait (cycle >= origin + value || actions_stop);
+      else if (when == "window") begin
+        wait ((scoreboard.windows_seen[0] >= value && scoreboard.windows_seen[1] >= value)
+              || actions_stop);
+      end else if (when == "lost") wait (patch_lost === 1'b1 || actions_stop);
+      else if (when == "final") begin
+        wait ((scoreboard.final_seen[0] && scoreboard.final_seen[1]) || actions_stop);
+      end
+      if (actions_stop) break;
+      do_action(action_next);
+      action_next++;
+    end
+    if (phase == "run") actions_done = 1'b1;
   endtask
 
   // Reset and idle outputs
@@ -420,6 +663,11 @@ module tb_env
       if (key == "scenario") scenario = value;
       if (key == "experiments") experiments = value.atoi();
       if (key == "enable_during_init") enable_during_init = value.atoi() != 0;
+      if (key == "dump" && value.atoi() != 0) begin
+        dump_fd = $fopen({PREFIX, "calib.dump"}, "w");
+        scoreboard.dump_fd = dump_fd;
+        sequencer.dump_fd = dump_fd;
+      end
     end
     $fclose(fd);
   endtask
@@ -466,6 +714,8 @@ module tb_env
     @(posedge clk);
     rst_n <= 1'b0;
     reset_start = cycle;
+    table_reset();
+    ctrl_enable = 1'b0;
     $display("[%s] cycle %0d: core reset for %0d cycles, %s in flight", name, cycle, low_cycles,
              access_name);
     readout.abort();
@@ -1107,7 +1357,7 @@ module tb_env
       error(name, "no feed-forward request was pending at the disable");
 
     // Pending requests are answered at the disable
-    write_reg(REG_CTRL, 32'h0);
+    write_ctrl(32'h0);
     for (int k = 0; k < 2000 && !sequencer.all_answered(); k++) @(posedge clk);
     if (!sequencer.all_answered()) begin
       error(name, $sformatf(
@@ -1174,7 +1424,7 @@ module tb_env
     disable_effect = -1;
     disable_watch  = 1'b1;
     issue          = cycle;
-    write_reg(REG_CTRL, 32'h0);
+    write_ctrl(32'h0);
     for (int k = 0; k < 400 && disable_effect < 0; k++) @(posedge clk);
     disable_watch = 1'b0;
     if (disable_effect < 0) begin
@@ -1377,7 +1627,13 @@ module tb_env
 
     base          = $sformatf("%se%0d", PREFIX, experiment);
     errors_before = error_count;
+
+    // End the table actions of an experiment that was cut short
+    actions_stop  = 1'b1;
+    wait (actions_done);
+    actions_stop = 1'b0;
     read_config({base, ".cfg"});
+    read_actions({base, ".actions"});
     d           = int'(setting("distance", 11));
     init_basis  = int'(setting("init_basis", 0));
     final_basis = int'(setting("final_basis", 0));
@@ -1406,13 +1662,19 @@ module tb_env
     $display("[%s] %0d frames, %0d requests, %0d windows expected", name, readout.frame_count,
              sequencer.request_count, scoreboard.expected_windows(0));
 
+    // Leave corrections and outcomes to the checker when the copy point is decided at run time
+    scoreboard.compare_entries = setting("deferred", 0) == 0;
+    sequencer.check_outcome = setting("deferred", 0) == 0;
+    if (dump_fd != 0) $fdisplay(dump_fd, "X %0d %0d %0d", experiment, d, cycle);
+
     if (setting("register_checks", 0) != 0) check_register_access();
 
     // Configure while disabled
-    write_reg(REG_CONFIG, 32'(d) | (32'(init_basis) << 4));
+    write_reg(REG_CONFIG, 32'(setting("initial_distance", d)) | (32'(init_basis) << 4));
     foreach (write_addr[k]) write_reg(write_addr[k], write_data[k]);
     write_reg(REG_CTRL, 32'h2);
     write_reg(REG_IRQ_STATUS, 32'h3F);
+    run_actions("start");
 
     // Start the models and enable
     scoreboard.start(init_basis, final_basis, final_round);
@@ -1447,7 +1709,8 @@ module tb_env
     enable_cycle           = -1;
     enable_watch           = 1'b1;
     sequencer.lost_allowed = setting("lost_allowed", 0) != 0;
-    write_reg(REG_CTRL, 32'h1);
+    write_ctrl(32'(setting("enable_ctrl", 1)));
+    if (dump_fd != 0) $fdisplay(dump_fd, "N %0d %0d", cycle, generation);
     origin            = cycle;
     sequencer.enabled = 1'b1;
     readout.start(origin + ((action == "trace_disable") ? sweep_shift : 0), int'(setting(
@@ -1464,6 +1727,11 @@ module tb_env
         read_at_loss();
       join_none
     end
+    actions_stop = 1'b0;
+    actions_done = 1'b0;
+    fork
+      run_actions("run");
+    join_none
 
     // Resets in mid-traffic end the experiment
     if (action != "none") begin
@@ -1490,7 +1758,7 @@ module tb_env
     // Wait for the end of the experiment
     forever begin
       @(posedge clk);
-      if (readout.all_sent() && sequencer.all_answered()
+      if (readout.all_sent() && sequencer.all_answered() && actions_done
           && ((expect_lost == 0 && scoreboard.final_seen[0] && scoreboard.final_seen[1])
               || (expect_lost != 0 && patch_lost === 1'b1))) begin
         break;
@@ -1516,10 +1784,25 @@ module tb_env
              cycle, cycle - origin, end_state());
 
     // Final outcome and state
+    if (!actions_done) begin
+      error(name, $sformatf(
+            "table action %0d (%s %0d %s) never ran",
+            action_next,
+            action_when[action_next],
+            action_at_value[action_next],
+            action_name[action_next]
+            ));
+      actions_stop = 1'b1;
+      wait (actions_done || action_next >= action_when.size());
+    end
+    if (dump_fd != 0) begin
+      read_reg(REG_FINAL_OUTCOME, data);
+      $fdisplay(dump_fd, "O %0d", data);
+    end
     if (setting("final_valid", 0) != 0) begin
       check_reg(REG_FINAL_OUTCOME, 32'h1 | (32'(setting("final_basis_out", 0)) << 1) | (32'(setting(
-                "final_outcome", 0)) << 2) | (32'(setting("final_raw", 0)) << 3), 32'hF,
-                "FINAL_OUTCOME");
+                "final_outcome", 0)) << 2) | (32'(setting("final_raw", 0)) << 3),
+                setting("deferred", 0) != 0 ? 32'hB : 32'hF, "FINAL_OUTCOME");
     end
     if (setting("logical", -1) >= 0) begin
       read_reg(REG_FINAL_OUTCOME, data);
@@ -1585,10 +1868,16 @@ module tb_env
 
     if (setting("measure", 0) == 5) check_link_start();
 
-    // Disable
-    write_reg(REG_CTRL, 32'h0);
+    // Disable, which takes a pending table copy
+    write_ctrl(32'h0);
+    if (dump_fd != 0) $fdisplay(dump_fd, "D %0d", cycle);
     repeat (8) @(posedge clk);
     disabled_phase = 1'b1;
+    check_table_status(generation, 0, "after the disable");
+    run_actions("end");
+    if (action_next < action_when.size()) begin
+      error(name, $sformatf("%0d table actions left at the end", action_when.size() - action_next));
+    end
     $display("[%s] experiment %0d: %0d windows per type checked, %0d responses, %0d errors", name,
              experiment, scoreboard.windows_seen[0], sequencer.responses,
              error_count - errors_before);
@@ -1598,6 +1887,7 @@ module tb_env
 
   initial begin
     read_test({PREFIX, "test.cfg"});
+    read_tables({PREFIX, "tables"});
     $display("[%s] scenario %s, %0d experiments", name, scenario, experiments);
 
     // Reset the core for longer than four pclk cycles

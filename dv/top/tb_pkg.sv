@@ -17,17 +17,28 @@ package tb_pkg;
   localparam logic [11:0] REG_THROTTLE_4 = 12'h050;
   localparam logic [11:0] REG_GRANT_SPACING_1 = 12'h054;
   localparam logic [11:0] REG_DECODE_TIME = 12'h068;
+  localparam logic [11:0] REG_TABLE_STATUS = 12'h06C;
   localparam logic [11:0] REG_FRAMES_OK = 12'h080;
   localparam logic [11:0] REG_WINDOWS = 12'h0A0;
   localparam logic [11:0] REG_GRANTS = 12'h0A4;
   localparam logic [11:0] REG_FF_REQUESTS = 12'h0AC;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h0C0;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h0C4;
+  localparam logic [11:0] REG_TABLE_X = 12'h100;
+  localparam logic [11:0] REG_TABLE_Z = 12'h140;
+  localparam logic [11:0] REG_TABLE_TIME = 12'h180;
   localparam logic [31:0] ID_VALUE = 32'h414D_4251;
+
+  // Calibration table words: 16 X, 16 Z and 15 time words, eight weights each
+  localparam int TABLE_WORDS = 47;
+  localparam logic [31:0] TABLE_RESET_WORD = 32'h2222_2222;
+  localparam logic [31:0] TABLE_LAST_DATA_MASK = 32'h0000_000F;
 
   // Register fields
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_CLEAR_COUNTERS = 1;
+  localparam int CTRL_APPLY = 2;
+  localparam int TABLE_PENDING = 8;
   localparam int STATUS_ENABLED = 0;
   localparam int STATUS_INITIALIZING = 1;
   localparam int STATUS_RUNNING = 2;
@@ -130,6 +141,17 @@ package tb_pkg;
 
   function automatic trace_key_t trace_key(logic [1:0] kind, logic [31:0] round, logic [6:0] index);
     return {kind, round, index};
+  endfunction
+
+  // Address and implemented bits of table word k in the order X, Z, time
+  function automatic logic [11:0] table_address(int k);
+    if (k < 16) return REG_TABLE_X + 12'(4 * k);
+    if (k < 32) return REG_TABLE_Z + 12'(4 * (k - 16));
+    return REG_TABLE_TIME + 12'(4 * (k - 32));
+  endfunction
+
+  function automatic logic [31:0] table_mask(int k);
+    return (k == 15 || k == 31) ? TABLE_LAST_DATA_MASK : 32'hFFFF_FFFF;
   endfunction
 
   function automatic string kind_name(logic [1:0] kind);

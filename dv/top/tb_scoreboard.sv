@@ -11,10 +11,12 @@ module tb_scoreboard
     input logic   [ 1:0] trace_x_kind,
     input logic   [31:0] trace_x_round,
     input logic   [ 6:0] trace_x_index,
+    input logic   [ 3:0] trace_x_gen,
     input logic          trace_z_valid,
     input logic   [ 1:0] trace_z_kind,
     input logic   [31:0] trace_z_round,
-    input logic   [ 6:0] trace_z_index
+    input logic   [ 6:0] trace_z_index,
+    input logic   [ 3:0] trace_z_gen
 );
 
   localparam int MAX_DATA = 121;
@@ -56,6 +58,13 @@ module tb_scoreboard
   longint            entries_seen = 0;
   longint            window_start       [2] [          $];
   logic              window_open        [2];
+  int                marker_gen         [2] [          $];
+
+  // With the copy point decided at run time, the windows and their generations
+  // are left to the post-simulation checker
+  logic              compare_entries = 1'b1;
+  int                expect_gen         [2] [          $];
+  int                dump_fd = 0;
 
   initial begin
     for (int t = 0; t < 2; t++) begin
@@ -129,7 +138,7 @@ module tb_scoreboard
     $fclose(fd);
   endtask
 
-  // Expected windows: W type first count entries, then C kind round index per entry
+  // Expected windows: W type first count entries generation, then C kind round index per entry
   task automatic load_trace(string path);
     int     fd;
     int     code;
@@ -138,6 +147,7 @@ module tb_scoreboard
     int     first;
     int     count;
     int     size;
+    int     generation;
     int     kind;
     longint round;
     int     index;
@@ -147,6 +157,7 @@ module tb_scoreboard
       expect_offset[k].delete();
       expect_size[k].delete();
       expect_entry[k].delete();
+      expect_gen[k].delete();
     end
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -154,9 +165,10 @@ module tb_scoreboard
       return;
     end
     forever begin
-      code = $fscanf(fd, "%s %d %d %d %d", tag, t, first, count, size);
-      if (code != 5 || tag != "W") break;
+      code = $fscanf(fd, "%s %d %d %d %d %d", tag, t, first, count, size, generation);
+      if (code != 6 || tag != "W") break;
       expect_first[t].push_back(first);
+      expect_gen[t].push_back(generation);
       expect_count[t].push_back(count);
       expect_offset[t].push_back(expect_entry[t].size());
       expect_size[t].push_back(size);
@@ -190,6 +202,7 @@ module tb_scoreboard
       final_seen[t]          = 1'b0;
       window_start[t].delete();
       window_open[t] = 1'b0;
+      marker_gen[t].delete();
     end
     entries_seen = 0;
     running      = 1'b1;
@@ -260,6 +273,10 @@ module tb_scoreboard
             expect_first[t][w],
             expect_count[t][w]
             ));
+    end
+    if (!compare_entries) begin
+      if (first == expect_first[t][w] && count == expect_count[t][w]) windows_matched[t]++;
+      return;
     end
     for (int k = 0; k < expect_size[t][w]; k++) begin
       expected[expect_entry[t][expect_offset[t][w]+k]] = 1'b1;
@@ -335,7 +352,8 @@ module tb_scoreboard
     if (wrong == 0) windows_syndrome_ok[t]++;
   endtask
 
-  task automatic take(int t, logic [1:0] kind, logic [31:0] round, logic [6:0] index);
+  task automatic take(int t, logic [1:0] kind, logic [31:0] round, logic [6:0] index,
+                      logic [3:0] generation);
     trace_key_t key;
     key = trace_key(kind, round, index);
     if (!running) begin
@@ -344,6 +362,14 @@ module tb_scoreboard
       return;
     end
     entries_seen++;
+    if (dump_fd != 0) begin
+      $fdisplay(dump_fd, "E %0d %0d %0d %0d %0d %0d", t, kind, round, index, generation, cycle);
+    end
+
+    // Corrections carry generation 0
+    if (kind != KIND_MARKER && generation !== 4'd0) begin
+      error(NAME, $sformatf("type %0d: %s carries generation %0d", t, key_text(key), generation));
+    end
 
     // Note the cycle of each window's first entry, or of its marker if it has none
     if (!window_open[t]) begin
@@ -399,13 +425,43 @@ module tb_scoreboard
         end
         next_first[t] = longint'(round) + index;
 
+        // Check the table generation of the window
+        if (compare_entries && w < expect_gen[t].size() && generation !== 4'(expect_gen[t][w])) begin
+          error(NAME, $sformatf(
+                "type %0d window %0d: marker generation %0d, expected %0d",
+                t,
+                w,
+                generation,
+                expect_gen[t][w]
+                ));
+        end
+        if (w > 0 && generation !== 4'(marker_gen[t][w-1])
+            && generation !== 4'(marker_gen[t][w-1] + 1)) begin
+          error(NAME, $sformatf(
+                "type %0d window %0d: generation went from %0d to %0d",
+                t,
+                w,
+                marker_gen[t][w-1],
+                generation
+                ));
+        end
+
         // Pair the X and Z markers
         marker_cycle[t].push_back(cycle);
         marker_first[t].push_back(round);
         marker_count[t].push_back(index);
+        marker_gen[t].push_back(int'(generation));
         if (marker_first[1-t].size() > w) begin
           if (marker_first[1-t][w] != round || marker_count[1-t][w] != index) begin
             error(NAME, $sformatf("window %0d: X and Z markers differ", w));
+          end
+          if (marker_gen[1-t][w] != int'(generation)) begin
+            error(NAME, $sformatf(
+                  "window %0d: X marker generation %0d, Z marker generation %0d",
+                  w,
+                  marker_gen[0][w],
+                  marker_gen[1][w]
+                  ));
           end
         end
 
@@ -430,8 +486,12 @@ module tb_scoreboard
 
   // Outputs count only once the first reset has reached them
   always @(posedge clk) begin
-    if (armed && trace_x_valid === 1'b1) take(0, trace_x_kind, trace_x_round, trace_x_index);
-    if (armed && trace_z_valid === 1'b1) take(1, trace_z_kind, trace_z_round, trace_z_index);
+    if (armed && trace_x_valid === 1'b1) begin
+      take(0, trace_x_kind, trace_x_round, trace_x_index, trace_x_gen);
+    end
+    if (armed && trace_z_valid === 1'b1) begin
+      take(1, trace_z_kind, trace_z_round, trace_z_index, trace_z_gen);
+    end
   end
 
 endmodule

@@ -56,6 +56,8 @@ module tb_sequencer
   logic          final_gate = 1'b0;
   logic          enabled = 1'b0;
   logic          lost_allowed = 1'b0;
+  logic          check_outcome = 1'b1;
+  int            dump_fd = 0;
   int            tinj_idle_max = 40;
   int            ready_stall_percent = 0;
   int            spacing                 [5] = '{0, 80, 160, 320, 640};
@@ -336,7 +338,7 @@ module tb_sequencer
                      && ff_rsp_status === FF_LOST && ff_rsp_outcome === 1'b0) begin
           // A disable that races the commit may answer any request LOST
         end else if (ff_rsp_tag !== expect_tag[responses] || ff_rsp_status !== expect_status[responses]
-                     || ff_rsp_outcome !== expect_outcome[responses]) begin
+                     || (check_outcome && ff_rsp_outcome !== expect_outcome[responses])) begin
           error(NAME, $sformatf(
                 "cycle %0d: response %0d is tag %0d outcome %0d status %0d, expected tag %0d outcome %0d status %0d",
                 cycle,
@@ -351,6 +353,9 @@ module tb_sequencer
         end
         if (responses >= request_accept.size()) begin
           error(NAME, $sformatf("cycle %0d: response without an accepted request", cycle));
+        end
+        if (dump_fd != 0) begin
+          $fdisplay(dump_fd, "F %0d %0d %0d %0d", ff_rsp_tag, ff_rsp_outcome, ff_rsp_status, cycle);
         end
         response_first_valid.push_back(rsp_valid_since);
         response_cycle.push_back(cycle);

@@ -65,10 +65,12 @@ module tb_top;
   logic [ 1:0] trace_x_kind;
   logic [31:0] trace_x_round;
   logic [ 6:0] trace_x_index;
+  logic [ 3:0] trace_x_gen;
   logic        trace_z_valid;
   logic [ 1:0] trace_z_kind;
   logic [31:0] trace_z_round;
   logic [ 6:0] trace_z_index;
+  logic [ 3:0] trace_z_gen;
   logic        irq;
   logic        finished;
 
@@ -126,10 +128,12 @@ module tb_top;
       .o_trace_x_kind  (trace_x_kind),
       .o_trace_x_round (trace_x_round),
       .o_trace_x_index (trace_x_index),
+      .o_trace_x_gen   (trace_x_gen),
       .o_trace_z_valid (trace_z_valid),
       .o_trace_z_kind  (trace_z_kind),
       .o_trace_z_round (trace_z_round),
       .o_trace_z_index (trace_z_index),
+      .o_trace_z_gen   (trace_z_gen),
       .o_irq           (irq)
   );
 
@@ -196,10 +200,12 @@ module tb_top;
       .trace_x_kind  (trace_x_kind),
       .trace_x_round (trace_x_round),
       .trace_x_index (trace_x_index),
+      .trace_x_gen   (trace_x_gen),
       .trace_z_valid (trace_z_valid),
       .trace_z_kind  (trace_z_kind),
       .trace_z_round (trace_z_round),
       .trace_z_index (trace_z_index),
+      .trace_z_gen   (trace_z_gen),
       .irq           (irq),
       .bus_pready    (pready),
       .bus_pslverr   (pslverr),
