@@ -9,7 +9,7 @@ import sys
 import numpy as np
 
 from ambmodel import TYPE_X, TYPE_Z
-from ambmodel.calib import reset_table
+from ambmodel.calib import random_table, reset_table, spread_rates, table_from_rates
 from ambmodel.generator import generate, rates_for_density
 from ambmodel.geometry import geometry
 from ambmodel.instance import COUNTERS, DEFAULT_REGS, IRQ_DONE, IRQ_FRAME_ERROR, IRQ_HOT, IRQ_LOST
@@ -880,6 +880,438 @@ def static_table(exp, book, number, generation):
     exp.window_gens = [generation]
 
 
+def two_boundary_ancillas(geom, t):
+    return [a for a in range(geom.n_anc) if len(geom.boundary_qubits[t][a]) == 2]
+
+
+def feature_table(geom, rng, init_basis, final_basis, rounds, faults):
+    """Random table with the cases the weight rule singles out, and faults that reach them.
+
+    Weights 0 and 15 on data and time entries, leaked qubits at odd and even
+    weights, both cases of a leaked canonical boundary qubit (its halved weight
+    above and below the other boundary qubit's), and a cheap DOWN edge of the
+    first layer of the type with an open bottom.
+    """
+    table = random_table(geom, rng)
+    data_of = {TYPE_X: table.x_data, TYPE_Z: table.z_data}
+    pauli_of = {TYPE_X: "Z", TYPE_Z: "X"}
+    picks = rng.permutation(geom.n_data)
+    table.x_data[picks[0]] = 0
+    table.z_data[picks[1]] = 15
+    table.x_data[picks[2]] = 15
+    table.z_data[picks[3]] = 0
+    table.time[int(rng.integers(2 * geom.n_anc))] = 0
+    table.time[int(rng.integers(2 * geom.n_anc))] = 15
+    for q in picks[:4]:
+        faults.append(("data", int(rng.integers(1, rounds)), int(q), "XYZ"[int(rng.integers(3))]))
+
+    # Leaked qubits at even and odd weights, with an error beside the flag
+    for q, weight in ((picks[4], 6), (picks[5], 7), (picks[6], 12), (picks[7], 3)):
+        table.x_data[q] = weight
+        table.z_data[q] = weight
+        r = int(rng.integers(1, rounds))
+        faults += [("leak", r, int(q)), ("data", r, int(q), "XYZ"[int(rng.integers(3))])]
+
+    # Both cases of a leaked canonical boundary qubit, on two ancillas of each type
+    for t in (TYPE_X, TYPE_Z):
+        candidates = rng.permutation(two_boundary_ancillas(geom, t))
+        if len(candidates) < 2:
+            sys.exit(f"gen: d = {geom.d} has fewer than two ancillas of type {t} with two boundary qubits")
+        for a, weights in zip(candidates[:2], ((14, 5), (4, 14))):
+            low, high = sorted(geom.boundary_qubits[t][int(a)])
+            data_of[t][low], data_of[t][high] = weights
+            r = int(rng.integers(1, rounds))
+            faults += [("leak", r, low), ("data", r, high, pauli_of[t])]
+
+    # A measurement error in round 0 of the open-bottom type goes down to B
+    open_type = 1 - (TYPE_Z if init_basis == 0 else TYPE_X)
+    a = int(rng.integers(geom.n_anc))
+    table.time[open_type * geom.n_anc + a] = 1
+    faults.append(("meas", 0, open_type, a))
+
+    # A data error just before the final data measurement
+    final_pauli = "X" if final_basis == 0 else "Z"
+    faults.append(("data", rounds, int(picks[8]), final_pauli))
+    return table
+
+
+def scenario_cal_random(args):
+    d = args.distance
+    geom = geometry(d)
+    rng = np.random.default_rng(args.seed)
+    book = TableBook()
+    rounds = {3: 30, 5: 40, 7: 50, 9: 50, 11: 50}[d]
+    experiments = []
+    generation = 0
+    for index in range(3):
+        init_basis = index % 2
+        final_basis = int(rng.integers(2))
+        faults = []
+        table = feature_table(geom, rng, init_basis, final_basis, rounds, faults)
+        number = book.add(table)
+
+        # Hot and stuck ancillas, flags, and an erased round from a dropped frame
+        hot_type = int(rng.integers(2))
+        exp = Experiment(d, rounds, args.seed * 10 + index, init_basis=init_basis,
+                         final_basis=final_basis, density=0.03, faults=faults,
+                         leak_rate=0.01, erase_rate=0.005,
+                         hot=((hot_type, int(rng.integers(geom.n_anc)), 0.3),),
+                         stuck=((1 - hot_type, int(rng.integers(geom.n_anc))),),
+                         link_faults=[("drop", int(rng.integers(3, rounds - 2)))],
+                         regs={"HOT_THRESHOLD": 8}, tag_base=64 * index)
+        spread_requests(exp)
+
+        # Write the table while disabled. The second experiment sets ENABLE and APPLY in
+        # one write, the others copy at once with APPLY alone.
+        exp.action("start", 0, "table", number)
+        if index == 1:
+            exp.settings["enable_ctrl"] = 5
+        else:
+            exp.action("start", 0, "apply")
+        generation += 1
+        exp.action("start", 0, "shadow")
+        static_table(exp, book, number, generation)
+        experiments.append(exp)
+    return "calibration", experiments
+
+
+def scenario_cal_apply_traffic(args):
+    d = 5
+    geom = geometry(d)
+    rng = np.random.default_rng(args.seed)
+    book = TableBook()
+    rounds = 240
+    qubit = 17
+
+    # Errors on the qubit whose weight moves between 0 and 6
+    faults = [("data", r, qubit, "XYZ"[int(rng.integers(3))]) for r in range(3, rounds, 5)]
+    exp = Experiment(d, rounds, args.seed, init_basis=0, density=0.03, faults=faults)
+    spread_requests(exp)
+
+    # Tables that differ in a few entries, qubit 17 at 0 in every other one
+    base = random_table(geom, rng, low=1)
+    tables = []
+    for k in range(10):
+        table = base.copy()
+        for _ in range(4):
+            q = int(rng.integers(geom.n_data))
+            table.x_data[q] = int(rng.integers(16))
+            table.z_data[q] = int(rng.integers(16))
+        table.time[int(rng.integers(2 * geom.n_anc))] = int(rng.integers(16))
+        weight = 0 if k % 2 == 0 else 6
+        table.x_data[qubit] = weight
+        table.z_data[qubit] = weight
+        tables.append(book.add(table))
+
+    # The first table while disabled, the others at random frames under traffic
+    exp.action("start", 0, "table", tables[0])
+    exp.action("start", 0, "apply")
+    frame = 12
+    for number in tables[1:]:
+        frame += int(rng.integers(12, 22))
+        exp.action("frame", frame, "idle")
+        exp.action("frame", frame, "wait", int(rng.integers(80)))
+        exp.action("frame", frame, "table", number)
+        exp.action("frame", frame, "apply")
+    exp.action("final", 0, "idle")
+    exp.action("final", 0, "status", len(tables), 0)
+    if frame >= rounds - 10:
+        sys.exit("gen: the APPLY schedule runs past the frames")
+    exp.book = book
+    exp.window_tables = [tables[0]]
+    exp.window_gens = [1]
+    exp.deferred = True
+    exp.settings["gap_percent"] = 5
+    return "calibration", [exp]
+
+
+def scenario_cal_pending(args):
+    d = 5
+    geom = geometry(d)
+    rng = np.random.default_rng(args.seed)
+    book = TableBook()
+    first = book.add(random_table(geom, rng))
+    second = book.add(random_table(geom, rng))
+    third = book.add(random_table(geom, rng))
+
+    # Hold round 2d-1 back, so that no window launches or commits while the copy is pending
+    hold = 2 * d - 1
+    rounds = 40
+    exp = Experiment(d, rounds, args.seed, init_basis=1, density=0.04,
+                     link_faults=[("delay", r, 6000) for r in range(hold, rounds + 1)],
+                     regs={"ROUND_TIMEOUT": 50000})
+    spread_requests(exp)
+
+    # Byte strobes and reserved bits while disabled
+    exp.action("start", 0, "table", first)
+    exp.action("start", 0, "strobe", second, 3, 0x5)
+    exp.action("start", 0, "strobe", second, 3, 0xA)
+    exp.action("start", 0, "strobe", second, 33, 0x0)
+    exp.action("start", 0, "reserved", 15)
+    exp.action("start", 0, "reserved", 31)
+    exp.action("start", 0, "table", first)
+    exp.action("start", 0, "apply")
+    exp.action("start", 0, "status", 1, 0)
+
+    # APPLY while enabled, then shadow writes while it is pending
+    exp.action("frame", hold, "wait", 200)
+    exp.action("frame", hold, "table", second)
+    exp.action("frame", hold, "apply")
+    exp.action("frame", hold, "status", 1, 1)
+    for word, strobes in ((5, 0xF), (20, 0x3), (40, 0xF), (15, 0xF)):
+        exp.action("frame", hold, "refused", third, word, strobes)
+    exp.action("frame", hold, "repeat")
+    exp.action("frame", hold, "status", 1, 1)
+    exp.action("frame", hold, "shadow")
+    exp.action("frame", hold, "wait", 1000)
+    exp.action("frame", hold, "status", 1, 1)
+
+    # Window 0 commits with the first table and takes the copy
+    exp.action("window", 1, "status", 2, 0)
+    exp.action("window", 1, "table", third)
+    exp.action("window", 1, "shadow")
+    exp.action("end", 0, "apply")
+    exp.action("end", 0, "status", 3, 0)
+    exp.action("end", 0, "shadow")
+    exp.book = book
+    exp.window_tables = [first, second]
+    exp.window_gens = [1, 2]
+    exp.settings.update(gap_percent=0)
+
+    # The next experiment starts with the third table
+    after = Experiment(d, 30, args.seed + 1, init_basis=0, density=0.03)
+    spread_requests(after)
+    static_table(after, book, third, 3)
+    return "calibration", [exp, after]
+
+
+def scenario_cal_distance(args):
+    rng = np.random.default_rng(args.seed)
+    book = TableBook()
+    experiments = []
+
+    # Tables filled for d = 11, so that an expansion on the wrong geometry shows
+    full = geometry(11)
+
+    # d = 11 to 9 while disabled: table and APPLY first, CONFIG after
+    number = book.add(random_table(full, rng, low=1))
+    exp = Experiment(9, 40, args.seed, init_basis=0, density=0.03)
+    spread_requests(exp)
+    exp.settings["initial_distance"] = 11
+    exp.action("start", 0, "table", number)
+    exp.action("start", 0, "apply")
+    exp.action("start", 0, "config", 9, 0)
+    static_table(exp, book, number, 1)
+    experiments.append(exp)
+
+    # CONFIG right after APPLY, inside the expansion that the copy started
+    number = book.add(random_table(full, rng, low=1))
+    exp = Experiment(7, 40, args.seed + 1, init_basis=1, density=0.03)
+    spread_requests(exp)
+    exp.settings["initial_distance"] = 9
+    exp.action("start", 0, "table", number)
+    exp.action("start", 0, "apply")
+    exp.action("start", 0, "config", 7, 1)
+    static_table(exp, book, number, 2)
+    experiments.append(exp)
+
+    # CONFIG right after an enable: refused while enabled, then taken after a quick
+    # disable inside the expansion that the enable started. ENABLE and APPLY together
+    # then start the experiment with the new table.
+    number = book.add(random_table(full, rng, low=1))
+    exp = Experiment(5, 40, args.seed + 2, init_basis=0, density=0.03)
+    spread_requests(exp)
+    exp.settings["initial_distance"] = 7
+    exp.action("start", 0, "table", number)
+    exp.action("start", 0, "ctrl", 1)
+    exp.action("start", 0, "config", 3, 0, 1)
+    exp.action("start", 0, "ctrl", 0)
+    exp.action("start", 0, "config", 5, 0)
+    exp.settings["enable_ctrl"] = 5
+    static_table(exp, book, number, 3)
+    experiments.append(exp)
+
+    # Back to d = 11 with a CONFIG right after the enable-and-APPLY of a quick start
+    number = book.add(random_table(full, rng, low=1))
+    exp = Experiment(11, 40, args.seed + 3, init_basis=1, density=0.02)
+    spread_requests(exp)
+    exp.settings["initial_distance"] = 5
+    exp.action("start", 0, "table", number)
+    exp.action("start", 0, "ctrl", 5)
+    exp.action("start", 0, "ctrl", 0)
+    exp.action("start", 0, "config", 11, 1)
+    static_table(exp, book, number, 4)
+    experiments.append(exp)
+    return "calibration", experiments
+
+
+def perturbed(table, geom, rng, count=4):
+    """Copy of a table with a few random entries changed, so that few words need writing."""
+    table = table.copy()
+    for _ in range(count):
+        q = int(rng.integers(geom.n_data))
+        table.x_data[q] = int(rng.integers(16))
+        table.z_data[q] = int(rng.integers(16))
+    table.time[int(rng.integers(2 * geom.n_anc))] = int(rng.integers(16))
+    return table
+
+
+def scenario_cal_modes(args):
+    rng = np.random.default_rng(args.seed)
+    book = TableBook()
+    geom = geometry(7)
+    base = random_table(geom, rng, low=1)
+    tables = [book.add(perturbed(base, geom, rng)) for _ in range(6)]
+    experiments = []
+
+    # APPLY under traffic, then one after the final commit, which waits for the disable
+    exp = Experiment(5, 60, args.seed, init_basis=0, density=0.03)
+    spread_requests(exp)
+    exp.action("start", 0, "table", tables[0])
+    exp.action("start", 0, "apply")
+    exp.action("window", 3, "idle")
+    exp.action("window", 3, "table", tables[1])
+    exp.action("window", 3, "apply")
+    exp.action("final", 0, "idle")
+    exp.action("final", 0, "status", 2, 0)
+    exp.action("final", 0, "table", tables[2])
+    exp.action("final", 0, "apply")
+    exp.action("final", 0, "status", 2, 1)
+    exp.action("final", 0, "wait", 2000)
+    exp.action("final", 0, "status", 2, 1)
+    exp.action("end", 0, "status", 3, 0)
+    exp.book = book
+    exp.window_tables = [tables[0]]
+    exp.window_gens = [1]
+    exp.deferred = True
+    experiments.append(exp)
+
+    # The copy taken at the disable decodes the next experiment
+    exp = Experiment(5, 30, args.seed + 1, init_basis=1, density=0.03)
+    spread_requests(exp)
+    static_table(exp, book, tables[2], 3)
+    experiments.append(exp)
+
+    # Patch lost at START_TIMEOUT, where an APPLY stays pending until the disable
+    exp = Experiment(5, 30, args.seed + 2, init_basis=1, density=0.01,
+                     link_faults=[("delay", r, 3000) for r in range(31)],
+                     regs={"START_TIMEOUT": 2000})
+    spread_requests(exp)
+    exp.action("lost", 0, "table", tables[3])
+    exp.action("lost", 0, "apply")
+    exp.action("lost", 0, "status", 3, 1)
+    exp.action("lost", 0, "wait", 1500)
+    exp.action("lost", 0, "status", 3, 1)
+    exp.action("end", 0, "status", 4, 0)
+
+    # A core reset returns both copies to the reset table and the generation to 0
+    exp.action("end", 0, "table", tables[4])
+    exp.action("end", 0, "apply")
+    exp.action("end", 0, "status", 5, 0)
+    exp.action("end", 0, "table", tables[5])
+    exp.action("end", 0, "reset", 16)
+    exp.action("end", 0, "status", 0, 0)
+    static_table(exp, book, tables[3], 4)
+    experiments.append(exp)
+
+    # A core reset under traffic just after an APPLY, which cuts the experiment
+    exp = Experiment(7, 40, args.seed + 3, init_basis=0, density=0.02)
+    spread_requests(exp)
+    exp.action("start", 0, "table", tables[0])
+    exp.action("start", 0, "apply")
+    exp.action("frame", 14, "table", tables[1])
+    exp.action("frame", 14, "apply")
+    exp.settings.update(action=1, action_at=1700, reset_cycles=20, reset_access=0)
+    exp.book = book
+    exp.window_tables = [tables[0]]
+    exp.window_gens = [1]
+    exp.deferred = True
+    exp.cut = True
+    experiments.append(exp)
+
+    # After the reset every marker names generation 0 and the traces are those of the reset table
+    exp = Experiment(3, 30, args.seed + 4, init_basis=1, density=0.03)
+    spread_requests(exp)
+    exp.action("start", 0, "status", 0, 0)
+    exp.action("start", 0, "shadow")
+    static_table(exp, book, 0, 0)
+    experiments.append(exp)
+    return "calibration", experiments
+
+
+def calibrated_rates(d, density, seed):
+    """Per-qubit rates spread over a decade around the density's rates, and their table.
+
+    The scale maps the lowest rate to 15, so the table uses all 16 levels.
+    """
+    geom = geometry(d)
+    rng = np.random.default_rng(seed + 3000)
+    p_data, p_meas = rates_for_density(d, density)
+    data_rates, meas_rates = spread_rates(geom, p_data, rng)
+
+    # Keep the mean rates, and so the load, of the uniform run
+    data_rates *= p_data / data_rates.mean()
+    meas_rates *= p_meas / meas_rates.mean()
+    lowest = min(2.0 * float(data_rates.min()) / 3.0, float(meas_rates.min()))
+    scale = 15.0 / np.log((1.0 - lowest) / lowest)
+    table = table_from_rates(geom, data_rates, meas_rates, scale)
+    print(f"gen: per-qubit rates, data {data_rates.min():.4f} to {data_rates.max():.4f}, "
+          f"measurement {meas_rates.min():.4f} to {meas_rates.max():.4f}, scale {scale:.2f}")
+    return data_rates, meas_rates, table
+
+
+def report_passes(exp):
+    """Print the model's growth passes per window and type."""
+    for t, label in ((TYPE_X, "x"), (TYPE_Z, "z")):
+        passes = np.array([stats[t]["passes"] for stats in exp.model.window_stats if t in stats])
+        rounds = np.array([stats[t]["growth_rounds"] for stats in exp.model.window_stats
+                           if t in stats])
+        if passes.size == 0:
+            continue
+        print(f"METRIC model_passes_{label}_mean {passes.mean():.2f} passes per window, "
+              f"p99 {np.percentile(passes, 99):.0f}, max {passes.max()}, "
+              f"unit rounds mean {rounds.mean():.2f} max {rounds.max()}")
+
+
+def scenario_rate_cal(args):
+    d = 11
+    book = TableBook()
+    data_rates, meas_rates, table = calibrated_rates(d, 0.01, args.seed)
+    exp = Experiment(d, args.windows * d + 2 * d, args.seed, init_basis=args.basis, density=None,
+                     p_data=data_rates, p_meas=meas_rates)
+    spread_requests(exp, old=True)
+    exp.settings.update(measure=1, target_decode=600, target_ff_p99=800, rsp_stall_percent=0,
+                        gap_percent=5)
+    number = book.add(table)
+    exp.action("start", 0, "table", number)
+    exp.action("start", 0, "apply")
+    static_table(exp, book, number, 1)
+    exp.passes_report = True
+    return "calibration", [exp]
+
+
+def scenario_burst_cal(args):
+    d = 11
+    start = 4 * d
+    rounds = start + args.burst + args.after
+    book = TableBook()
+    data_rates, meas_rates, table = calibrated_rates(d, 0.01, args.seed)
+    exp = burst_experiment(d, start, args.burst, rounds, args.density, args.seed,
+                           init_basis=args.basis, p_data=data_rates, p_meas=meas_rates,
+                           regs={"ROUND_PERIOD": 2000, "THROTTLE_1": (24 << 16) | 32})
+    spread_requests(exp)
+    exp.settings.update(measure=2, burst_end_round=start + args.burst - 1, throttle_rise=32,
+                        throttle_release=24, target_peak=192, target_reaction=8,
+                        ingest_allowance=15, target_release=400, gap_percent=5,
+                        rsp_stall_percent=0)
+    number = book.add(table)
+    exp.action("start", 0, "table", number)
+    exp.action("start", 0, "apply")
+    static_table(exp, book, number, 1)
+    exp.passes_report = True
+    return "calibration", [exp]
+
+
 SCENARIOS = {
     "clean": scenario_clean,
     "faults": scenario_faults,
@@ -903,6 +1335,13 @@ SCENARIOS = {
     "buffer_loss": scenario_buffer_loss,
     "final_early": scenario_final_early,
     "trace_disable": scenario_trace_disable,
+    "cal_random": scenario_cal_random,
+    "cal_apply_traffic": scenario_cal_apply_traffic,
+    "cal_pending": scenario_cal_pending,
+    "cal_distance": scenario_cal_distance,
+    "cal_modes": scenario_cal_modes,
+    "rate_cal": scenario_rate_cal,
+    "burst_cal": scenario_burst_cal,
 }
 
 
@@ -915,6 +1354,8 @@ def write_lane(out, prefix, experiments, scenario, options=None):
     for index, exp in enumerate(experiments):
         exp.run_model()
         exp.check_events()
+        if getattr(exp, "passes_report", False):
+            report_passes(exp)
         if "logical" in exp.settings and exp.model.final is not None:
             if exp.model.final[1] != exp.settings["logical"]:
                 print(f"gen: {prefix}e{index}: the model decodes a logical error "
