@@ -968,6 +968,7 @@ def scenario_cal_random(args):
             exp.settings["enable_ctrl"] = 5
         else:
             exp.action("start", 0, "apply")
+            exp.action("start", 0, "status", -2, 0)
         generation += 1
         exp.action("start", 0, "shadow")
         static_table(exp, book, number, generation)
@@ -980,24 +981,20 @@ def scenario_cal_apply_traffic(args):
     geom = geometry(d)
     rng = np.random.default_rng(args.seed)
     book = TableBook()
-    rounds = 240
+    rounds = 400
     qubit = 17
 
     # Errors on the qubit whose weight moves between 0 and 6
     faults = [("data", r, qubit, "XYZ"[int(rng.integers(3))]) for r in range(3, rounds, 5)]
-    exp = Experiment(d, rounds, args.seed, init_basis=0, density=0.03, faults=faults)
+    exp = Experiment(d, rounds, args.seed, init_basis=0, density=0.06, faults=faults)
     spread_requests(exp)
 
-    # Tables that differ in a few entries, qubit 17 at 0 in every other one
-    base = random_table(geom, rng, low=1)
+    # Random tables, so that most windows decode differently with the next one, and
+    # qubit 17 at 0 in every other one. There are enough of them for the generation to
+    # wrap from 15 to 0.
     tables = []
-    for k in range(10):
-        table = base.copy()
-        for _ in range(4):
-            q = int(rng.integers(geom.n_data))
-            table.x_data[q] = int(rng.integers(16))
-            table.z_data[q] = int(rng.integers(16))
-        table.time[int(rng.integers(2 * geom.n_anc))] = int(rng.integers(16))
+    for k in range(18):
+        table = random_table(geom, rng, low=1)
         weight = 0 if k % 2 == 0 else 6
         table.x_data[qubit] = weight
         table.z_data[qubit] = weight
@@ -1014,7 +1011,7 @@ def scenario_cal_apply_traffic(args):
         exp.action("frame", frame, "table", number)
         exp.action("frame", frame, "apply")
     exp.action("final", 0, "idle")
-    exp.action("final", 0, "status", len(tables), 0)
+    exp.action("final", 0, "status", len(tables) % 16, 0)
     if frame >= rounds - 10:
         sys.exit("gen: the APPLY schedule runs past the frames")
     exp.book = book
