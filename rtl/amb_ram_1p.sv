@@ -14,7 +14,15 @@ module amb_ram_1p #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
+  // Map to the kit's macros in synthesis, and in simulation where the testbench defines
+  // AMB_RAM_MACROS and compiles the macros' own models
 `ifdef SYNTHESIS
+  `define AMB_RAM_1P_MACROS
+`elsif AMB_RAM_MACROS
+  `define AMB_RAM_1P_MACROS
+`endif
+
+`ifdef AMB_RAM_1P_MACROS
   localparam int unsigned FLOP_BITS_MAX = 4096;
   localparam bit MACRO_BUILD = (WORDS * WIDTH > FLOP_BITS_MAX);
 `else
@@ -28,7 +36,7 @@ module amb_ram_1p #(
   assign write = i_en && i_we;
 
   if (MACRO_BUILD) begin : g_macro
-`ifdef SYNTHESIS
+`ifdef AMB_RAM_1P_MACROS
     localparam int unsigned MACRO_WORDS = (WORDS <= 256) ? 256 : (WORDS <= 512) ? 512 : 1024;
     localparam int unsigned MACRO_WIDTH = (WIDTH <= 16) ? 16 : (WIDTH <= 32) ? 32 : 64;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_WORDS);
@@ -316,3 +324,5 @@ module amb_ram_1p #(
 `endif
 
 endmodule
+
+`undef AMB_RAM_1P_MACROS

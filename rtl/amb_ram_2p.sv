@@ -22,7 +22,15 @@ module amb_ram_2p #(
     output logic [ WIDTH-1:0] o_b_rdata
 );
 
+  // Map to the kit's macros in synthesis, and in simulation where the testbench defines
+  // AMB_RAM_MACROS and compiles the macros' own models
 `ifdef SYNTHESIS
+  `define AMB_RAM_2P_MACROS
+`elsif AMB_RAM_MACROS
+  `define AMB_RAM_2P_MACROS
+`endif
+
+`ifdef AMB_RAM_2P_MACROS
   localparam int unsigned FLOP_BITS_MAX = 4096;
   localparam bit MACRO_BUILD = MACRO || (WORDS * WIDTH > FLOP_BITS_MAX);
 `else
@@ -40,7 +48,7 @@ module amb_ram_2p #(
   assign b_write = i_b_en && i_b_we;
 
   if (MACRO_BUILD) begin : g_macro
-`ifdef SYNTHESIS
+`ifdef AMB_RAM_2P_MACROS
     localparam int unsigned MACRO_WORDS = (WORDS <= 256) ? 256 : (WORDS <= 512) ? 512 : 1024;
     localparam int unsigned MACRO_WIDTH = (WIDTH <= 16) ? 16 : 32;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_WORDS);
@@ -457,3 +465,5 @@ module amb_ram_2p #(
 `endif
 
 endmodule
+
+`undef AMB_RAM_2P_MACROS
