@@ -3,12 +3,11 @@
 module amb_grow
   import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
   import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_DOWN, amb_pkg::SLOT_UP;
-  import amb_pkg::CODE_W, amb_pkg::CODE_ERASED, amb_pkg::WEIGHT_W;
+  import amb_pkg::WEIGHT_W;
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT, amb_pkg::BOUNDARY_NODE;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t, amb_pkg::geom_shape_t;
   import amb_pkg::COUNT_W, amb_pkg::node_entry_t, amb_pkg::NODE_ENTRY_W;
-  import amb_pkg::MAX_ANC, amb_pkg::SLOT_BOUND, amb_pkg::cal_row_t, amb_pkg::cal_rows_t;
-  import amb_pkg::flag_weight;
+  import amb_pkg::MAX_ANC, amb_pkg::cal_row_t, amb_pkg::cal_rows_t;
 #(
     parameter  stab_type_e  TYPE        = TYPE_X,
     parameter  int unsigned LANES       = amb_pkg::LANES,
@@ -85,18 +84,6 @@ module amb_grow
       return SLOT_W'(SPACE_SLOTS - 1 - slot);
     end
     return (slot == int'(SLOT_DOWN)) ? SLOT_UP : SLOT_DOWN;
-  endfunction
-
-  // Steps that an edge with this many half-edges left allows, bit j for a step of at most j + 1
-  // An edge that grows from both ends allows half its remainder, rounded up.
-  function automatic logic [STEP_MAX-1:0] step_limit(logic signed [WEIGHT_W+1:0] remaining,
-                                                     logic both_ends);
-    logic [STEP_MAX-1:0] mask;
-    for (int j = 0; j < STEP_MAX; j++) begin
-      mask[j] = both_ends ? (remaining <= $signed((WEIGHT_W + 2)'(2 * j + 2))) :
-          (remaining <= $signed((WEIGHT_W + 2)'(j + 1)));
-    end
-    return mask;
   endfunction
 
   // Phase and shape
@@ -209,12 +196,12 @@ module amb_grow
   logic                                                           read_load;
 
   // Compute
+  logic          [        LANES-1:0][SLOT_COUNT-1:0][COUNT_W-1:0] far_count;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0]              far_fused;
   node_entry_t   [        LANES-1:0]                              new_entry;
   logic          [        LANES-1:0][SLOT_COUNT-1:0]              new_report;
   logic          [        LANES-1:0]                              new_settled;
   logic          [        LANES-1:0][  STEP_MAX-1:0]              new_limit;
-  logic          [        LANES-1:0][SLOT_COUNT-1:0]              new_conflict;
-  logic          [        LANES-1:0][SLOT_COUNT-1:0]              new_over;
 
   // Write and report stage
   logic                                                           post_load;
@@ -473,111 +460,66 @@ module amb_grow
     end
   end
 
-  // Grow every unfused slot by the step and find the edges that fuse
-  // The far end's count is the one before this pass when it grows in this pass and has not been
-  // written yet (a later node, or an earlier lane of this group), so both ends reach the same sum.
-  // A far end grown in an earlier group has written its verdict into its fused flag.
+  // Far end of every slot: this group's own read for a lane below, the write stage for the group
+  // before, else the node store. Before the first pass every far count is 0 and no edge is fused.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      node_entry_t own;
-      own                = node_entry_t'(read_data_r[lane][OWN]);
-      new_entry[lane]    = own;
-      new_report[lane]   = '0;
-      new_settled[lane]  = 1'b1;
-      new_limit[lane]    = '0;
-      new_conflict[lane] = '0;
-      new_over[lane]     = '0;
       for (int s = 0; s < SLOT_COUNT; s++) begin
-        logic        [  SLOT_W-1:0] far_slot;
-        logic        [WEIGHT_W-1:0] weight;
-        logic        [WEIGHT_W-1:0] second;
-        logic        [ COUNT_W-1:0] far_count;
-        logic                       far_fused;
-        logic                       far_done;
-        logic                       far_grows;
-        logic        [   COUNT_W:0] own_sum;
-        logic        [   COUNT_W:0] far_sum;
-        logic        [ COUNT_W-1:0] own_grown;
-        logic        [ COUNT_W-1:0] far_grown;
-        logic        [ COUNT_W-1:0] own_use;
-        logic        [ COUNT_W-1:0] far_use;
-        logic signed [WEIGHT_W+1:0] remaining;
-        logic                       blocked;
-
-        // Select the far end's entry
-        far_slot  = opposite(s);
-        far_count = read_data_r[lane][s][COUNT_LSB+COUNT_W*int'(far_slot)+:COUNT_W];
-        far_fused = read_data_r[lane][s][FUSED_LSB+int'(far_slot)];
+        logic [SLOT_W-1:0] far_slot;
+        far_slot           = opposite(s);
+        far_count[lane][s] = read_data_r[lane][s][COUNT_LSB+COUNT_W*int'(far_slot)+:COUNT_W];
+        far_fused[lane][s] = read_data_r[lane][s][FUSED_LSB+int'(far_slot)];
         for (int j = 0; j < LANES; j++) begin
           if (read_peer_r[lane][s][j]) begin
-            far_count = read_data_r[j][OWN][COUNT_LSB+COUNT_W*int'(far_slot)+:COUNT_W];
-            far_fused = read_data_r[j][OWN][FUSED_LSB+int'(far_slot)];
+            far_count[lane][s] = read_data_r[j][OWN][COUNT_LSB+COUNT_W*int'(far_slot)+:COUNT_W];
+            far_fused[lane][s] = read_data_r[j][OWN][FUSED_LSB+int'(far_slot)];
           end
         end
         for (int p = 0; p < LANES; p++) begin
           if (read_forward_r[lane][s][p]) begin
-            far_count = post_entry_r[p].count[far_slot];
-            far_fused = post_entry_r[p].fused[far_slot];
+            far_count[lane][s] = post_entry_r[p].count[far_slot];
+            far_fused[lane][s] = post_entry_r[p].fused[far_slot];
           end
         end
         if (read_boundary_r[lane][s] || (read_limit_r && read_first_r)) begin
-          far_count = '0;
-          far_fused = 1'b0;
+          far_count[lane][s] = '0;
+          far_fused[lane][s] = 1'b0;
         end
-
-        // Weight after the flags, the lower of both qubits for the boundary slot
-        weight = flag_weight(own.code[s], read_weight_r[lane].slot[s]);
-        if (s == int'(SLOT_BOUND)) begin
-          second = flag_weight(own.code2, read_weight_r[lane].second);
-          if (second < weight) begin
-            weight = second;
-          end
-        end
-
-        // Counts after the step, stopped at the weight
-        far_done = read_front_r[lane][s] && read_below_r[lane][s] && read_peer_r[lane][s] == '0;
-        far_grows = read_front_r[lane][s] && !far_done && !read_limit_r;
-        own_sum = {1'b0, own.count[s]} + {1'b0, step_r};
-        far_sum = {1'b0, far_count} + {1'b0, step_r};
-        own_grown = (own_sum > {1'b0, weight}) ? weight : own_sum[COUNT_W-1:0];
-        far_grown = (far_sum > {1'b0, weight}) ? weight : far_sum[COUNT_W-1:0];
-        own_use = read_limit_r ? own.count[s] : own_grown;
-        far_use = far_grows ? far_grown : far_count;
-        remaining = $signed({2'b00, weight}) - $signed({2'b00, own_use}) -
-            $signed({2'b00, far_use});
-        blocked = own.fused[s] || far_fused || (weight == '0);
-
-        if (!read_exists_r[lane][s]) begin
-          new_report[lane][s] = 1'b0;
-        end else if (read_zero_r) begin
-          new_report[lane][s] = (weight == '0)
-              && (read_boundary_r[lane][s] || !read_below_r[lane][s]);
-        end else if (read_limit_r) begin
-          if (!blocked) begin
-            new_limit[lane] = new_limit[lane] |
-                step_limit(remaining, !read_boundary_r[lane][s] && read_front_r[lane][s]);
-          end
-        end else if (blocked) begin
-          if (!read_boundary_r[lane][s]) begin
-            new_entry[lane].fused[s] = 1'b1;
-          end
-        end else begin
-          new_entry[lane].count[s] = own_grown;
-          if (remaining <= 0 && !far_done) begin
-            new_entry[lane].fused[s] = 1'b1;
-            new_report[lane][s]      = (read_peer_r[lane][s] == '0);
-          end else begin
-            new_limit[lane] = new_limit[lane] |
-                step_limit(remaining, !read_boundary_r[lane][s] && read_front_r[lane][s]);
-            new_conflict[lane][s] = (remaining <= 0);
-          end
-        end
-        if (read_exists_r[lane][s] && !new_entry[lane].fused[s] && weight != '0) begin
-          new_settled[lane] = 1'b0;
-        end
-        new_over[lane][s] = read_exists_r[lane][s] && new_entry[lane].count[s] > weight;
       end
     end
+  end
+
+  // Grow every unfused slot by the step and find the edges that fuse
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [SLOT_COUNT-1:0] peer;
+
+    always_comb begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        peer[s] = (read_peer_r[lane][s] != '0);
+      end
+    end
+
+    amb_grow_lane u_lane (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_check    (read_advance && read_lane_r[lane]),
+        .i_zero     (read_zero_r),
+        .i_limit    (read_limit_r),
+        .i_step     (step_r),
+        .i_own      (node_entry_t'(read_data_r[lane][OWN])),
+        .i_weight   (read_weight_r[lane]),
+        .i_exists   (read_exists_r[lane]),
+        .i_boundary (read_boundary_r[lane]),
+        .i_front    (read_front_r[lane]),
+        .i_below    (read_below_r[lane]),
+        .i_peer     (peer),
+        .i_far_count(far_count[lane]),
+        .i_far_fused(far_fused[lane]),
+        .o_entry    (new_entry[lane]),
+        .o_report   (new_report[lane]),
+        .o_settled  (new_settled[lane]),
+        .o_limit    (new_limit[lane])
+    );
   end
 
   // Step limits of a finished group, merged into the running limit a cycle later
@@ -918,27 +860,6 @@ module amb_grow
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_res_fire && (i_res_query & i_res_lane) != '0 |-> phase_r == PHASE_QUERY)
   else $error("activity result outside the query phase");
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_assertions
-    a_read_data_known :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        read_advance && !read_zero_r && read_lane_r[lane] |-> !$isunknown(
-        {new_report[lane], new_limit[lane], new_entry[lane]}
-    ))
-    else $error("growth decision of lane %0d from unknown node store data", lane);
-
-    // The earlier end of an edge that grows from both ends decides its fusion from the same sum
-    a_both_ends_agree :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        read_advance && !read_zero_r && !read_limit_r && read_lane_r[lane]
-        |-> new_conflict[lane] == '0)
-    else $error("lane %0d finds fused an edge that the grower below left unfused", lane);
-
-    a_count_within_weight :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        post_load && !read_zero_r && read_lane_r[lane] |-> new_over[lane] == '0)
-    else $error("lane %0d grew a count past its edge weight", lane);
-  end
 
   a_reports_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

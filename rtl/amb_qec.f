@@ -18,6 +18,7 @@ amb_graph.sv
 amb_grow_iter.sv
 amb_grow_slots.sv
 amb_grow_ports.sv
+amb_grow_lane.sv
 amb_grow.sv
 amb_root_query.sv
 amb_root_resolve.sv
