@@ -6,7 +6,8 @@ import random
 
 import numpy as np
 
-from ambmodel.calib import expand_rows, pack_rows, random_table, reset_table, weighted_layers
+from ambmodel.calib import (expand_rows, pack_rows, random_table, reset_table, spread_rates,
+                            table_from_rates, weighted_layers)
 from ambmodel.decoder import Layer, Shape, decode_window
 from ambmodel.geometry import geometry
 
@@ -60,6 +61,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--weights", nargs=2, type=int, metavar=("LOW", "HIGH"),
                         help="draw a calibration table from LOW to HIGH instead of the reset table")
+    parser.add_argument("--rates", nargs=2, type=float, metavar=("RATE", "SCALE"),
+                        help="derive the table of scale SCALE from rates of mean RATE spread over a decade")
     parser.add_argument("--out", default="windows.txt")
     options = parser.parse_args()
     rng = random.Random(options.seed)
@@ -67,15 +70,18 @@ def main():
     d = options.distance
 
     # Calibration table and its expanded rows for the decoder's type
+    table_rng = np.random.default_rng(options.seed)
     if options.weights:
-        table_rng = np.random.default_rng(options.seed)
         table = random_table(geom, table_rng, options.weights[0], options.weights[1])
+    elif options.rates:
+        p_data, p_meas = spread_rates(geom, options.rates[0], table_rng)
+        table = table_from_rates(geom, p_data, p_meas, options.rates[1])
     else:
         table = reset_table()
     rows = expand_rows(geom, options.type, table)
     lines = [f"T {pack_rows(rows):x}"]
-    print(f"gen_windows: table weights {int(table.data(options.type).min())} to "
-          f"{int(table.data(options.type).max())}")
+    print(f"gen_windows: table weights {int(table.data(options.type)[:geom.n_data].min())} to "
+          f"{int(table.data(options.type)[:geom.n_data].max())}")
     for window in range(options.windows):
         layers = 2 * d
         bottom_open = False
