@@ -150,6 +150,9 @@ module amb_grow
 
   // Group offered to the read stage
   logic                                                           group_limit;
+  logic                                                           group_limit_r;
+  logic                                                           grow_r;
+  logic                                                           first_pass_r;
   logic                                                           group_valid;
   logic          [      LAYER_W-1:0]                              group_row;
   logic          [        LANES-1:0]                              group_lane;
@@ -192,6 +195,11 @@ module amb_grow
   logic          [        LANES-1:0][     READS-1:0]              read_grant_port;
   logic          [        LANES-1:0][     READS-1:0][ NODE_W-1:0] read_addr;
   logic                                                           read_complete;
+  logic                                                           read_fresh_r;
+  logic          [        LANES-1:0][     READS-1:0]              read_share;
+  logic          [        LANES-1:0][     READS-1:0][ BANK_W-1:0] read_share_bank;
+  logic          [        LANES-1:0][     READS-1:0]              read_share_port;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0][ENTRY_W-1:0] forward_data;
   logic                                                           read_advance;
   logic                                                           read_load;
 
@@ -313,7 +321,7 @@ module amb_grow
   );
 
   // Offer the limit scan's groups to the read stage while activity is asked and after it
-  assign group_limit = (phase_r == PHASE_QUERY || phase_r == PHASE_LIMIT);
+  assign group_limit = group_limit_r;
   assign group_valid = group_limit ? limit_valid : scan_valid && phase_r != PHASE_QUERY;
   assign group_row   = group_limit ? limit_row : scan_row;
   assign group_lane  = group_limit ? limit_lane : scan_lane;
@@ -339,9 +347,9 @@ module amb_grow
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_shape      (geom_shape),
-      .i_grow       (phase_r == PHASE_GROW),
+      .i_grow       (grow_r),
       .i_limit      (group_limit),
-      .i_first_pass (passes_r == '0),
+      .i_first_pass (first_pass_r),
       .i_first_layer(first_layer),
       .i_top_layer  (top_layer),
       .i_bottom_open(shape_r.bottom_open),
@@ -415,7 +423,25 @@ module amb_grow
         read_valid_r <= 1'b0;
       end
       read_need_r <= read_need_r & ~read_grant;
-      read_wait_r <= read_grant;
+      read_wait_r <= read_grant | read_share;
+    end
+  end
+
+  // Take a far end in this group from its own lane's read, so the lane reads it into both places
+  always_comb begin
+    read_share      = '0;
+    read_share_bank = read_grant_bank;
+    read_share_port = read_grant_port;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        for (int j = 0; j < LANES; j++) begin
+          if (read_peer_r[lane][s][j] && read_grant[j][OWN]) begin
+            read_share[lane][s]      = 1'b1;
+            read_share_bank[lane][s] = read_grant_bank[j][OWN];
+            read_share_port[lane][s] = read_grant_port[j][OWN];
+          end
+        end
+      end
     end
   end
 
@@ -432,7 +458,7 @@ module amb_grow
     if (read_load) begin
       read_zero_r     <= (phase_r == PHASE_ZERO);
       read_limit_r    <= group_limit;
-      read_first_r    <= (passes_r == '0);
+      read_first_r    <= first_pass_r;
       read_row_r      <= group_row;
       read_lane_r     <= group_lane;
       read_exists_r   <= slot_exists;
@@ -449,19 +475,42 @@ module amb_grow
     end
     for (int lane = 0; lane < LANES; lane++) begin
       for (int k = 0; k < READS; k++) begin
-        if (read_grant[lane][k]) begin
-          read_bank_r[lane][k] <= read_grant_bank[lane][k];
-          read_port_r[lane][k] <= read_grant_port[lane][k];
+        if (read_grant[lane][k] || read_share[lane][k]) begin
+          read_bank_r[lane][k] <= read_share_bank[lane][k];
+          read_port_r[lane][k] <= read_share_port[lane][k];
         end
         if (read_wait_r[lane][k]) begin
           read_data_r[lane][k] <= i_acc_rdata[read_bank_r[lane][k]][read_port_r[lane][k]];
+        end else if (read_fresh_r && k < SLOT_COUNT && read_forward_r[lane][k%SLOT_COUNT] != '0) begin
+          read_data_r[lane][k] <= forward_data[lane][k%SLOT_COUNT];
         end
       end
     end
   end
 
-  // Far end of every slot: this group's own read for a lane below, the write stage for the group
-  // before, else the node store. Before the first pass every far count is 0 and no edge is fused.
+  // Entries of the group before, still in the write stage, for the far ends that it holds
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        forward_data[lane][s] = '0;
+        for (int p = 0; p < LANES; p++) begin
+          if (read_forward_r[lane][s][p]) begin
+            forward_data[lane][s] = forward_data[lane][s] | post_entry_r[p];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      read_fresh_r <= 1'b0;
+    end else begin
+      read_fresh_r <= read_load;
+    end
+  end
+
+  // Far end of every slot, with no count or fusion before the first pass
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int s = 0; s < SLOT_COUNT; s++) begin
@@ -469,18 +518,6 @@ module amb_grow
         far_slot           = opposite(s);
         far_count[lane][s] = read_data_r[lane][s][COUNT_LSB+COUNT_W*int'(far_slot)+:COUNT_W];
         far_fused[lane][s] = read_data_r[lane][s][FUSED_LSB+int'(far_slot)];
-        for (int j = 0; j < LANES; j++) begin
-          if (read_peer_r[lane][s][j]) begin
-            far_count[lane][s] = read_data_r[j][OWN][COUNT_LSB+COUNT_W*int'(far_slot)+:COUNT_W];
-            far_fused[lane][s] = read_data_r[j][OWN][FUSED_LSB+int'(far_slot)];
-          end
-        end
-        for (int p = 0; p < LANES; p++) begin
-          if (read_forward_r[lane][s][p]) begin
-            far_count[lane][s] = post_entry_r[p].count[far_slot];
-            far_fused[lane][s] = post_entry_r[p].fused[far_slot];
-          end
-        end
         if (read_boundary_r[lane][s] || (read_limit_r && read_first_r)) begin
           far_count[lane][s] = '0;
           far_fused[lane][s] = 1'b0;
@@ -724,6 +761,23 @@ module amb_grow
     end
   end
 
+  // Decode the phase ahead for the paths through the geometry of the scanned group
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      group_limit_r <= 1'b0;
+      grow_r        <= 1'b0;
+      first_pass_r  <= 1'b1;
+    end else begin
+      group_limit_r <= (phase_nxt == PHASE_QUERY || phase_nxt == PHASE_LIMIT);
+      grow_r        <= (phase_nxt == PHASE_GROW);
+      if (i_launch && phase_r == PHASE_IDLE) begin
+        first_pass_r <= 1'b1;
+      end else if (grow_start) begin
+        first_pass_r <= 1'b0;
+      end
+    end
+  end
+
   // Count the passes of the window, kept after it ends
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -865,6 +919,17 @@ module amb_grow
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_req_valid && phase_r != PHASE_QUERY |-> report_lane[0])
   else $error("report group without a first lane");
+
+  a_phase_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_limit_r == (phase_r == PHASE_QUERY || phase_r == PHASE_LIMIT)
+      && grow_r == (phase_r == PHASE_GROW))
+  else $error("decoded phase flags out of step with the phase");
+
+  a_first_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r != PHASE_IDLE |-> first_pass_r == (passes_r == '0))
+  else $error("first pass flag out of step with the pass count");
 
   a_step_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PHASE_GROW |-> step_r != '0)
