@@ -196,9 +196,6 @@ module amb_grow
   logic          [        LANES-1:0][     READS-1:0][ NODE_W-1:0] read_addr;
   logic                                                           read_complete;
   logic                                                           read_fresh_r;
-  logic          [        LANES-1:0][     READS-1:0]              read_share;
-  logic          [        LANES-1:0][     READS-1:0][ BANK_W-1:0] read_share_bank;
-  logic          [        LANES-1:0][     READS-1:0]              read_share_port;
   logic          [        LANES-1:0][SLOT_COUNT-1:0][ENTRY_W-1:0] forward_data;
   logic                                                           read_advance;
   logic                                                           read_load;
@@ -344,31 +341,33 @@ module amb_grow
       .TYPE (TYPE),
       .LANES(LANES)
   ) u_slots (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_shape      (geom_shape),
-      .i_grow       (grow_r),
-      .i_limit      (group_limit),
-      .i_first_pass (first_pass_r),
-      .i_first_layer(first_layer),
-      .i_top_layer  (top_layer),
-      .i_bottom_open(shape_r.bottom_open),
-      .i_top_open   (shape_r.top_open),
-      .i_front      (slot_rows),
-      .i_row        (group_row),
-      .i_lane       (group_valid ? group_lane : '0),
-      .i_anc        (group_anc),
-      .i_last_valid (last_valid_r),
-      .i_last_node  (read_node_r),
-      .i_last_lane  (read_lane_r),
-      .o_exists     (slot_exists),
-      .o_boundary   (slot_boundary),
-      .o_front      (slot_front),
-      .o_below      (slot_below),
-      .o_node       (slot_node),
-      .o_peer       (slot_peer),
-      .o_forward    (slot_forward),
-      .o_read_want  (read_want)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_shape        (geom_shape),
+      .i_grow         (grow_r),
+      .i_limit        (group_limit),
+      .i_first_pass   (first_pass_r),
+      .i_first_layer  (first_layer),
+      .i_top_layer    (top_layer),
+      .i_bottom_open  (shape_r.bottom_open),
+      .i_top_open     (shape_r.top_open),
+      .i_front        (slot_rows),
+      .i_row          (group_row),
+      .i_lane         (group_valid ? group_lane : '0),
+      .i_anc          (group_anc),
+      .i_last_valid   (last_valid_r),
+      .i_last_lane    (read_lane_r),
+      .i_last_exists  (read_exists_r),
+      .i_last_boundary(read_boundary_r),
+      .i_last_other   (read_other_r),
+      .o_exists       (slot_exists),
+      .o_boundary     (slot_boundary),
+      .o_front        (slot_front),
+      .o_below        (slot_below),
+      .o_node         (slot_node),
+      .o_peer         (slot_peer),
+      .o_forward      (slot_forward),
+      .o_read_want    (read_want)
   );
 
   assign read_complete = read_valid_r && (read_need_r == '0) && (read_wait_r == '0);
@@ -423,27 +422,10 @@ module amb_grow
         read_valid_r <= 1'b0;
       end
       read_need_r <= read_need_r & ~read_grant;
-      read_wait_r <= read_grant | read_share;
+      read_wait_r <= read_grant;
     end
   end
 
-  // Take a far end in this group from its own lane's read, so the lane reads it into both places
-  always_comb begin
-    read_share      = '0;
-    read_share_bank = read_grant_bank;
-    read_share_port = read_grant_port;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int s = 0; s < SLOT_COUNT; s++) begin
-        for (int j = 0; j < LANES; j++) begin
-          if (read_peer_r[lane][s][j] && read_grant[j][OWN]) begin
-            read_share[lane][s]      = 1'b1;
-            read_share_bank[lane][s] = read_grant_bank[j][OWN];
-            read_share_port[lane][s] = read_grant_port[j][OWN];
-          end
-        end
-      end
-    end
-  end
 
   // Remember that the last group loaded belongs to this growth scan
   always_ff @(posedge i_clk) begin
@@ -475,9 +457,9 @@ module amb_grow
     end
     for (int lane = 0; lane < LANES; lane++) begin
       for (int k = 0; k < READS; k++) begin
-        if (read_grant[lane][k] || read_share[lane][k]) begin
-          read_bank_r[lane][k] <= read_share_bank[lane][k];
-          read_port_r[lane][k] <= read_share_port[lane][k];
+        if (read_grant[lane][k]) begin
+          read_bank_r[lane][k] <= read_grant_bank[lane][k];
+          read_port_r[lane][k] <= read_grant_port[lane][k];
         end
         if (read_wait_r[lane][k]) begin
           read_data_r[lane][k] <= i_acc_rdata[read_bank_r[lane][k]][read_port_r[lane][k]];
