@@ -3,12 +3,11 @@
 module amb_grow
   import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
   import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_DOWN, amb_pkg::SLOT_UP;
-  import amb_pkg::CODE_W, amb_pkg::CODE_ERASED, amb_pkg::WEIGHT_W;
+  import amb_pkg::WEIGHT_W;
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT, amb_pkg::BOUNDARY_NODE;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t, amb_pkg::geom_shape_t;
   import amb_pkg::COUNT_W, amb_pkg::node_entry_t, amb_pkg::NODE_ENTRY_W;
-  import amb_pkg::MAX_ANC, amb_pkg::SLOT_BOUND, amb_pkg::cal_row_t, amb_pkg::cal_rows_t;
-  import amb_pkg::flag_weight;
+  import amb_pkg::MAX_ANC, amb_pkg::cal_row_t, amb_pkg::cal_rows_t;
 #(
     parameter  stab_type_e  TYPE        = TYPE_X,
     parameter  int unsigned LANES       = amb_pkg::LANES,
@@ -87,18 +86,6 @@ module amb_grow
     return (slot == int'(SLOT_DOWN)) ? SLOT_UP : SLOT_DOWN;
   endfunction
 
-  // Steps that an edge with this many half-edges left allows, bit j for a step of at most j + 1
-  // An edge that grows from both ends allows half its remainder, rounded up.
-  function automatic logic [STEP_MAX-1:0] step_limit(logic signed [WEIGHT_W+1:0] remaining,
-                                                     logic both_ends);
-    logic [STEP_MAX-1:0] mask;
-    for (int j = 0; j < STEP_MAX; j++) begin
-      mask[j] = both_ends ? (remaining <= $signed((WEIGHT_W + 2)'(2 * j + 2))) :
-          (remaining <= $signed((WEIGHT_W + 2)'(j + 1)));
-    end
-    return mask;
-  endfunction
-
   // Phase and shape
   phase_e                                                         phase_r;
   phase_e                                                         phase_nxt;
@@ -163,6 +150,9 @@ module amb_grow
 
   // Group offered to the read stage
   logic                                                           group_limit;
+  logic                                                           group_limit_r;
+  logic                                                           grow_r;
+  logic                                                           first_pass_r;
   logic                                                           group_valid;
   logic          [      LAYER_W-1:0]                              group_row;
   logic          [        LANES-1:0]                              group_lane;
@@ -205,16 +195,18 @@ module amb_grow
   logic          [        LANES-1:0][     READS-1:0]              read_grant_port;
   logic          [        LANES-1:0][     READS-1:0][ NODE_W-1:0] read_addr;
   logic                                                           read_complete;
+  logic                                                           read_fresh_r;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0][ENTRY_W-1:0] forward_data;
   logic                                                           read_advance;
   logic                                                           read_load;
 
   // Compute
+  logic          [        LANES-1:0][SLOT_COUNT-1:0][COUNT_W-1:0] far_count;
+  logic          [        LANES-1:0][SLOT_COUNT-1:0]              far_fused;
   node_entry_t   [        LANES-1:0]                              new_entry;
   logic          [        LANES-1:0][SLOT_COUNT-1:0]              new_report;
   logic          [        LANES-1:0]                              new_settled;
   logic          [        LANES-1:0][  STEP_MAX-1:0]              new_limit;
-  logic          [        LANES-1:0][SLOT_COUNT-1:0]              new_conflict;
-  logic          [        LANES-1:0][SLOT_COUNT-1:0]              new_over;
 
   // Write and report stage
   logic                                                           post_load;
@@ -326,7 +318,7 @@ module amb_grow
   );
 
   // Offer the limit scan's groups to the read stage while activity is asked and after it
-  assign group_limit = (phase_r == PHASE_QUERY || phase_r == PHASE_LIMIT);
+  assign group_limit = group_limit_r;
   assign group_valid = group_limit ? limit_valid : scan_valid && phase_r != PHASE_QUERY;
   assign group_row   = group_limit ? limit_row : scan_row;
   assign group_lane  = group_limit ? limit_lane : scan_lane;
@@ -349,31 +341,33 @@ module amb_grow
       .TYPE (TYPE),
       .LANES(LANES)
   ) u_slots (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_shape      (geom_shape),
-      .i_grow       (phase_r == PHASE_GROW),
-      .i_limit      (group_limit),
-      .i_first_pass (passes_r == '0),
-      .i_first_layer(first_layer),
-      .i_top_layer  (top_layer),
-      .i_bottom_open(shape_r.bottom_open),
-      .i_top_open   (shape_r.top_open),
-      .i_front      (slot_rows),
-      .i_row        (group_row),
-      .i_lane       (group_valid ? group_lane : '0),
-      .i_anc        (group_anc),
-      .i_last_valid (last_valid_r),
-      .i_last_node  (read_node_r),
-      .i_last_lane  (read_lane_r),
-      .o_exists     (slot_exists),
-      .o_boundary   (slot_boundary),
-      .o_front      (slot_front),
-      .o_below      (slot_below),
-      .o_node       (slot_node),
-      .o_peer       (slot_peer),
-      .o_forward    (slot_forward),
-      .o_read_want  (read_want)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_shape        (geom_shape),
+      .i_grow         (grow_r),
+      .i_limit        (group_limit),
+      .i_first_pass   (first_pass_r),
+      .i_first_layer  (first_layer),
+      .i_top_layer    (top_layer),
+      .i_bottom_open  (shape_r.bottom_open),
+      .i_top_open     (shape_r.top_open),
+      .i_front        (slot_rows),
+      .i_row          (group_row),
+      .i_lane         (group_valid ? group_lane : '0),
+      .i_anc          (group_anc),
+      .i_last_valid   (last_valid_r),
+      .i_last_lane    (read_lane_r),
+      .i_last_exists  (read_exists_r),
+      .i_last_boundary(read_boundary_r),
+      .i_last_other   (read_other_r),
+      .o_exists       (slot_exists),
+      .o_boundary     (slot_boundary),
+      .o_front        (slot_front),
+      .o_below        (slot_below),
+      .o_node         (slot_node),
+      .o_peer         (slot_peer),
+      .o_forward      (slot_forward),
+      .o_read_want    (read_want)
   );
 
   assign read_complete = read_valid_r && (read_need_r == '0) && (read_wait_r == '0);
@@ -432,6 +426,7 @@ module amb_grow
     end
   end
 
+
   // Remember that the last group loaded belongs to this growth scan
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || scan_start) begin
@@ -445,7 +440,7 @@ module amb_grow
     if (read_load) begin
       read_zero_r     <= (phase_r == PHASE_ZERO);
       read_limit_r    <= group_limit;
-      read_first_r    <= (passes_r == '0);
+      read_first_r    <= first_pass_r;
       read_row_r      <= group_row;
       read_lane_r     <= group_lane;
       read_exists_r   <= slot_exists;
@@ -468,116 +463,82 @@ module amb_grow
         end
         if (read_wait_r[lane][k]) begin
           read_data_r[lane][k] <= i_acc_rdata[read_bank_r[lane][k]][read_port_r[lane][k]];
+        end else if (read_fresh_r && k < SLOT_COUNT && read_forward_r[lane][k%SLOT_COUNT] != '0) begin
+          read_data_r[lane][k] <= forward_data[lane][k%SLOT_COUNT];
+        end
+      end
+    end
+  end
+
+  // Entries of the group before, still in the write stage, for the far ends that it holds
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        forward_data[lane][s] = '0;
+        for (int p = 0; p < LANES; p++) begin
+          if (read_forward_r[lane][s][p]) begin
+            forward_data[lane][s] = forward_data[lane][s] | post_entry_r[p];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      read_fresh_r <= 1'b0;
+    end else begin
+      read_fresh_r <= read_load;
+    end
+  end
+
+  // Far end of every slot, with no count or fusion before the first pass
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int s = 0; s < SLOT_COUNT; s++) begin
+        logic [SLOT_W-1:0] far_slot;
+        far_slot           = opposite(s);
+        far_count[lane][s] = read_data_r[lane][s][COUNT_LSB+COUNT_W*int'(far_slot)+:COUNT_W];
+        far_fused[lane][s] = read_data_r[lane][s][FUSED_LSB+int'(far_slot)];
+        if (read_boundary_r[lane][s] || (read_limit_r && read_first_r)) begin
+          far_count[lane][s] = '0;
+          far_fused[lane][s] = 1'b0;
         end
       end
     end
   end
 
   // Grow every unfused slot by the step and find the edges that fuse
-  // The far end's count is the one before this pass when it grows in this pass and has not been
-  // written yet (a later node, or an earlier lane of this group), so both ends reach the same sum.
-  // A far end grown in an earlier group has written its verdict into its fused flag.
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      node_entry_t own;
-      own                = node_entry_t'(read_data_r[lane][OWN]);
-      new_entry[lane]    = own;
-      new_report[lane]   = '0;
-      new_settled[lane]  = 1'b1;
-      new_limit[lane]    = '0;
-      new_conflict[lane] = '0;
-      new_over[lane]     = '0;
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [SLOT_COUNT-1:0] peer;
+
+    always_comb begin
       for (int s = 0; s < SLOT_COUNT; s++) begin
-        logic        [  SLOT_W-1:0] far_slot;
-        logic        [WEIGHT_W-1:0] weight;
-        logic        [WEIGHT_W-1:0] second;
-        logic        [ COUNT_W-1:0] far_count;
-        logic                       far_fused;
-        logic                       far_done;
-        logic                       far_grows;
-        logic        [   COUNT_W:0] own_sum;
-        logic        [   COUNT_W:0] far_sum;
-        logic        [ COUNT_W-1:0] own_grown;
-        logic        [ COUNT_W-1:0] far_grown;
-        logic        [ COUNT_W-1:0] own_use;
-        logic        [ COUNT_W-1:0] far_use;
-        logic signed [WEIGHT_W+1:0] remaining;
-        logic                       blocked;
-
-        // Select the far end's entry
-        far_slot  = opposite(s);
-        far_count = read_data_r[lane][s][COUNT_LSB+COUNT_W*int'(far_slot)+:COUNT_W];
-        far_fused = read_data_r[lane][s][FUSED_LSB+int'(far_slot)];
-        for (int j = 0; j < LANES; j++) begin
-          if (read_peer_r[lane][s][j]) begin
-            far_count = read_data_r[j][OWN][COUNT_LSB+COUNT_W*int'(far_slot)+:COUNT_W];
-            far_fused = read_data_r[j][OWN][FUSED_LSB+int'(far_slot)];
-          end
-        end
-        for (int p = 0; p < LANES; p++) begin
-          if (read_forward_r[lane][s][p]) begin
-            far_count = post_entry_r[p].count[far_slot];
-            far_fused = post_entry_r[p].fused[far_slot];
-          end
-        end
-        if (read_boundary_r[lane][s] || (read_limit_r && read_first_r)) begin
-          far_count = '0;
-          far_fused = 1'b0;
-        end
-
-        // Weight after the flags, the lower of both qubits for the boundary slot
-        weight = flag_weight(own.code[s], read_weight_r[lane].slot[s]);
-        if (s == int'(SLOT_BOUND)) begin
-          second = flag_weight(own.code2, read_weight_r[lane].second);
-          if (second < weight) begin
-            weight = second;
-          end
-        end
-
-        // Counts after the step, stopped at the weight
-        far_done = read_front_r[lane][s] && read_below_r[lane][s] && read_peer_r[lane][s] == '0;
-        far_grows = read_front_r[lane][s] && !far_done && !read_limit_r;
-        own_sum = {1'b0, own.count[s]} + {1'b0, step_r};
-        far_sum = {1'b0, far_count} + {1'b0, step_r};
-        own_grown = (own_sum > {1'b0, weight}) ? weight : own_sum[COUNT_W-1:0];
-        far_grown = (far_sum > {1'b0, weight}) ? weight : far_sum[COUNT_W-1:0];
-        own_use = read_limit_r ? own.count[s] : own_grown;
-        far_use = far_grows ? far_grown : far_count;
-        remaining = $signed({2'b00, weight}) - $signed({2'b00, own_use}) -
-            $signed({2'b00, far_use});
-        blocked = own.fused[s] || far_fused || (weight == '0);
-
-        if (!read_exists_r[lane][s]) begin
-          new_report[lane][s] = 1'b0;
-        end else if (read_zero_r) begin
-          new_report[lane][s] = (weight == '0)
-              && (read_boundary_r[lane][s] || !read_below_r[lane][s]);
-        end else if (read_limit_r) begin
-          if (!blocked) begin
-            new_limit[lane] = new_limit[lane] |
-                step_limit(remaining, !read_boundary_r[lane][s] && read_front_r[lane][s]);
-          end
-        end else if (blocked) begin
-          if (!read_boundary_r[lane][s]) begin
-            new_entry[lane].fused[s] = 1'b1;
-          end
-        end else begin
-          new_entry[lane].count[s] = own_grown;
-          if (remaining <= 0 && !far_done) begin
-            new_entry[lane].fused[s] = 1'b1;
-            new_report[lane][s]      = (read_peer_r[lane][s] == '0);
-          end else begin
-            new_limit[lane] = new_limit[lane] |
-                step_limit(remaining, !read_boundary_r[lane][s] && read_front_r[lane][s]);
-            new_conflict[lane][s] = (remaining <= 0);
-          end
-        end
-        if (read_exists_r[lane][s] && !new_entry[lane].fused[s] && weight != '0) begin
-          new_settled[lane] = 1'b0;
-        end
-        new_over[lane][s] = read_exists_r[lane][s] && new_entry[lane].count[s] > weight;
+        peer[s] = (read_peer_r[lane][s] != '0);
       end
     end
+
+    amb_grow_lane u_lane (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_check    (read_advance && read_lane_r[lane]),
+        .i_zero     (read_zero_r),
+        .i_limit    (read_limit_r),
+        .i_step     (step_r),
+        .i_own      (node_entry_t'(read_data_r[lane][OWN])),
+        .i_weight   (read_weight_r[lane]),
+        .i_exists   (read_exists_r[lane]),
+        .i_boundary (read_boundary_r[lane]),
+        .i_front    (read_front_r[lane]),
+        .i_below    (read_below_r[lane]),
+        .i_peer     (peer),
+        .i_far_count(far_count[lane]),
+        .i_far_fused(far_fused[lane]),
+        .o_entry    (new_entry[lane]),
+        .o_report   (new_report[lane]),
+        .o_settled  (new_settled[lane]),
+        .o_limit    (new_limit[lane])
+    );
   end
 
   // Step limits of a finished group, merged into the running limit a cycle later
@@ -782,6 +743,23 @@ module amb_grow
     end
   end
 
+  // Decode the phase ahead for the paths through the geometry of the scanned group
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      group_limit_r <= 1'b0;
+      grow_r        <= 1'b0;
+      first_pass_r  <= 1'b1;
+    end else begin
+      group_limit_r <= (phase_nxt == PHASE_QUERY || phase_nxt == PHASE_LIMIT);
+      grow_r        <= (phase_nxt == PHASE_GROW);
+      if (i_launch && phase_r == PHASE_IDLE) begin
+        first_pass_r <= 1'b1;
+      end else if (grow_start) begin
+        first_pass_r <= 1'b0;
+      end
+    end
+  end
+
   // Count the passes of the window, kept after it ends
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -919,31 +897,21 @@ module amb_grow
       i_res_fire && (i_res_query & i_res_lane) != '0 |-> phase_r == PHASE_QUERY)
   else $error("activity result outside the query phase");
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_assertions
-    a_read_data_known :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        read_advance && !read_zero_r && read_lane_r[lane] |-> !$isunknown(
-        {new_report[lane], new_limit[lane], new_entry[lane]}
-    ))
-    else $error("growth decision of lane %0d from unknown node store data", lane);
-
-    // The earlier end of an edge that grows from both ends decides its fusion from the same sum
-    a_both_ends_agree :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        read_advance && !read_zero_r && !read_limit_r && read_lane_r[lane]
-        |-> new_conflict[lane] == '0)
-    else $error("lane %0d finds fused an edge that the grower below left unfused", lane);
-
-    a_count_within_weight :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        post_load && !read_zero_r && read_lane_r[lane] |-> new_over[lane] == '0)
-    else $error("lane %0d grew a count past its edge weight", lane);
-  end
-
   a_reports_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_req_valid && phase_r != PHASE_QUERY |-> report_lane[0])
   else $error("report group without a first lane");
+
+  a_phase_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_limit_r == (phase_r == PHASE_QUERY || phase_r == PHASE_LIMIT)
+      && grow_r == (phase_r == PHASE_GROW))
+  else $error("decoded phase flags out of step with the phase");
+
+  a_first_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r != PHASE_IDLE |-> first_pass_r == (passes_r == '0))
+  else $error("first pass flag out of step with the pass count");
 
   a_step_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PHASE_GROW |-> step_r != '0)
