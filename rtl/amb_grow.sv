@@ -264,8 +264,8 @@ module amb_grow
       .o_busy (scan_busy)
   );
 
-  // Rows up to two below the latest activity result are final, because the results come back in
-  // request order, so the limit scan of a row can run as soon as the row above it is final.
+  // Rows below the latest activity result are final, because results come back in request order.
+  // The limit scan takes a row once the row above it is final.
   always_comb begin
     limit_ready = '0;
     if (phase_r == PHASE_LIMIT) begin
@@ -317,7 +317,7 @@ module amb_grow
       .o_busy (limit_busy)
   );
 
-  // Offer the limit scan's groups to the read stage while activity is asked and after it
+  // Offer the limit scan's groups to the read stage during and after the activity queries
   assign group_limit = group_limit_r;
   assign group_valid = group_limit ? limit_valid : scan_valid && phase_r != PHASE_QUERY;
   assign group_row   = group_limit ? limit_row : scan_row;
@@ -470,7 +470,7 @@ module amb_grow
     end
   end
 
-  // Entries of the group before, still in the write stage, for the far ends that it holds
+  // Take far ends of the group before from the write stage
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int s = 0; s < SLOT_COUNT; s++) begin
@@ -675,7 +675,7 @@ module amb_grow
   assign pipe_empty = !read_valid_r && !post_valid_r && !limit_stage_valid_r;
   assign query_done = !scan_busy && queries_sent_r == queries_back_r;
 
-  // An edge already limits the step to one when limit_r[0] is set, so the limit scan is skipped
+  // Skip the limit scan once an edge limits the step to one
   assign limit_on   = (phase_r == PHASE_QUERY || phase_r == PHASE_LIMIT) && !limit_r[0];
 
   // Phase sequence: zero-weight fusion, then activity, step limit and growth in turn

@@ -170,8 +170,8 @@ module amb_grow_slots
   end
 
   // Read every far end of a grown or newly active node that has no other source
-  // Before the first pass no edge has grown or fused past its weight, so the limits of the first
-  // pass need no far end.
+  // Before the first pass no edge has grown and only edges of weight 0 are fused, so the limits of
+  // the first pass need no far end.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int s = 0; s < SLOT_COUNT; s++) begin
