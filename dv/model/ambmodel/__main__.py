@@ -6,7 +6,7 @@ import sys
 import numpy as np
 
 from . import TYPE_X, TYPE_Z
-from .calib import spread_rates, table_from_rates
+from .calib import calibrated_table
 from .decoder import decode_window
 from .generator import generate, rates_for_density
 from .geometry import geometry
@@ -53,10 +53,9 @@ def command_stats(args):
         if args.scale:
             # Spread the rates of each experiment over a decade and calibrate to them
             geom = geometry(args.d)
-            p_data, _ = rates_for_density(args.d, args.density)
-            p_data, p_meas = spread_rates(geom, p_data, np.random.default_rng(seed))
+            rate, _ = rates_for_density(args.d, args.density)
+            table, p_data, p_meas = calibrated_table(geom, rate, np.random.default_rng(seed), args.scale)
             rates = {"p_data": p_data, "p_meas": p_meas}
-            table = table_from_rates(geom, p_data, p_meas, args.scale)
         exp = generate(args.d, args.rounds, seed, leak_rate=args.leak, erase_rate=args.erase, **rates)
         model = InstanceModel(args.d, 0, tables=table)
         model.feed_frames(exp.frames())

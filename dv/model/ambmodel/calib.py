@@ -155,6 +155,15 @@ def spread_rates(geom, rate, rng, spread=10.0):
     return draw(geom.n_data), draw(2 * geom.n_anc) / 2
 
 
+def calibrated_table(geom, rate, rng, scale=2.0, spread=10.0):
+    """Rates spread over a decade around a mean data rate, and the table of scale S for them.
+
+    Returns (table, p_data, p_meas), the rates ready for generate().
+    """
+    p_data, p_meas = spread_rates(geom, rate, rng, spread)
+    return table_from_rates(geom, p_data, p_meas, scale), p_data, p_meas
+
+
 def layer_weights(geom, t, table, time_code, space_code):
     """Edge weights of one layer of type t: (time weights per ancilla, space weights per data qubit)."""
     time_code = np.asarray(time_code)[:geom.n_anc]

@@ -6,7 +6,7 @@ import numpy as np
 import pytest
 
 from ambmodel import TYPE_X, TYPE_Z
-from ambmodel.calib import (CODE_ERASED, CODE_LEAKED, CODE_NORMAL, CalTable, expand_rows,
+from ambmodel.calib import (CODE_ERASED, calibrated_table, CODE_LEAKED, CODE_NORMAL, CalTable, expand_rows,
                             flag_weight, layer_weights, pack_rows, random_table, reset_table,
                             spread_rates, table_from_rates, weight_of_probability,
                             weighted_layers)
@@ -193,6 +193,11 @@ def test_calibrated_table_from_rates():
     assert table.x_data[q] == table.z_data[q]
     assert table.time[7] == weight_of_probability(p_meas[7], 2.0)
     assert table.x_data[q] < table.x_data[int(np.argmin(p_data))]
+
+    # Draw the same rates and table in one call
+    again, p_again, m_again = calibrated_table(geom, 0.003, np.random.default_rng(8), 2.0)
+    assert again == table
+    assert np.array_equal(p_again, p_data) and np.array_equal(m_again, p_meas)
 
 
 @pytest.mark.parametrize("d", (3, 7))

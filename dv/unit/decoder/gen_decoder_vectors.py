@@ -6,8 +6,8 @@ import argparse
 import numpy as np
 
 from ambmodel import TYPE_X
-from ambmodel.calib import (expand_rows, pack_rows, random_table, reset_table, spread_rates,
-                            table_from_rates, uniform_table, weighted_layers)
+from ambmodel.calib import (calibrated_table, expand_rows, pack_rows, random_table, reset_table,
+                            uniform_table, weighted_layers)
 from ambmodel.decoder import DECODE_OK, SPACE, TIME, Layer, Shape, clean_layer, decode_window
 from ambmodel.generator import rates_for_density
 from ambmodel.geometry import SLOT_BOUND, geometry
@@ -330,9 +330,8 @@ def table_zero_windows(geom, t):
 
 
 def timing_table(geom, rng, density, scale):
-    p_data, _ = rates_for_density(geom.d, density)
-    p_data, p_meas = spread_rates(geom, p_data, rng)
-    return table_from_rates(geom, p_data, p_meas, scale)
+    rate, _ = rates_for_density(geom.d, density)
+    return calibrated_table(geom, rate, rng, scale)[0]
 
 
 def write_window(handle, index, geom, t, layers, shape, cap, kind, table):
