@@ -197,7 +197,8 @@ def one_sided_window(geom, t, rng, exact):
     """One layer with defects u, v, x: u-v 6, v-x 8, u-B 6, x-B 7 and 12 or more elsewhere.
 
     The exact case checks the model against the corrections worked by hand,
-    u-v and x-B. Otherwise the four weights are drawn at random.
+    u-v and x-B, after 7 unit rounds in 4 passes (steps 3, 1, 1 and 2).
+    Otherwise the four weights are drawn at random.
     """
     triples = one_sided_triples(geom, t)
     u, v, x, q_uv, q_vx = triples[int(rng.integers(len(triples)))]
@@ -215,6 +216,7 @@ def one_sided_window(geom, t, rng, exact):
         result = decode_window(geom, t, weighted_layers(geom, t, table, layers), shape)
         expected = sorted([(SPACE, 0, q_uv), (SPACE, 0, geom.slot_qubit[t][x][SLOT_BOUND])])
         assert result.corrections == expected, (result.corrections, expected)
+        assert result.stats["passes"] == 4 and result.stats["growth_rounds"] == 7
     return layers, shape, table
 
 
