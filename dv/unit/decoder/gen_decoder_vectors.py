@@ -6,8 +6,8 @@ import argparse
 import numpy as np
 
 from ambmodel import TYPE_X
-from ambmodel.calib import (expand_rows, pack_rows, random_table, reset_table, spread_rates,
-                            table_from_rates, uniform_table, weighted_layers)
+from ambmodel.calib import (calibrated_table, expand_rows, pack_rows, random_table, reset_table,
+                            uniform_table, weighted_layers)
 from ambmodel.decoder import DECODE_OK, SPACE, TIME, Layer, Shape, clean_layer, decode_window
 from ambmodel.generator import rates_for_density
 from ambmodel.geometry import SLOT_BOUND, geometry
@@ -197,7 +197,8 @@ def one_sided_window(geom, t, rng, exact):
     """One layer with defects u, v, x: u-v 6, v-x 8, u-B 6, x-B 7 and 12 or more elsewhere.
 
     The exact case checks the model against the corrections worked by hand,
-    u-v and x-B. Otherwise the four weights are drawn at random.
+    u-v and x-B, after 7 unit rounds in 4 passes (steps 3, 1, 1 and 2).
+    Otherwise the four weights are drawn at random.
     """
     triples = one_sided_triples(geom, t)
     u, v, x, q_uv, q_vx = triples[int(rng.integers(len(triples)))]
@@ -215,6 +216,7 @@ def one_sided_window(geom, t, rng, exact):
         result = decode_window(geom, t, weighted_layers(geom, t, table, layers), shape)
         expected = sorted([(SPACE, 0, q_uv), (SPACE, 0, geom.slot_qubit[t][x][SLOT_BOUND])])
         assert result.corrections == expected, (result.corrections, expected)
+        assert result.stats["passes"] == 4 and result.stats["growth_rounds"] == 7
     return layers, shape, table
 
 
@@ -330,9 +332,8 @@ def table_zero_windows(geom, t):
 
 
 def timing_table(geom, rng, density, scale):
-    p_data, _ = rates_for_density(geom.d, density)
-    p_data, p_meas = spread_rates(geom, p_data, rng)
-    return table_from_rates(geom, p_data, p_meas, scale)
+    rate, _ = rates_for_density(geom.d, density)
+    return calibrated_table(geom, rate, rng, scale)[0]
 
 
 def write_window(handle, index, geom, t, layers, shape, cap, kind, table):
