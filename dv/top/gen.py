@@ -884,7 +884,7 @@ def two_boundary_ancillas(geom, t):
     return [a for a in range(geom.n_anc) if len(geom.boundary_qubits[t][a]) == 2]
 
 
-def feature_table(geom, rng, init_basis, final_basis, rounds, faults):
+def feature_table(geom, rng, init_basis, final_basis, rounds, faults, features):
     """Random table with the cases the weight rule singles out, and faults that reach them.
 
     Weights 0 and 15 on data and time entries, leaked qubits at odd and even
@@ -900,6 +900,8 @@ def feature_table(geom, rng, init_basis, final_basis, rounds, faults):
     table.z_data[picks[1]] = 15
     table.x_data[picks[2]] = 15
     table.z_data[picks[3]] = 0
+    features["weight 0"] = [(TYPE_X, picks[0], 2), (TYPE_Z, picks[3], 2)]
+    features["weight 15"] = [(TYPE_Z, picks[1], 5), (TYPE_X, picks[2], 5)]
     table.time[int(rng.integers(2 * geom.n_anc))] = 0
     table.time[int(rng.integers(2 * geom.n_anc))] = 15
     for q in picks[:4]:
@@ -912,6 +914,10 @@ def feature_table(geom, rng, init_basis, final_basis, rounds, faults):
         r = int(rng.integers(1, rounds))
         faults += [("leak", r, int(q)), ("data", r, int(q), "XYZ"[int(rng.integers(3))])]
 
+    # Rounding the halved odd weights down would match the next lower even weight
+    features["leaked odd weight"] = [(t, q, w - 1) for q, w in ((picks[5], 7), (picks[7], 3))
+                                     for t in (TYPE_X, TYPE_Z)]
+
     # Both cases of a leaked canonical boundary qubit, on two ancillas of each type
     for t in (TYPE_X, TYPE_Z):
         candidates = rng.permutation(two_boundary_ancillas(geom, t))
@@ -920,6 +926,13 @@ def feature_table(geom, rng, init_basis, final_basis, rounds, faults):
         for a, weights in zip(candidates[:2], ((14, 5), (4, 14))):
             low, high = sorted(geom.boundary_qubits[t][int(a)])
             data_of[t][low], data_of[t][high] = weights
+
+            # A slot that ignored the other qubit, or the leakage of the canonical one, would
+            # take weight 7 or 4 here
+            if weights == (14, 5):
+                features.setdefault("leaked boundary 14 and 5", []).append((t, high, 15))
+            else:
+                features.setdefault("leaked boundary 4 and 14", []).append((t, low, 8))
             r = int(rng.integers(1, rounds))
             faults += [("leak", r, low), ("data", r, high, pauli_of[t])]
 
@@ -928,11 +941,36 @@ def feature_table(geom, rng, init_basis, final_basis, rounds, faults):
     a = int(rng.integers(geom.n_anc))
     table.time[open_type * geom.n_anc + a] = 1
     faults.append(("meas", 0, open_type, a))
+    features["first DOWN edge"] = [("time", open_type * geom.n_anc + a, 12)]
 
     # A data error just before the final data measurement
     final_pauli = "X" if final_basis == 0 else "Z"
     faults.append(("data", rounds, int(picks[8]), final_pauli))
     return table
+
+
+def check_features(experiments):
+    """Stop unless every case of the weight rule changes the decode of some experiment.
+
+    Each feature lists table entries and a changed weight. Decoding again with the
+    changed weight must give other corrections in at least one experiment, or the
+    case would pass with a design that gets it wrong.
+    """
+    shown = {}
+    for exp in experiments:
+        base = [sorted(c) for t in (TYPE_X, TYPE_Z) for _, _, c in exp.model.windows[t]]
+        for name, entries in exp.features.items():
+            for kind, index, weight in entries:
+                table = exp.table_of_window(0).copy()
+                target = table.time if kind == "time" else table.data(kind)
+                target[int(index)] = weight
+                result = replay(exp.spec(), lambda window: table)
+                changed = [sorted(c) for t in (TYPE_X, TYPE_Z) for _, _, c in result.windows[t]]
+                shown[name] = shown.get(name, 0) + (changed != base)
+    for name, count in shown.items():
+        print(f"gen: {name}: changes the decode in {count} cases")
+        if count == 0:
+            sys.exit(f"gen: no experiment depends on {name}")
 
 
 def scenario_cal_random(args):
@@ -947,7 +985,8 @@ def scenario_cal_random(args):
         init_basis = index % 2
         final_basis = int(rng.integers(2))
         faults = []
-        table = feature_table(geom, rng, init_basis, final_basis, rounds, faults)
+        features = {}
+        table = feature_table(geom, rng, init_basis, final_basis, rounds, faults, features)
         number = book.add(table)
 
         # Hot and stuck ancillas, flags, and an erased round from a dropped frame
@@ -972,7 +1011,10 @@ def scenario_cal_random(args):
         generation += 1
         exp.action("start", 0, "shadow")
         static_table(exp, book, number, generation)
+        exp.features = features
+        exp.run_model()
         experiments.append(exp)
+    check_features(experiments)
     return "calibration", experiments
 
 
