@@ -1154,18 +1154,20 @@ def scenario_cal_distance(args):
     static_table(exp, book, number, 2)
     experiments.append(exp)
 
-    # CONFIG right after an enable: refused while enabled, then taken after a quick
-    # disable inside the expansion that the enable started. ENABLE and APPLY together
-    # then start the experiment with the new table.
+    # CONFIG right after an enable: taken after a quick disable inside the expansion
+    # that the enable started, then refused inside the next one while enabled. ENABLE
+    # and APPLY together then start the experiment with the new table.
     number = book.add(random_table(full, rng, low=1))
     exp = Experiment(5, 40, args.seed + 2, init_basis=0, density=0.03)
     spread_requests(exp)
     exp.settings["initial_distance"] = 7
     exp.action("start", 0, "table", number)
     exp.action("start", 0, "ctrl", 1)
-    exp.action("start", 0, "config", 3, 0, 1)
     exp.action("start", 0, "ctrl", 0)
     exp.action("start", 0, "config", 5, 0)
+    exp.action("start", 0, "ctrl", 1)
+    exp.action("start", 0, "config", 3, 0, 1)
+    exp.action("start", 0, "ctrl", 0)
     exp.settings["enable_ctrl"] = 5
     static_table(exp, book, number, 3)
     experiments.append(exp)
