@@ -83,12 +83,12 @@ module tb_env
   logic          enable_during_init = 1'b0;
   int            experiments = 0;
   longint        cfg                       [string];
-  logic   [11:0] write_addr                [$];
-  logic   [31:0] write_data                [$];
-  logic   [11:0] check_addr                [$];
-  logic   [31:0] check_value               [$];
-  logic   [31:0] check_mask                [$];
-  string         check_name                [$];
+  logic   [11:0] write_addr                [          $];
+  logic   [31:0] write_data                [          $];
+  logic   [11:0] check_addr                [          $];
+  logic   [31:0] check_value               [          $];
+  logic   [31:0] check_mask                [          $];
+  string         check_name                [          $];
 
   // Reset monitor
   longint        last_reset_edge = -1;
@@ -105,13 +105,13 @@ module tb_env
   longint        level_zero_cycle = -1;
   longint        burst_end_cycle = -1;
   int            poll_peak = 0;
-  longint        poll_cycle                [$];
-  int            poll_depth_value          [$];
+  longint        poll_cycle                [          $];
+  int            poll_depth_value          [          $];
   logic          measuring = 1'b0;
   longint        throttle_rise = 64;
   int            burst_end_round = -1;
   logic          polling = 1'b0;
-  int            stall_reasons             [8];
+  int            stall_reasons             [          8];
 
   // Patch lost and link start
   logic          lost_watch = 1'b0;
@@ -146,16 +146,16 @@ module tb_env
 
   // Calibration tables: the words of each numbered table, the shadow as written,
   // the copies taken and the table actions of the experiment
-  logic   [31:0] table_words               [int] [TABLE_WORDS];
+  logic   [31:0] table_words               [int]         [TABLE_WORDS];
   logic   [31:0] shadow_words              [TABLE_WORDS];
   int            shadow_table = 0;
   int            generation = 0;
   logic          ctrl_enable = 1'b0;
   int            dump_fd = 0;
-  string         action_when               [$];
-  longint        action_at_value           [$];
-  string         action_name               [$];
-  int            action_arg                [$] [3];
+  string         action_when               [          $];
+  longint        action_at_value           [          $];
+  string         action_name               [          $];
+  int            action_arg                [          $] [          3];
   int            action_next = 0;
   logic          actions_done = 1'b1;
   logic          actions_stop = 1'b0;
@@ -471,13 +471,13 @@ module tb_env
     string  when;
     string  what;
     longint value;
-    int     args    [3];
+    int     args  [3];
     action_when.delete();
     action_at_value.delete();
     action_name.delete();
     action_arg.delete();
     action_next = 0;
-    fd = $fopen(path, "r");
+    fd          = $fopen(path, "r");
     if (fd == 0) return;
     forever begin
       code = $fscanf(fd, "%s %d %s %d %d %d", when, value, what, args[0], args[1], args[2]);
@@ -664,9 +664,9 @@ module tb_env
       if (key == "experiments") experiments = value.atoi();
       if (key == "enable_during_init") enable_during_init = value.atoi() != 0;
       if (key == "dump" && value.atoi() != 0) begin
-        dump_fd = $fopen({PREFIX, "calib.dump"}, "w");
+        dump_fd            = $fopen({PREFIX, "calib.dump"}, "w");
         scoreboard.dump_fd = dump_fd;
-        sequencer.dump_fd = dump_fd;
+        sequencer.dump_fd  = dump_fd;
       end
     end
     $fclose(fd);
@@ -1664,7 +1664,7 @@ module tb_env
 
     // Leave corrections and outcomes to the checker when the copy point is decided at run time
     scoreboard.compare_entries = setting("deferred", 0) == 0;
-    sequencer.check_outcome = setting("deferred", 0) == 0;
+    sequencer.check_outcome    = setting("deferred", 0) == 0;
     if (dump_fd != 0) $fdisplay(dump_fd, "X %0d %0d %0d", experiment, d, cycle);
 
     if (setting("register_checks", 0) != 0) check_register_access();
@@ -1801,8 +1801,8 @@ module tb_env
     end
     if (setting("final_valid", 0) != 0) begin
       check_reg(REG_FINAL_OUTCOME, 32'h1 | (32'(setting("final_basis_out", 0)) << 1) | (32'(setting(
-                "final_outcome", 0)) << 2) | (32'(setting("final_raw", 0)) << 3),
-                setting("deferred", 0) != 0 ? 32'hB : 32'hF, "FINAL_OUTCOME");
+                "final_outcome", 0)) << 2) | (32'(setting("final_raw", 0)) << 3), setting(
+                "deferred", 0) != 0 ? 32'hB : 32'hF, "FINAL_OUTCOME");
     end
     if (setting("logical", -1) >= 0) begin
       read_reg(REG_FINAL_OUTCOME, data);

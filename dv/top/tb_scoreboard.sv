@@ -25,8 +25,8 @@ module tb_scoreboard
   int                distance = 3;
   int                data_count = 9;
   int                ancilla_count = 4;
-  int                holder_count       [2] [   MAX_DATA];
-  int                holder             [2] [   MAX_DATA] [2];
+  int                holder_count           [2] [   MAX_DATA];
+  int                holder                 [2] [   MAX_DATA] [2];
 
   // Experiment shape
   int                init_type = 1;
@@ -34,36 +34,36 @@ module tb_scoreboard
   longint            final_round = -1;
 
   // Expected windows per type, entries stored flat
-  int                expect_first       [2] [          $];
-  int                expect_count       [2] [          $];
-  int                expect_offset      [2] [          $];
-  int                expect_size        [2] [          $];
-  trace_key_t        expect_entry       [2] [          $];
-  logic       [63:0] events             [2] [longint];
+  int                expect_first           [2] [          $];
+  int                expect_count           [2] [          $];
+  int                expect_offset          [2] [          $];
+  int                expect_size            [2] [          $];
+  trace_key_t        expect_entry           [2] [          $];
+  logic       [63:0] events                 [2] [longint];
 
   // Observed state
   logic              running = 1'b0;
   logic              armed = 1'b0;
-  bit                current            [2] [trace_key_t];
-  trace_key_t        current_order      [2] [          $];
-  logic       [63:0] flips              [2] [longint];
-  longint            next_first         [2];
-  int                windows_seen       [2];
-  int                windows_matched    [2];
-  int                windows_syndrome_ok[2];
-  longint            marker_cycle       [2] [          $];
-  int                marker_first       [2] [          $];
-  int                marker_count       [2] [          $];
-  logic              final_seen         [2];
+  bit                current                [2] [trace_key_t];
+  trace_key_t        current_order          [2] [          $];
+  logic       [63:0] flips                  [2] [longint];
+  longint            next_first             [2];
+  int                windows_seen           [2];
+  int                windows_matched        [2];
+  int                windows_syndrome_ok    [2];
+  longint            marker_cycle           [2] [          $];
+  int                marker_first           [2] [          $];
+  int                marker_count           [2] [          $];
+  logic              final_seen             [2];
   longint            entries_seen = 0;
-  longint            window_start       [2] [          $];
-  logic              window_open        [2];
-  int                marker_gen         [2] [          $];
+  longint            window_start           [2] [          $];
+  logic              window_open            [2];
+  int                marker_gen             [2] [          $];
 
   // With the copy point decided at run time, the windows and their generations
   // are left to the post-simulation checker
   logic              compare_entries = 1'b1;
-  int                expect_gen         [2] [          $];
+  int                expect_gen             [2] [          $];
   int                dump_fd = 0;
 
   initial begin
