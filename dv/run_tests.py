@@ -2,12 +2,14 @@
 # Regression runner
 
 import argparse
-import concurrent.futures
 import dataclasses
 import fnmatch
 import hashlib
+import heapq
 import importlib.util
 import inspect
+import itertools
+import json
 import os
 import re
 import shlex
@@ -21,15 +23,17 @@ import tomllib
 import traceback
 
 MANIFEST_NAME = "tests.toml"
+RECORD_NAME = "durations.json"
 MODEL_TEST_GLOB = "test_*.py"
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
 VERDICT_PATTERN = re.compile(r"^\s*(PASS|FAIL)\b", re.MULTILINE)
 PYTEST_PASSED = re.compile(r"\b(\d+) passed\b")
 LOG_TAIL_LINES = 20
 DEFAULT_TIMEOUT = 600
-BUILD_TIMEOUT = 1800
+BUILD_TIMEOUT = 3600
 KILL_GRACE = 5
 HEARTBEAT = 60
+UNKNOWN = float("inf")
 
 STRING_KEYS = {"top", "generator", "checker", "random_state_module", "description"}
 LIST_KEYS = {
@@ -283,6 +287,119 @@ def source_size(test):
     return sum(os.path.getsize(path) for path in files if os.path.isfile(path))
 
 
+# Durations
+
+
+def build_key(test, root):
+    # Name files relative to the root, so that a key and its recorded time hold in any clone
+    paths = [os.path.relpath(path, root) for path in test.filelists + test.sources]
+    text = "\n".join([test.top] + paths + test.defines)
+    return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:8]}"
+
+
+def read_record(path):
+    try:
+        with open(path, encoding="utf-8") as handle:
+            data = json.load(handle)
+    except (OSError, ValueError):
+        return {}
+    if not isinstance(data, dict):
+        return {}
+    return {name: float(value) for name, value in data.items() if isinstance(value, (int, float))}
+
+
+def read_durations(path, mode):
+    durations = {}
+    if not path or not os.path.exists(path):
+        return durations
+    column = 1 if mode == "test" else 2
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split("#", 1)[0].split()
+            if not fields:
+                continue
+            if len(fields) != 3:
+                raise SetupError(f"{path}:{number}: expected a name and two times")
+            if fields[column] != "-":
+                try:
+                    durations[fields[0]] = float(fields[column])
+                except ValueError as error:
+                    raise SetupError(f"{path}:{number}: {error}") from error
+    return durations
+
+
+def save_durations(build, path, registered):
+    test = read_record(os.path.join(build, "tests", RECORD_NAME))
+    coverage = read_record(os.path.join(build, "coverage", RECORD_NAME))
+    if not test and not coverage:
+        print(f"durations: no recorded times in {build}")
+        return 1
+    previous = {"test": read_durations(path, "test"), "coverage": read_durations(path, "coverage")}
+    for name, value in previous["test"].items():
+        test.setdefault(name, value)
+    for name, value in previous["coverage"].items():
+        coverage.setdefault(name, value)
+    names = [name for name in set(test) | set(coverage) if name in registered]
+    names.sort(key=lambda name: (-max(test.get(name, 0), coverage.get(name, 0)), name))
+    width = max(len(name) for name in names)
+
+    def cell(times, name):
+        return f"{times[name]:8.1f}" if name in times else f"{'-':>8}"
+
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("# Test durations\n#\n")
+        handle.write("# Written by dv/run_tests.py --save-durations from the times that make test and\n")
+        handle.write("# make coverage recorded in the build folder. The runner starts the longest tests\n")
+        handle.write("# first, by the build folder's own record where it has one and else by this file.\n")
+        handle.write("# Seconds of one test under make test and under make coverage, - where it does\n")
+        handle.write("# not run. A build: line is the Verilator build of make coverage that a test\n")
+        handle.write("# names by its top and a hash of its files and defines.\n\n")
+        for name in names:
+            handle.write(f"{name:<{width}} {cell(test, name)} {cell(coverage, name)}\n")
+    print(f"durations: {len(names)} tests written to {path}")
+    return 0
+
+
+def run_ordered(slots, items):
+    """Run (priority, weight, function) items, the highest priority first, while their
+    weights fit in the slots. A priority is a tuple, compared in order. A function returns
+    the items that its end makes ready."""
+    ready = []
+    order = itertools.count()
+    condition = threading.Condition()
+    state = {"free": slots, "active": 0}
+
+    def push(item):
+        priority, weight, function = item
+        key = tuple(-value for value in priority)
+        heapq.heappush(ready, (key, next(order), min(weight, slots), function))
+
+    def work(weight, function):
+        more = []
+        try:
+            more = function() or []
+        except Exception:
+            traceback.print_exc()
+        with condition:
+            for item in more:
+                push(item)
+            state["free"] += weight
+            state["active"] -= 1
+            condition.notify()
+
+    with condition:
+        for item in items:
+            push(item)
+        while ready or state["active"]:
+            if ready and ready[0][2] <= state["free"]:
+                _, _, weight, function = heapq.heappop(ready)
+                state["free"] -= weight
+                state["active"] += 1
+                threading.Thread(target=work, args=(weight, function), daemon=True).start()
+            else:
+                condition.wait()
+
+
 # Test steps
 
 
@@ -470,8 +587,7 @@ class Runner:
     # Coverage builds
 
     def build_key(self, test):
-        text = "\n".join([test.top] + test.filelists + test.sources + test.defines)
-        return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:8]}"
+        return build_key(test, self.root)
 
     def build_verilator(self, test, key, jobs):
         start = time.monotonic()
@@ -576,6 +692,8 @@ def parse_arguments():
     parser.add_argument("--summary")
     parser.add_argument("--replace-filelist", action="append", default=[], metavar="OLD=NEW")
     parser.add_argument("--timeout", type=int)
+    parser.add_argument("--durations", default="dv/durations.txt")
+    parser.add_argument("--save-durations", metavar="FILE")
     parser.add_argument("--plain-test", help=argparse.SUPPRESS)
     options = parser.parse_args()
     options.root = os.path.abspath(options.root)
@@ -634,6 +752,16 @@ def main():
     options = parse_arguments()
     if options.plain_test:
         return plain_test(options.plain_test)
+    if options.save_durations:
+        try:
+            tests, errors = collect(options)
+            path = os.path.join(options.root, options.save_durations)
+            names = {test.name for test in tests}
+            names |= {f"build:{build_key(test, options.root)}" for test in tests if test.verilator}
+            return save_durations(options.build, path, names)
+        except SetupError as error:
+            print(f"durations: {error}")
+            return 1
 
     try:
         tests, errors = collect(options)
@@ -667,44 +795,72 @@ def main():
     print(f"{mode}: {len(tests)} tests on {jobs} workers, logs in "
           f"{os.path.relpath(options.build, options.root)}/", flush=True)
 
+    # Start the longest work first, by the times this build folder recorded and else by
+    # the committed ones. Unknown tests go first, because a new test may be long.
+    area = os.path.join(options.build, "coverage" if options.coverage else "tests")
+    record_path = os.path.join(area, RECORD_NAME)
+    record = read_record(record_path)
+    try:
+        declared = read_durations(os.path.join(options.root, options.durations), mode)
+    except SetupError as error:
+        print(f"{mode}: {error}")
+        declared = {}
+
+    def expected(name):
+        return record.get(name, declared.get(name, UNKNOWN))
+
     results = []
-    binaries = {}
+
+    def test_item(test, binary=None):
+        def run():
+            result = runner.run_test(test, binary)
+            runner.report(result, known)
+            results.append(result)
+            if not test.error:
+                record[test.name] = round(result.elapsed, 1)
+
+        return ((expected(test.name), 0), 1, run)
+
     if options.coverage:
-        builds = {}
+        # Give each build a compile job per worker but count it as half the workers, so that
+        # two builds share the machine, and start a build's tests when it ends
+        groups = {}
         for test in tests:
-            builds.setdefault(runner.build_key(test), test)
-        # Start the largest builds first, with several compile jobs each, because
-        # one compile job per build leaves the top-level builds on the critical path
-        order = sorted(builds, key=lambda key: -source_size(builds[key]))
-        workers = min(len(builds), max(2, jobs // 2))
-        build_jobs = max(1, jobs // 2)
-        print(f"coverage: {len(builds)} Verilator builds, {workers} at a time with "
-              f"{build_jobs} compile jobs each", flush=True)
-        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-            futures = {
-                key: pool.submit(runner.build_verilator, builds[key], key, build_jobs)
-                for key in order
-            }
-        binaries = {key: future.result() for key, future in futures.items()}
+            groups.setdefault(runner.build_key(test), []).append(test)
+        build_weight = max(1, jobs // 2)
+        print(f"coverage: {len(groups)} Verilator builds, {jobs // build_weight} at a time with "
+              f"{jobs} compile jobs each", flush=True)
         os.makedirs(os.path.join(options.build, "coverage", "dat"), exist_ok=True)
+
+        def build_item(key, group):
+            def build():
+                start = time.monotonic()
+                try:
+                    binary, problem = runner.build_verilator(group[0], key, jobs)
+                except Exception as error:
+                    binary, problem = None, f"runner error in the build: {error}"
+                record[f"build:{key}"] = round(time.monotonic() - start, 1)
+                for test in group:
+                    if binary is None:
+                        test.error = problem
+                return [test_item(test, binary or "none") for test in group]
+
+            longest = max(expected(test.name) for test in group)
+            own = record.get(f"build:{key}", declared.get(f"build:{key}", 0.0))
+            priority = (longest + own, source_size(group[0]))
+            return (priority, build_weight, build)
+
+        items = [build_item(key, group) for key, group in groups.items()]
+    else:
+        items = [test_item(test) for test in tests]
 
     stop = threading.Event()
     threading.Thread(target=runner.heartbeat, args=(mode, stop), daemon=True).start()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = []
-        for test in tests:
-            binary = None
-            if options.coverage:
-                binary, problem = binaries[runner.build_key(test)]
-                if binary is None:
-                    test.error = problem
-                    binary = "none"
-            futures.append(pool.submit(runner.run_test, test, binary))
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
-            runner.report(result, known)
-            results.append(result)
+    run_ordered(jobs, items)
     stop.set()
+    os.makedirs(area, exist_ok=True)
+    with open(record_path, "w", encoding="utf-8") as handle:
+        json.dump(record, handle, indent=0, sort_keys=True)
 
     # Summary
     results.sort(key=lambda result: result.test.name)
