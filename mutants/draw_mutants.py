@@ -2,6 +2,7 @@
 # Mutant draw
 
 import argparse
+import collections
 import hashlib
 import os
 import re
@@ -204,6 +205,36 @@ def shuffle(items, count, seed, work):
     return result.stdout.splitlines()
 
 
+def parse_target(text):
+    """Split FILE or FILE:FIRST-LAST[,FIRST-LAST...] into the file and its line ranges."""
+    path, _, spans = text.partition(":")
+    ranges = []
+    for span in filter(None, spans.split(",")):
+        match = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
+        if not match:
+            raise ValueError(f"{text}: {span!r} is no line or line range")
+        first = int(match.group(1))
+        last = int(match.group(2) or first)
+        if last < first:
+            raise ValueError(f"{text}: range {span} runs backwards")
+        ranges.append((first, last))
+    return path, ranges
+
+
+def current_line(root, row):
+    """Find the line that a row of the table now stands on, as run_mutants.py follows it."""
+    path = os.path.join(root, row["file"])
+    if not os.path.exists(path) or not row.get("line", "").isdigit():
+        return None
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index + 1
+    matches = [number for number, line in enumerate(lines, 1) if line.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def read_table(path):
     rows = []
     with open(path, encoding="utf-8") as handle:
@@ -224,7 +255,9 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="1")
     parser.add_argument("--append", action="store_true", help="add rows to an existing table")
-    parser.add_argument("files", nargs="*", help="RTL files (default: every unit in rtl/)")
+    parser.add_argument("files", nargs="*",
+                        help="RTL files, each optionally restricted to line ranges as "
+                        "FILE:FIRST-LAST[,FIRST-LAST...] (default: every unit in rtl/)")
     options = parser.parse_args()
 
     root = os.path.abspath(options.root)
@@ -240,26 +273,48 @@ def main():
             print(f"draw: {options.out} exists; later draws only add rows (--append)")
             return 1
         existing = read_table(out)
-    taken = {(row["file"], row["line"]) for row in existing}
 
-    # Collect the candidate lines of every unit
-    files = options.files or sorted(
-        os.path.join("rtl", name)
-        for name in os.listdir(os.path.join(root, "rtl"))
-        if name.endswith(".sv") and name not in SKIPPED_FILES)
+    # Skip the lines that existing rows stand on now, after edits may have moved them
+    taken = set()
+    for row in existing:
+        number = current_line(root, row)
+        if number is not None:
+            taken.add((row["file"], str(number)))
+
+    # Collect the candidate lines of every unit, or of the files and ranges given
+    try:
+        targets = [parse_target(text) for text in options.files]
+    except ValueError as error:
+        print(f"draw: {error}")
+        return 1
+    if not targets:
+        targets = [(os.path.join("rtl", name), [])
+                   for name in sorted(os.listdir(os.path.join(root, "rtl")))
+                   if name.endswith(".sv") and name not in SKIPPED_FILES]
     pools = {"control": [], "other": []}
     details = {}
-    for relative in files:
+    for relative, ranges in targets:
         relative = os.path.relpath(os.path.join(root, relative), root)
+        if not os.path.isfile(os.path.join(root, relative)):
+            print(f"draw: {relative} does not exist")
+            return 1
+        # Skip a line whose text stands more than once, because the run could not follow it
+        with open(os.path.join(root, relative), encoding="utf-8") as handle:
+            texts = collections.Counter(line.strip() for line in handle.read().split("\n"))
         count = 0
         for number, old, kind, operator, new in candidate_lines(os.path.join(root, relative)):
-            if (relative, str(number)) in taken:
+            if ranges and not any(first <= number <= last for first, last in ranges):
+                continue
+            if texts[old] > 1:
+                continue
+            if (relative, str(number)) in taken or f"{relative}:{number}" in details:
                 continue
             key = f"{relative}:{number}"
             pools[kind].append(key)
             details[key] = (relative, number, kind, old, new, operator)
             count += 1
-        print(f"draw: {relative}: {count} candidate lines")
+        where = f" in lines {','.join(f'{a}-{b}' for a, b in ranges)}" if ranges else ""
+        print(f"draw: {relative}: {count} candidate lines{where}")
     for kind, pool in pools.items():
         print(f"draw: {len(pool)} {kind} lines in all")
 
