@@ -347,6 +347,55 @@ module amb_root_resolve #(
 
   // Assertions
 `ifndef SYNTHESIS
+  logic                         half_seen_r;
+  logic [LANES-1:0]             held_lane_r;
+  logic [LANES-1:0]             held_query_r;
+  logic [ ENDS-1:0][ADDR_W-1:0] held_root_addr_r;
+  logic [ ENDS-1:0][ADDR_W-1:0] held_root_size_r;
+  logic [ ENDS-1:0]             held_root_parity_r;
+  logic [ ENDS-1:0]             held_root_capped_r;
+
+  // Track the group from its first half to its fire
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      half_seen_r <= 1'b0;
+    end else if (i_first) begin
+      half_seen_r <= 1'b1;
+    end else if (i_fire) begin
+      half_seen_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_first) begin
+      held_lane_r        <= i_lane;
+      held_query_r       <= i_query;
+      held_root_addr_r   <= i_root_addr;
+      held_root_size_r   <= i_root_size;
+      held_root_parity_r <= i_root_parity;
+      held_root_capped_r <= i_root_capped;
+    end
+  end
+
+  a_first_fire_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !(i_first && i_fire))
+  else $error("root table resolve started and fired a group in one cycle");
+
+  a_first_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_first |-> !half_seen_r)
+  else $error("root table resolve started a group before the last one fired");
+
+  a_fire_after_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_fire |-> half_seen_r)
+  else $error("root table resolve fired a group that it had not started");
+
+  a_group_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      half_seen_r |-> {i_lane, i_query, i_root_addr, i_root_size, i_root_parity, i_root_capped}
+      == {held_lane_r, held_query_r, held_root_addr_r, held_root_size_r, held_root_parity_r,
+          held_root_capped_r})
+  else $error("root table resolve group changed between its first half and its fire");
+
   a_fire_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fire |-> !$isunknown(
       {i_lane, i_query, i_root_addr}

@@ -5,6 +5,7 @@ module amb_root_found_check #(
     parameter  int unsigned              NODES    = 16,
     localparam int unsigned              ADDR_W   = $clog2(NODES) + 1,
     localparam int unsigned              ENDS     = 2 * LANES,
+    localparam int unsigned              TOTAL_W  = $clog2(ENDS * NODES + 1),
     localparam logic        [ADDR_W-1:0] BOUNDARY = ADDR_W'(NODES)
 ) (
     input  logic [LANES-1:0]             i_lane,
@@ -56,9 +57,9 @@ module amb_root_found_check #(
 
   // Check each used end against the others and against the last group
   always_comb begin
-    logic              seen;
-    logic              stale;
-    logic [ADDR_W+1:0] total;
+    logic               seen;
+    logic               stale;
+    logic [TOTAL_W-1:0] total;
     o_in_table    = 1'b1;
     o_sizes_count = 1'b1;
     o_roots_agree = 1'b1;
@@ -76,9 +77,16 @@ module amb_root_found_check #(
         for (int k = 0; k < ENDS; k++) begin
           if (k < e && used[k] && i_current_addr[k] == i_current_addr[e]) begin
             seen = 1'b1;
-            if (!same_root(i_current_addr[k], i_current_size[k], i_current_parity[k],
-                           i_current_capped[k], i_current_addr[e], i_current_size[e],
-                           i_current_parity[e], i_current_capped[e])) begin
+            if (!same_root(
+                    i_current_addr[k],
+                    i_current_size[k],
+                    i_current_parity[k],
+                    i_current_capped[k],
+                    i_current_addr[e],
+                    i_current_size[e],
+                    i_current_parity[e],
+                    i_current_capped[e]
+                )) begin
               o_roots_agree = 1'b0;
             end
           end
@@ -88,7 +96,7 @@ module amb_root_found_check #(
             o_sizes_count = 1'b0;
           end
           if (!seen) begin
-            total = total + (ADDR_W + 2)'(i_current_size[e]);
+            total = total + TOTAL_W'(i_current_size[e]);
           end
         end
 
@@ -119,14 +127,21 @@ module amb_root_found_check #(
             end
           end
         end
-        if (!stale && !same_root(i_found_addr[e], i_found_size[e], i_found_parity[e],
-                                 i_found_capped[e], i_current_addr[e], i_current_size[e],
-                                 i_current_parity[e], i_current_capped[e])) begin
+        if (!stale && !same_root(
+                i_found_addr[e],
+                i_found_size[e],
+                i_found_parity[e],
+                i_found_capped[e],
+                i_current_addr[e],
+                i_current_size[e],
+                i_current_parity[e],
+                i_current_capped[e]
+            )) begin
           o_found_ok = 1'b0;
         end
       end
     end
-    if (total > (ADDR_W + 2)'(NODES)) begin
+    if (total > TOTAL_W'(NODES)) begin
       o_sizes_count = 1'b0;
     end
     o_ok = o_in_table && o_sizes_count && o_roots_agree && o_roots_left && o_found_ok;

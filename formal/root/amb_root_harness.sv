@@ -5,6 +5,7 @@ module amb_root_harness
 #(
     parameter  int unsigned              LANES      = 2,
     parameter  int unsigned              NODES      = 16,
+    parameter  bit                       FIND_CHECK = 1'b1,
     localparam int unsigned              ADDR_W     = $clog2(NODES) + 1,
     localparam int unsigned              BANKS      = 4,
     localparam int unsigned              BANK_WORDS = NODES / BANKS,
@@ -24,6 +25,7 @@ module amb_root_harness
 );
 
   localparam int unsigned ENTRIES = NODES + 1;
+  localparam int unsigned ENDS = 2 * LANES;
   localparam int unsigned QUEUE = 8;
   localparam int unsigned AGE_W = 6;
   localparam int unsigned PATIENCE = 24;
@@ -48,6 +50,23 @@ module amb_root_harness
     logic [LANES-1:0][ADDR_W-1:0] root;
     logic [LANES-1:0][ADDR_W-1:0] node;
   } expect_t;
+
+  // Union group between its request and its resolve, as the reference saw it
+  typedef struct packed {
+    logic [LANES-1:0]             lane;
+    logic [LANES-1:0]             query;
+    logic [ENDS-1:0][ADDR_W-1:0]  current_addr;
+    logic [ENDS-1:0][ADDR_W-1:0]  current_size;
+    logic [ENDS-1:0]              current_parity;
+    logic [ENDS-1:0]              current_capped;
+    logic [LANES-1:0]             tree;
+    logic [LANES-1:0][ADDR_W-1:0] loser;
+    logic [LANES-1:0][ADDR_W-1:0] winner;
+    logic [LANES-1:0][ADDR_W-1:0] closed_addr;
+    logic [LANES-1:0][ADDR_W-1:0] closed_size;
+    logic [LANES-1:0]             closed_parity;
+    logic [LANES-1:0]             closed_capped;
+  } group_t;
 
   logic    [                3:0]                 cycle_r;
   logic                                          rst_n;
@@ -95,6 +114,30 @@ module amb_root_harness
   logic                                          accept;
   logic                                          retire;
   logic                                          match;
+
+  // Union groups on their way to the resolve, and the group it resolved last
+  group_t                                        union_new;
+  group_t  [                1:0]                 unions_r;
+  logic    [                1:0]                 unions_count_r;
+  group_t                                        union_last_r;
+  logic                                          union_last_valid_r;
+  logic                                          union_push;
+  logic                                          resolve_first;
+  logic                                          resolve_fire;
+  logic                                          resolve_half_r;
+  logic    [          LANES-1:0]                 held_lane_r;
+  logic    [          LANES-1:0]                 held_query_r;
+  logic    [           ENDS-1:0][    ADDR_W-1:0] held_addr_r;
+  logic    [           ENDS-1:0][    ADDR_W-1:0] held_size_r;
+  logic    [           ENDS-1:0]                 held_parity_r;
+  logic    [           ENDS-1:0]                 held_capped_r;
+  logic                                          handoff_ok;
+  logic                                          held_ok;
+  logic                                          found_in_table;
+  logic                                          found_sizes_count;
+  logic                                          found_roots_agree;
+  logic                                          found_roots_left;
+  logic                                          found_current;
 
   // Reset for one cycle, then requests on the table as it stands
   assign rst_n     = (cycle_r != 0);
@@ -239,6 +282,7 @@ module amb_root_harness
     parity_nxt = parity_now;
     capped_nxt = capped_now;
     want       = '0;
+    union_new  = '0;
     root_u     = '0;
     root_v     = '0;
     winner     = '0;
@@ -266,12 +310,33 @@ module amb_root_harness
             parent_nxt[n] = winner;
           end
         end
-        size_nxt[winner]   = size_nxt[winner] + size_nxt[loser];
-        parity_nxt[winner] = parity_nxt[winner] ^ parity_nxt[loser];
-        capped_nxt[winner] = (winner != BOUNDARY) && (size_nxt[winner] > i_cluster_cap);
-        want.tree[lane]    = 1'b1;
-        want.root[lane]    = winner;
+        size_nxt[winner]       = size_nxt[winner] + size_nxt[loser];
+        parity_nxt[winner]     = parity_nxt[winner] ^ parity_nxt[loser];
+        capped_nxt[winner]     = (winner != BOUNDARY) && (size_nxt[winner] > i_cluster_cap);
+        want.tree[lane]        = 1'b1;
+        want.root[lane]        = winner;
+        union_new.loser[lane]  = loser;
+        union_new.winner[lane] = winner;
       end
+    end
+
+    // Keep the group as the resolve must see it: the roots before it and where each winner ended
+    union_new.lane  = i_req_lane;
+    union_new.query = i_req_query;
+    union_new.tree  = want.tree;
+    for (int e = 0; e < ENDS; e++) begin
+      root_u                      = parent_now[(e%2==0)?i_req_u[e/2] : i_req_v[e/2]];
+      union_new.current_addr[e]   = root_u;
+      union_new.current_size[e]   = size_now[root_u];
+      union_new.current_parity[e] = parity_now[root_u];
+      union_new.current_capped[e] = capped_now[root_u];
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      winner                        = parent_nxt[union_new.winner[lane]];
+      union_new.closed_addr[lane]   = winner;
+      union_new.closed_size[lane]   = size_nxt[winner];
+      union_new.closed_parity[lane] = parity_nxt[winner];
+      union_new.closed_capped[lane] = capped_nxt[winner];
     end
   end
 
@@ -322,6 +387,99 @@ module amb_root_harness
     end
   end
 
+  // Follow the union groups to the resolve
+  assign union_push    = accept && (i_req_lane & ~i_req_query) != '0;
+  assign resolve_first = u_root.resolve_first;
+  assign resolve_fire  = u_root.resolve_fire;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      unions_count_r     <= '0;
+      union_last_valid_r <= 1'b0;
+      resolve_half_r     <= 1'b0;
+    end else begin
+      case ({
+        union_push, resolve_fire
+      })
+        2'b10: begin
+          unions_r[unions_count_r[0]] <= union_new;
+          unions_count_r              <= unions_count_r + 1'b1;
+        end
+        2'b01: begin
+          unions_r[0]    <= unions_r[1];
+          unions_count_r <= unions_count_r - 1'b1;
+        end
+        2'b11: begin
+          unions_r[0] <= (unions_count_r == 2'd1) ? union_new : unions_r[1];
+          unions_r[1] <= union_new;
+        end
+        default: ;
+      endcase
+      if (resolve_fire) begin
+        union_last_r       <= unions_r[0];
+        union_last_valid_r <= 1'b1;
+      end
+      if (resolve_first) begin
+        resolve_half_r <= 1'b1;
+      end else if (resolve_fire) begin
+        resolve_half_r <= 1'b0;
+      end
+    end
+  end
+
+  // Hold what the find stage handed over from the first half until the group fires
+  always_ff @(posedge i_clk) begin
+    if (resolve_first) begin
+      held_lane_r   <= u_root.resolve_lane_r;
+      held_query_r  <= u_root.resolve_query_r;
+      held_addr_r   <= u_root.resolve_root_addr;
+      held_size_r   <= u_root.resolve_root_size;
+      held_parity_r <= u_root.resolve_root_parity;
+      held_capped_r <= u_root.resolve_root_capped;
+    end
+  end
+
+  assign handoff_ok = !(resolve_first && resolve_fire) && (!resolve_first || !resolve_half_r)
+      && (!resolve_fire || resolve_half_r) && unions_count_r <= 2'd2
+      && (!union_push || resolve_fire || unions_count_r < 2'd2)
+      && (!resolve_first || (unions_count_r != 0 && unions_r[0].lane == u_root.resolve_lane_r
+                             && unions_r[0].query == u_root.resolve_query_r));
+  assign held_ok = !resolve_half_r || (held_lane_r == u_root.resolve_lane_r
+      && held_query_r == u_root.resolve_query_r && held_addr_r == u_root.resolve_root_addr
+      && held_size_r == u_root.resolve_root_size && held_parity_r == u_root.resolve_root_parity
+      && held_capped_r == u_root.resolve_root_capped);
+
+  // The roots handed to the resolve, as its own proof takes them
+  amb_root_found_check #(
+      .LANES(LANES),
+      .NODES(NODES)
+  ) u_found_check (
+      .i_lane              (unions_r[0].lane),
+      .i_query             (unions_r[0].query),
+      .i_found_addr        (u_root.resolve_root_addr),
+      .i_found_size        (u_root.resolve_root_size),
+      .i_found_parity      (u_root.resolve_root_parity),
+      .i_found_capped      (u_root.resolve_root_capped),
+      .i_current_addr      (unions_r[0].current_addr),
+      .i_current_size      (unions_r[0].current_size),
+      .i_current_parity    (unions_r[0].current_parity),
+      .i_current_capped    (unions_r[0].current_capped),
+      .i_last_valid        (union_last_valid_r),
+      .i_last_tree         (union_last_r.tree),
+      .i_last_loser        (union_last_r.loser),
+      .i_last_winner       (union_last_r.winner),
+      .i_last_closed_addr  (union_last_r.closed_addr),
+      .i_last_closed_size  (union_last_r.closed_size),
+      .i_last_closed_parity(union_last_r.closed_parity),
+      .i_last_closed_capped(union_last_r.closed_capped),
+      .o_in_table          (found_in_table),
+      .o_sizes_count       (found_sizes_count),
+      .o_roots_agree       (found_roots_agree),
+      .o_roots_left        (found_roots_left),
+      .o_found_ok          (found_current),
+      .o_ok                ()
+  );
+
   // Compare a result with the oldest expected group
   always_comb begin
     match = 1'b1;
@@ -371,6 +529,19 @@ module amb_root_harness
     end
   end
 
+  // The resolve proof's assumptions, checked where the find stage hands over its roots
+  always @(posedge i_clk) begin
+    if (rst_n && FIND_CHECK) begin
+      assert (handoff_ok);
+      assert (held_ok);
+      assert (!resolve_first || found_in_table);
+      assert (!resolve_first || found_sizes_count);
+      assert (!resolve_first || found_roots_agree);
+      assert (!resolve_first || found_roots_left);
+      assert (!resolve_first || found_current);
+    end
+  end
+
   // The same properties for the simulator
 `ifndef SYNTHESIS
   p_no_extra_result :
@@ -385,6 +556,27 @@ module amb_root_harness
   p_progress :
   assert property (@(posedge i_clk) disable iff (!rst_n)
       !(age_r > AGE_W'(PATIENCE) && streak_r > AGE_W'(PATIENCE)));
+
+  p_resolve_handoff :
+  assert property (@(posedge i_clk) disable iff (!rst_n) handoff_ok);
+
+  p_resolve_group_held :
+  assert property (@(posedge i_clk) disable iff (!rst_n) held_ok);
+
+  p_found_in_table :
+  assert property (@(posedge i_clk) disable iff (!rst_n) resolve_first |-> found_in_table);
+
+  p_found_sizes_count :
+  assert property (@(posedge i_clk) disable iff (!rst_n) resolve_first |-> found_sizes_count);
+
+  p_found_roots_agree :
+  assert property (@(posedge i_clk) disable iff (!rst_n) resolve_first |-> found_roots_agree);
+
+  p_found_roots_left :
+  assert property (@(posedge i_clk) disable iff (!rst_n) resolve_first |-> found_roots_left);
+
+  p_found_current :
+  assert property (@(posedge i_clk) disable iff (!rst_n) resolve_first |-> found_current);
 `endif
 
 endmodule

@@ -71,7 +71,7 @@ module amb_root_resolve_harness #(
   // end. The first half of the lanes sees the cap of the first cycle, the rest that of the fire.
   function automatic applied_t apply(group_t group);
     applied_t              result;
-    root_t    [ENDS-1:0]   root;
+    root_t    [  ENDS-1:0] root;
     root_t                 root_u;
     root_t                 root_v;
     root_t                 winner;
@@ -173,6 +173,8 @@ module amb_root_resolve_harness #(
   logic                              writes_match;
   logic                              last_match;
   logic                              half_match;
+  logic                              found_stale;
+  logic                              lanes_meet;
 
   assign active = i_rst_n && !i_flush;
 
@@ -214,10 +216,13 @@ module amb_root_resolve_harness #(
     group_fire.cap_fire = i_cluster_cap;
   end
 
-  assign last       = apply(last_r);
-  assign want       = apply(group_fire);
+  // Apply the last group and the group in the resolve
+  assign last        = apply(last_r);
+  assign want        = apply(group_fire);
 
+  // Alternate the first half and the fire
   assign protocol_ok = !(i_first && i_fire) && (!i_first || !half_r) && (!i_fire || half_r);
+
   // Take a group only with roots that the find stage can hand over after the last group
   always_comb begin
     for (int e = 0; e < ENDS; e++) begin
@@ -430,7 +435,9 @@ module amb_root_resolve_harness #(
       end
       if (u_resolve.link_last_r[lane].valid && (u_resolve.link_last_r[lane].loser
           != last.loser[lane] || u_resolve.link_last_r[lane].winner.addr != last.winner[lane]
-          || !same_root(u_resolve.closed_last_r[lane], last.closed[lane]))) begin
+          || !same_root(
+              u_resolve.closed_last_r[lane], last.closed[lane]
+          ))) begin
         last_match = 1'b0;
       end
     end
@@ -443,8 +450,9 @@ module amb_root_resolve_harness #(
       if (u_resolve.half_link_r[lane].valid != want.tree[lane]) begin
         half_match = 1'b0;
       end
-      if (want.tree[lane] && (u_resolve.half_link_r[lane].loser != want.loser[lane]
-          || !same_root(u_resolve.half_link_r[lane].winner, want.joined[lane]))) begin
+      if (want.tree[lane] && (u_resolve.half_link_r[lane].loser != want.loser[lane] || !same_root(
+              u_resolve.half_link_r[lane].winner, want.joined[lane]
+          ))) begin
         half_match = 1'b0;
       end
       if (group_r.lane[lane] && (u_resolve.half_result_r[lane].tree != want.tree[lane]
@@ -455,9 +463,29 @@ module amb_root_resolve_harness #(
       end
     end
     for (int e = 2 * HALF; e < ENDS; e++) begin
-      if (end_used(group_r.lane, group_r.query, e)
-          && !same_root(u_resolve.half_root_r[e], want.midway[e])) begin
+      if (end_used(
+              group_r.lane, group_r.query, e
+          ) && !same_root(
+              u_resolve.half_root_r[e], want.midway[e]
+          )) begin
         half_match = 1'b0;
+      end
+    end
+  end
+
+  // Cases to reach: a found root that the last group changed, and two unions on one root
+  always_comb begin
+    found_stale = 1'b0;
+    for (int e = 0; e < ENDS; e++) begin
+      if (end_used(i_lane, i_query, e) && !same_root(found_in[e], group_in.current[e])) begin
+        found_stale = 1'b1;
+      end
+    end
+    lanes_meet = 1'b0;
+    for (int lane = 1; lane < LANES; lane++) begin
+      if (want.tree[lane] && want.tree[lane-1] && (want.winner[lane] == want.winner[lane-1]
+          || want.loser[lane] == want.winner[lane-1])) begin
+        lanes_meet = 1'b1;
       end
     end
   end
@@ -473,6 +501,10 @@ module amb_root_resolve_harness #(
       assert (last_match);
       assert (!half_r || group_ok);
       assert (!half_r || half_match);
+      cover (i_first && found_stale);
+      cover (i_fire && lanes_meet);
+      cover (i_fire && lanes_meet && want.winner[LANES-1] == BOUNDARY);
+      cover (i_fire && (|want.capped_odd));
     end
   end
 
@@ -492,6 +524,19 @@ module amb_root_resolve_harness #(
 
   p_resolve_first_half :
   assert property (@(posedge i_clk) disable iff (!active) half_r |-> half_match);
+
+  c_resolve_found_stale :
+  cover property (@(posedge i_clk) disable iff (!active) i_first && found_stale);
+
+  c_resolve_lanes_meet :
+  cover property (@(posedge i_clk) disable iff (!active) i_fire && lanes_meet);
+
+  c_resolve_lanes_meet_boundary :
+  cover property (@(posedge i_clk) disable iff (!active)
+      i_fire && lanes_meet && want.winner[LANES-1] == BOUNDARY);
+
+  c_resolve_capped_odd :
+  cover property (@(posedge i_clk) disable iff (!active) i_fire && (|want.capped_odd));
 `endif
 
 endmodule

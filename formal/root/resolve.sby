@@ -1,9 +1,16 @@
 # Root table resolve against a lane-order reference, two lanes and 16 nodes
-# Unbounded by induction, from any roots that the find stage can hand over
+# The prove task is unbounded by induction. The harness checks are registered, so depth 2 is one
+# cycle of induction, and depth 1 fails. The cover task shows a found root that the last group
+# changed, two unions on one root, B winning them, and a capped odd query.
+[tasks]
+prove
+cover
 
 [options]
-mode prove
-depth 2
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 8
 
 [engines]
 smtbmc bitwuzla

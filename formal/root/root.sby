@@ -1,6 +1,8 @@
 # Root table against a lane-order reference, from any table that union by size can leave
-# Bounded at 8 cycles, the reset cycle and 7 cycles of requests. Depth 9 did not finish
-# within 5 minutes of solver time.
+# Bounded at depth 8. The harness checks are registered, so they cover the reset cycle and 6
+# cycles of requests. Depth 9 did not finish within 5 minutes of solver time. The find stage's
+# conditions of the resolve proof (FIND_CHECK) are left out, because with them depth 8 did not
+# finish within 4 minutes with any of the three solvers.
 [options]
 mode bmc
 depth 8
@@ -9,7 +11,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL amb_pkg.sv amb_ram_2p.sv amb_root_query.sv amb_root_resolve.sv amb_root_banks.sv amb_root.sv amb_root_harness.sv --top amb_root_harness
+read_slang -DSYNTHESIS -DFORMAL -G FIND_CHECK=0 amb_pkg.sv amb_ram_2p.sv amb_root_query.sv amb_root_resolve.sv amb_root_banks.sv amb_root.sv amb_root_found_check.sv amb_root_harness.sv --top amb_root_harness
 prep -top amb_root_harness
 flatten
 memory_map
@@ -22,4 +24,5 @@ opt -fast
 ../../rtl/amb_root_resolve.sv
 ../../rtl/amb_root_banks.sv
 ../../rtl/amb_root.sv
+amb_root_found_check.sv
 amb_root_harness.sv
