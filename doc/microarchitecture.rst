@@ -547,13 +547,85 @@ The unit is synthesized with its registers kept by name, so that the
 equivalence check can pair them and prove the routed netlist. The README gives
 the figures.
 
-The proof in ``formal/root`` (``make formal``) checks amb_root with two lanes
-and 16 nodes against a reference that applies every group in lane order. It
-starts from any table that union by size can leave: a forest no more than five
-steps deep whose root sizes count their nodes, with free defects, capped flags
-and stale window tags. After one reset cycle the reference takes the table as
-it stands, so the proof covers every request sequence of its length from any
-such table, not only from a cleared one.
+The root table has three proofs in ``formal/root`` (``make formal``), each with
+two lanes and 16 nodes. Two of them are unbounded and one is bounded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Design
+     - Scope
+   * - Resolve (``resolve.sby``)
+     - amb_root_resolve
+     - unbounded (induction), with a cover task
+   * - Handoff (``handoff.sby``)
+     - amb_root
+     - unbounded (induction)
+   * - Whole table (``root.sby``)
+     - amb_root
+     - bounded at depth 8
+
+The resolve proof checks amb_root_resolve against a reference that applies the
+requests of each group one at a time in lane order: union by size, a tie to
+the lower root address, B always wins, and the capped rule. The reference keeps
+only the roots of the group's ends, so it needs no table. Every lane result
+(tree edge, root, activity, capped and odd), every table write and the unions
+that the resolve keeps for the next group must match it, from any roots that
+the find stage can hand over under the conditions below. The cluster cap can
+change at any time. The lanes of the first half see the cap of the first cycle
+and the others the cap of the fire cycle, as if the register write landed
+between two unions. The cover task reaches a found root that the last group
+changed, two lanes that merge into one root, B winning such a merge, and a
+capped odd query.
+
+.. list-table:: Conditions of the resolve proof
+   :header-rows: 1
+
+   * - Condition
+     - Rule
+     - Checked by
+   * - Handoff
+     - The first half and the fire alternate, and the lanes and found roots do
+       not change between them.
+     - the handoff proof, and assertions in amb_root_resolve in every
+       simulation
+   * - In table
+     - Every root that a used end names is a node or B.
+     - the whole-table harness in simulation
+   * - Sizes count
+     - A root other than B has a size from 1 to 16, and the distinct roots of
+       one group hold no more than 16 nodes.
+     - the whole-table harness in simulation
+   * - Roots agree
+     - Two ends with one root see one size, parity and capped flag.
+     - the whole-table harness in simulation
+   * - Roots left
+     - No current root lost a union of the group resolved last, and a root
+       that the last group ended at carries the fields that group left.
+     - the whole-table harness in simulation
+   * - Found
+     - A found root is the current root, or a root that a union of the last
+       group joined, when the current root is the one that union ended at.
+     - the whole-table harness in simulation
+
+The handoff proof takes amb_root with free requests, maintenance, flushes and
+table contents. The last five conditions concern the find stage and the table,
+so only the whole-table harness can check them. It asserts them every time a
+group reaches the resolve, against the roots that its reference saw when the
+group was accepted and the unions of the group resolved before. Within 8
+cycles they would reach only the first union group, and with them the bounded
+proof did not finish within 4 minutes with any of the three solvers, so
+``root.sby`` runs without them (``FIND_CHECK=0``). They are checked in
+simulation (``make test TESTS=root_harness_random``), where about 2,000 groups
+are handed a found root that the last group changed.
+
+The whole-table proof checks amb_root against a reference that applies every
+group in lane order. It starts from any table that union by size can leave: a
+forest no more than five steps deep whose root sizes count their nodes, with
+free defects, capped flags and stale window tags. After one reset cycle the
+reference takes the table as it stands, so the proof covers every request
+sequence of its length from any such table, not only from a cleared one.
 
 .. list-table::
    :header-rows: 1
@@ -570,19 +642,24 @@ such table, not only from a cleared one.
    * - Progress
      - a result follows within 24 cycles while ``i_res_ready`` is held
 
-The proof is bounded at 8 cycles, the reset cycle and 7 cycles of requests,
-because the solver time grows several times over with each further cycle. That
-reaches the first union group's result and the query groups around it, but not
-a second union group behind it or the 24-cycle progress bound. The same
-properties are concurrent assertions in the random testbench of the harness
-(``make test TESTS=root_harness_random``), which builds 1,000 tables by union
-by size and checks about 42,000 result groups from them.
+The whole-table proof is bounded at depth 8, because the solver time grows
+several times over with each further cycle. The proof tool registers the
+harness checks, so a check sees the cycle before, and the depth covers the
+reset cycle and 6 cycles of requests. That reaches the first union group's result and the query groups
+around it, but not a second union group behind it or the 24-cycle progress
+bound. The same properties are concurrent assertions in the random testbench
+of the harness (``make test TESTS=root_harness_random``), which builds 1,000
+tables by union by size and checks about 42,000 result groups from them.
 
-A second testbench (``make test TESTS=root_resolve_random``) drives
-amb_root_resolve alone with four lanes. It hands each end either its current
-root or, as a find that read the entry before the last group's writes would,
-the root from before that group, and checks the lane results, the write set
-and the kept unions of every group against the same lane-order reference.
+Two more testbenches drive amb_root_resolve alone. ``root_resolve_random``
+runs four lanes against its own lane-order reference. It hands each end either
+its current root or, as a find that read the entry before the last group's
+writes would, the root from before that group, and checks the lane results,
+the write set and the kept unions of every group.
+``root_resolve_proof_lanes2`` and ``root_resolve_proof_lanes4`` run the
+resolve proof's harness itself from a table model in the same way, with cap
+changes and flushes, so its conditions and properties are checked as
+concurrent assertions in the simulator.
 
 Frame tracker
 -------------
