@@ -277,12 +277,14 @@ module amb_root_harness
     logic [ADDR_W-1:0] root_v;
     logic [ADDR_W-1:0] winner;
     logic [ADDR_W-1:0] loser;
+    logic [ADDR_W-1:0] node;
     parent_nxt = parent_now;
     size_nxt   = size_now;
     parity_nxt = parity_now;
     capped_nxt = capped_now;
     want       = '0;
     union_new  = '0;
+    node       = '0;
     root_u     = '0;
     root_v     = '0;
     winner     = '0;
@@ -325,7 +327,8 @@ module amb_root_harness
     union_new.query = i_req_query;
     union_new.tree  = want.tree;
     for (int e = 0; e < ENDS; e++) begin
-      root_u                      = parent_now[(e%2==0)?i_req_u[e/2] : i_req_v[e/2]];
+      node                        = (e % 2 == 0) ? i_req_u[e/2] : i_req_v[e/2];
+      root_u                      = parent_now[node];
       union_new.current_addr[e]   = root_u;
       union_new.current_size[e]   = size_now[root_u];
       union_new.current_parity[e] = parity_now[root_u];

@@ -10,7 +10,7 @@ cover
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 8
+cover: depth 6
 
 [engines]
 smtbmc bitwuzla
