@@ -366,6 +366,7 @@ module amb_root_resolve #(
     end
   end
 
+  // Keep the group as it was at the first half
   always_ff @(posedge i_clk) begin
     if (i_first) begin
       held_lane_r        <= i_lane;
