@@ -9,7 +9,7 @@ import sys
 import numpy as np
 
 from ambmodel import TYPE_X, TYPE_Z
-from ambmodel.calib import random_table, reset_table, spread_rates, table_from_rates
+from ambmodel.calib import calibrated_table, random_table, reset_table
 from ambmodel.generator import generate, rates_for_density
 from ambmodel.geometry import geometry
 from ambmodel.instance import COUNTERS, DEFAULT_REGS, IRQ_DONE, IRQ_FRAME_ERROR, IRQ_HOT, IRQ_LOST
@@ -1283,21 +1283,16 @@ def scenario_cal_modes(args):
 def calibrated_rates(d, density, seed):
     """Per-qubit rates spread over a decade around the density's rates, and their table.
 
-    The scale maps the lowest rate to 15, so the table uses all 16 levels.
+    The table has the scale of the interface specification's example (S = 2).
     """
     geom = geometry(d)
     rng = np.random.default_rng(seed + 3000)
-    p_data, p_meas = rates_for_density(d, density)
-    data_rates, meas_rates = spread_rates(geom, p_data, rng)
-
-    # Keep the mean rates, and so the load, of the uniform run
-    data_rates *= p_data / data_rates.mean()
-    meas_rates *= p_meas / meas_rates.mean()
-    lowest = min(2.0 * float(data_rates.min()) / 3.0, float(meas_rates.min()))
-    scale = 15.0 / np.log((1.0 - lowest) / lowest)
-    table = table_from_rates(geom, data_rates, meas_rates, scale)
+    p_data, _ = rates_for_density(d, density)
+    table, data_rates, meas_rates = calibrated_table(geom, p_data, rng)
+    weights = np.concatenate([table.x_data[:geom.n_data], table.time[:2 * geom.n_anc]])
     print(f"gen: per-qubit rates, data {data_rates.min():.4f} to {data_rates.max():.4f}, "
-          f"measurement {meas_rates.min():.4f} to {meas_rates.max():.4f}, scale {scale:.2f}")
+          f"measurement {meas_rates.min():.4f} to {meas_rates.max():.4f}, "
+          f"weights {weights.min()} to {weights.max()}")
     return data_rates, meas_rates, table
 
 
