@@ -23,6 +23,7 @@ class Experiment:
         self.entries = [[], []]
         self.windows = [[], []]
         self.responses = []
+        self.arrivals = {}
         self.final = None
         self.reset = False
 
@@ -63,11 +64,16 @@ class Checker:
                     self.last = (self.last + 1) % GENERATIONS
                     self.binding[self.last] = table
                     if current is not None:
-                        current.applies.append((cycle, enabled, self.last))
+                        current.applies.append([cycle, enabled, self.last, None])
                 elif tag == "W":
                     pass
                 elif current is None:
                     self.error(f"{path}:{number}: {tag} line before the first experiment")
+                elif tag == "P":
+                    if current.applies:
+                        current.applies[-1][3] = values[0]
+                elif tag == "L":
+                    current.arrivals[values[0]] = values[1]
                 elif tag == "N":
                     current.enable_generation = values[1]
                 elif tag == "E":
@@ -112,7 +118,8 @@ class Checker:
                 self.error(f"e{exp.number}: windows without an enable")
             return
         current = exp.enable_generation
-        waiting = [cycle for cycle, enabled, _ in exp.applies if enabled]
+        waiting = [apply for apply in exp.applies if apply[1]]
+        step_window = {}
         steps = 0
         for j in range(windows):
             x, z = exp.windows[TYPE_X][j], exp.windows[TYPE_Z][j]
@@ -123,16 +130,42 @@ class Checker:
             marker = min(x["cycle"], z["cycle"])
             if generation == current:
                 continue
-            issued = [cycle for cycle in waiting if cycle < marker]
+            issued = [apply for apply in waiting if apply[0] < marker]
             if generation != (current + 1) % GENERATIONS or not issued:
                 self.error(f"e{exp.number} window {j}: generation {generation} after {current}, "
                            f"with {len(issued)} APPLY writes waiting")
             elif issued:
                 waiting.remove(issued[0])
+                step_window[id(issued[0])] = j
             current = generation
             steps += 1
+
+        # A window launches only after the frame of its last round has arrived, so it
+        # commits after that. An APPLY performed before then is copied at that commit at
+        # the latest, and the next window carries its generation.
+        d = exp.d
+        bounded = 0
+        for apply in exp.applies:
+            _, enabled, _, done = apply
+            if not enabled or done is None:
+                continue
+            bound = None
+            for j in range(windows - 1):
+                window = exp.windows[TYPE_X][j]
+                arrival = exp.arrivals.get(window["first"] + 2 * d - 1)
+                if window["count"] == d and arrival is not None and arrival > done:
+                    bound = j
+                    break
+            if bound is None:
+                continue
+            bounded += 1
+            taken = step_window.get(id(apply))
+            if taken is None or taken > bound + 1:
+                self.error(f"e{exp.number}: APPLY performed by cycle {done} before window {bound} "
+                           f"could launch, but its generation first appears in window {taken}")
         print(f"check_cal: e{exp.number}: {windows} windows, generation {exp.enable_generation} "
-              f"at enable, {steps} steps, {len(exp.applies)} APPLY writes")
+              f"at enable, {steps} steps, {len(exp.applies)} APPLY writes, "
+              f"{bounded} of them with a latest window")
 
     # Replay the model with the table that each window's marker names
 

@@ -404,6 +404,7 @@ module tb_env
     end
     write_reg(REG_CTRL, value, 4'hF, expect_error);
     if (expect_error) return;
+    if (value[CTRL_APPLY] && dump_fd != 0) $fdisplay(dump_fd, "P %0d", cycle);
     ctrl_enable = value[CTRL_ENABLE];
     if (value[CTRL_APPLY]) begin
       generation = (generation + 1) % 16;
@@ -1798,6 +1799,7 @@ module tb_env
     if (dump_fd != 0) begin
       read_reg(REG_FINAL_OUTCOME, data);
       $fdisplay(dump_fd, "O %0d", data);
+      foreach (readout.round_accept[r]) $fdisplay(dump_fd, "L %0d %0d", r, readout.round_accept[r]);
     end
     if (setting("final_valid", 0) != 0) begin
       check_reg(REG_FINAL_OUTCOME, 32'h1 | (32'(setting("final_basis_out", 0)) << 1) | (32'(setting(
