@@ -164,9 +164,6 @@ requirements, the architecture and the interface specification of version
 1.0. The fixes are part of the interface specification and the
 microarchitecture.
 
-.. The tests in the last column are the planned names. Check each against
-   make list-tests before this table is final.
-
 .. list-table::
    :header-rows: 1
    :widths: 5 33 8 32 22
@@ -186,8 +183,10 @@ microarchitecture.
      - The step is the smallest limit over the edges, from r = w - c_x - c_y:
        ceil(r/2) when both ends grow and r when one does, with every node
        whose activity may change counted as growing.
-     - ``decoder.cal_c1``, ``decoder.cal_steps`` (long steps, ties and
-       one-sided edges against the model in unit rounds)
+     - ``decoder.calib_x_lanes4``, ``decoder.calib_z_lanes4`` and
+       ``decoder.calib_x_lanes1`` (this case, long steps, ties and one-sided
+       edges against the model's corrections and pass counts), and the
+       ``decoder_weighted_*`` runs
    * - C2
      - At d = 11 an ancilla has boundary qubits 0 and 11, and qubit 0 is
        leaked. Table weights 14 and 5 need a BOUND weight of min(7, 5) = 5,
@@ -197,8 +196,8 @@ microarchitecture.
      - The node entry keeps a second flag code and the expanded row a second
        weight for the other boundary qubit, and BOUND takes the lower weight
        after each qubit's flags.
-     - ``decoder.cal_c2``, ``top.cal_random_d3``, ``top.cal_random_d7``,
-       ``top.cal_random_d11``
+     - ``decoder.two_boundary_x_d11``, ``decoder.two_boundary_z_d11``,
+       ``top.cal_random_d3``, ``top.cal_random_d7``, ``top.cal_random_d11``
    * - C3
      - Generation g gives data qubit 17 weight 0, and software writes 6 and
        APPLY under traffic. Window k's layers are loaded, with their weight-0
@@ -219,7 +218,7 @@ microarchitecture.
        at enable, a CONFIG write restarts a running expansion, and the first
        load waits for it.
      - ``top.cal_distance`` (distance change after APPLY, CONFIG write
-       during an expansion)
+       during an expansion), ``calib.restart``
    * - C5
      - Under the first step rule (halved slot remainders, and a forced unit
        pass after every fusing pass), an isolated defect with every slot at
@@ -230,8 +229,10 @@ microarchitecture.
      - The exact per-edge step of C1, nodes that join in a pass counted in
        the next step instead of a forced unit pass, and growth budgets
        derived again from the model's pass counts with a calibrated table.
-     - ``top.rate_cal``, ``top.burst_cal``, the decoder's pass count of
-       every window against the model's
+     - ``top.rate_cal`` and ``top.burst_cal`` (figures in the README), the
+       decoder's pass count of every window against the model's, and
+       ``decoder_budget_calibrated_1pct``, which misses and is a known
+       issue
    * - C6
      - Shadow writes made after APPLY and before the copy go into that copy,
        so a window runs on a mix of two tables that its generation cannot
@@ -239,4 +240,5 @@ microarchitecture.
      - medium
      - While a copy is pending, a shadow write completes with PSLVERR, and
        TABLE_STATUS.PENDING shows the pending copy.
-     - ``top.cal_pending``, ``regs.table``
+     - ``top.cal_pending``, ``regs.table_slow_pclk``,
+       ``regs.table_fast_pclk``

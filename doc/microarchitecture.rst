@@ -725,9 +725,34 @@ Counting the nodes of front(k-1) as growing can only shorten a step. It lets
 the limits of those nodes be formed in pass k-1, right after their own
 growth, when the activity of their far ends in pass k is not yet known.
 
-amb_grow forms Δ_k from these limits before the nodes of front(k) grow. The
-lanes, the frontier scan and the merge of the lane reports keep the canonical
-order of version 1.0.
+A pass starts with the activity queries. Every candidate node goes to the
+root table, and the active ones form front(k), while front(k-1) is kept in a
+second bitmap. While the results come back, a limit scan reads the nodes of
+front(k) that were not in front(k-1) and forms the limits of their unfused
+edges. Results return in request order, so a row is scanned as soon as the row
+above it has all its results, and only the last rows of the scan run after the
+queries. The growth scan of pass k-1 has already formed the limits of every
+edge of front(k-1) from the counts after its own step. A limit is kept as a
+15-bit thermometer mask, and Δ_k is the lowest set bit of the OR of all masks,
+or 1 when no edge sets one. The limit scan stops early once an edge limits the
+step to 1. In the first pass no far end is read, because no edge has grown.
+
+In the growth scan each lane adds Δ_k to every unfused count of its node. The
+lower end of an edge that grows from both ends decides the fusion and reports
+it, and the upper end must reach the same verdict. It takes the lower end's
+entry from the node store read of its own group when both are in one group,
+from the write-stage registers when the lower end was in the group just
+before (a node store read there could meet that group's write), and from the
+node store otherwise, where the lower end's fused flag already holds the
+verdict. The weight of a slot is formed in the lane from the node's flag codes
+and the expanded row of its ancilla, registered with the group. The lanes, the
+frontier scan and the merge of the lane reports keep the canonical order of
+version 1.0.
+
+A pass costs about 15 cycles of activity queries plus one cycle per candidate
+group and the root table's latency, a few cycles of limit-scan tail, and a
+growth scan of about 8 cycles plus 3 cycles per group of up to four nodes in
+one layer, plus the stalls of the union path.
 
 ``o_passes`` counts the passes of the window in progress and holds the count
 of the last window from ``o_done`` until the next launch. The reference model
