@@ -77,7 +77,7 @@ SYNTH_SUMMARY   = $(SYNTH_DIR)/summary.txt
 SYNTH_UNITS    ?= u_ingest u_detect_x u_detect_z u_synq u_window \
                   u_decoder_x u_decoder_x.u_graph u_decoder_x.u_grow u_decoder_x.u_root u_decoder_x.u_peel \
                   u_decoder_z u_decoder_z.u_graph u_decoder_z.u_grow u_decoder_z.u_root u_decoder_z.u_peel \
-                  u_frame u_monitor u_regs u_apb_bridge
+                  u_calib u_frame u_monitor u_regs u_apb_bridge
 RTL_SOURCES     = $(addprefix $(dir $(TOP_FILELIST)),$(filter %.sv,$(shell sed -e 's://.*::' $(TOP_FILELIST) 2>/dev/null)))
 
 # Gate-level simulation
