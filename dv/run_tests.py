@@ -328,7 +328,7 @@ def read_durations(path, mode):
     return durations
 
 
-def save_durations(build, path, registered):
+def save_durations(build, path, registered, covered):
     test = read_record(os.path.join(build, "tests", RECORD_NAME))
     coverage = read_record(os.path.join(build, "coverage", RECORD_NAME))
     if not test and not coverage:
@@ -339,6 +339,7 @@ def save_durations(build, path, registered):
         test.setdefault(name, value)
     for name, value in previous["coverage"].items():
         coverage.setdefault(name, value)
+    coverage = {name: value for name, value in coverage.items() if name in covered}
     names = [name for name in set(test) | set(coverage) if name in registered]
     names.sort(key=lambda name: (-max(test.get(name, 0), coverage.get(name, 0)), name))
     width = max(len(name) for name in names)
@@ -351,8 +352,8 @@ def save_durations(build, path, registered):
         handle.write("# Written by dv/run_tests.py --save-durations from the times that make test and\n")
         handle.write("# make coverage recorded in the build folder. The runner starts the longest tests\n")
         handle.write("# first, by the build folder's own record where it has one and else by this file.\n")
-        handle.write("# Seconds of one test under make test and under make coverage, - where it does\n")
-        handle.write("# not run. A build: line is the Verilator build of make coverage that a test\n")
+        handle.write("# Seconds of one test under make test and under make coverage, - where there is\n")
+        handle.write("# no time. A build: line is the Verilator build of make coverage that a test\n")
         handle.write("# names by its top and a hash of its files and defines.\n\n")
         for name in names:
             handle.write(f"{name:<{width}} {cell(test, name)} {cell(coverage, name)}\n")
@@ -756,9 +757,10 @@ def main():
         try:
             tests, errors = collect(options)
             path = os.path.join(options.root, options.save_durations)
-            names = {test.name for test in tests}
-            names |= {f"build:{build_key(test, options.root)}" for test in tests if test.verilator}
-            return save_durations(options.build, path, names)
+            covered = {test.name for test in tests if test.verilator}
+            covered |= {f"build:{build_key(test, options.root)}" for test in tests if test.verilator}
+            names = covered | {test.name for test in tests}
+            return save_durations(options.build, path, names, covered)
         except SetupError as error:
             print(f"durations: {error}")
             return 1
