@@ -837,10 +837,14 @@ def main():
         def build_item(key, group):
             def build():
                 start = time.monotonic()
+                with runner.lock:
+                    runner.running[f"build {key}"] = start
                 try:
                     binary, problem = runner.build_verilator(group[0], key, jobs)
                 except Exception as error:
                     binary, problem = None, f"runner error in the build: {error}"
+                with runner.lock:
+                    del runner.running[f"build {key}"]
                 record[f"build:{key}"] = round(time.monotonic() - start, 1)
                 for test in group:
                     if binary is None:
