@@ -167,34 +167,34 @@ package amb_pkg;
 
   // Detection of one type
   typedef struct packed {
-    round_status_e                    status;
-    basis_e                           basis;
-    logic                             raw_parity;
-    logic [MAX_ANC-1:0]               events;
+    round_status_e                  status;
+    basis_e                         basis;
+    logic                           raw_parity;
+    logic [MAX_ANC-1:0]             events;
     logic [MAX_ANC-1:0][CODE_W-1:0] time_code;
-    logic [MAX_ANC-1:0]               hot;
-    logic [MAX_DATA-1:0]              data_leak;
-    logic [MAX_DATA-1:0]              data_erase;
+    logic [MAX_ANC-1:0]             hot;
+    logic [MAX_DATA-1:0]            data_leak;
+    logic [MAX_DATA-1:0]            data_erase;
   } detect_out_t;
 
   // Syndrome queue record
   typedef struct packed {
-    round_status_e                    status;
-    basis_e                           basis;
-    logic                             raw_parity;
-    logic [MAX_ANC-1:0]               events_x;
-    logic [MAX_ANC-1:0]               events_z;
+    round_status_e                  status;
+    basis_e                         basis;
+    logic                           raw_parity;
+    logic [MAX_ANC-1:0]             events_x;
+    logic [MAX_ANC-1:0]             events_z;
     logic [MAX_ANC-1:0][CODE_W-1:0] time_code_x;
     logic [MAX_ANC-1:0][CODE_W-1:0] time_code_z;
-    logic [MAX_DATA-1:0]              data_leak;
-    logic [MAX_DATA-1:0]              data_erase;
+    logic [MAX_DATA-1:0]            data_leak;
+    logic [MAX_DATA-1:0]            data_erase;
   } queue_rec_t;
   localparam int unsigned QUEUE_REC_W = $bits(queue_rec_t);
 
   // Window to decoder, one layer
   typedef struct packed {
-    logic [LAYER_W-1:0]                layer;
-    logic [MAX_ANC-1:0]                events;
+    logic [LAYER_W-1:0]              layer;
+    logic [MAX_ANC-1:0]              events;
     logic [MAX_ANC-1:0][CODE_W-1:0]  time_code;
     logic [MAX_DATA-1:0][CODE_W-1:0] space_code;
   } layer_load_t;

@@ -60,16 +60,16 @@ module amb_synq
 
   // Assemble the record of both types
   always_comb begin
-    arrival               = '0;
-    arrival.status        = i_wr_x.status;
-    arrival.basis         = i_wr_x.basis;
-    arrival.raw_parity    = i_wr_x.raw_parity || i_wr_z.raw_parity;
-    arrival.events_x      = i_wr_x.events;
-    arrival.events_z      = i_wr_z.events;
+    arrival             = '0;
+    arrival.status      = i_wr_x.status;
+    arrival.basis       = i_wr_x.basis;
+    arrival.raw_parity  = i_wr_x.raw_parity || i_wr_z.raw_parity;
+    arrival.events_x    = i_wr_x.events;
+    arrival.events_z    = i_wr_z.events;
     arrival.time_code_x = i_wr_x.time_code;
     arrival.time_code_z = i_wr_z.time_code;
-    arrival.data_leak     = i_wr_x.data_leak;
-    arrival.data_erase    = i_wr_x.data_erase;
+    arrival.data_leak   = i_wr_x.data_leak;
+    arrival.data_erase  = i_wr_x.data_erase;
   end
 
   // Judge an arrival against the rounds still held after this cycle's release

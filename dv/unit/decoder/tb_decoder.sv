@@ -18,26 +18,26 @@ module tb_decoder;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned PASSES_W = 16;
 
-  logic                        clk = 1'b0;
-  logic                        rst_n = 1'b0;
-  logic           [DIST_W-1:0] distance;
-  logic           [ CAP_W-1:0] cluster_cap;
-  logic                        run;
-  logic                        open;
-  logic                        load_valid;
-  logic                        load_ready;
-  layer_load_t                 load;
-  logic                        launch;
-  window_shape_t               shape;
-  logic                        corr_valid;
-  logic                        corr_ready;
-  correction_t                 corr;
-  logic                        done;
-  decode_status_e              status;
-  logic                        busy;
-  logic                        init_done;
-  cal_rows_t                   weights;
-  logic         [PASSES_W-1:0] passes;
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
+  logic           [  DIST_W-1:0] distance;
+  logic           [   CAP_W-1:0] cluster_cap;
+  logic                          run;
+  logic                          open;
+  logic                          load_valid;
+  logic                          load_ready;
+  layer_load_t                   load;
+  logic                          launch;
+  window_shape_t                 shape;
+  logic                          corr_valid;
+  logic                          corr_ready;
+  correction_t                   corr;
+  logic                          done;
+  decode_status_e                status;
+  logic                          busy;
+  logic                          init_done;
+  cal_rows_t                     weights;
+  logic           [PASSES_W-1:0] passes;
 
   tb_grow_rate #(
       .LANES(`DEC_LANES)
@@ -78,36 +78,36 @@ module tb_decoder;
   always #5 clk = ~clk;
 
   // Run settings
-  int                          ready_percent;
-  int                          abandon_every;
-  int                          reset_every;
-  int                          mean_budget;
-  int                          max_budget;
-  string                       vectors;
-  string                       cycles_file;
+  int                            ready_percent;
+  int                            abandon_every;
+  int                            reset_every;
+  int                            mean_budget;
+  int                            max_budget;
+  string                         vectors;
+  string                         cycles_file;
 
   // Scoreboard state
-  int                          errors = 0;
-  int                          cycle = 0;
-  int                          window_cycles = 0;
-  bit                          decoding = 1'b0;
-  bit                          quiet = 1'b0;
-  int                          launch_cycle;
-  int                          first_corr_cycle;
-  int                          done_cycle;
-  logic           [CORR_W-1:0] seen              [$];
-  bit                          done_seen;
-  decode_status_e              done_status;
-  logic         [PASSES_W-1:0] done_passes;
-  bit                          passes_held;
+  int                            errors = 0;
+  int                            cycle = 0;
+  int                            window_cycles = 0;
+  bit                            decoding = 1'b0;
+  bit                            quiet = 1'b0;
+  int                            launch_cycle;
+  int                            first_corr_cycle;
+  int                            done_cycle;
+  logic           [  CORR_W-1:0] seen              [$];
+  bit                            done_seen;
+  decode_status_e                done_status;
+  logic           [PASSES_W-1:0] done_passes;
+  bit                            passes_held;
 
   // Timing by window kind
-  int                          kind_windows      [string];
-  longint                      kind_decode_sum   [string];
-  int                          kind_decode_max   [string];
-  longint                      kind_load_sum     [string];
-  longint                      kind_first_sum    [string];
-  int                          kind_decode_all   [string] [$];
+  int                            kind_windows      [string];
+  longint                        kind_decode_sum   [string];
+  int                            kind_decode_max   [string];
+  longint                        kind_load_sum     [string];
+  longint                        kind_first_sum    [string];
+  int                            kind_decode_all   [string] [$];
 
   // Count cycles on the falling edge, so that every process reads one value at the rising edge
   always @(negedge clk) begin
@@ -187,8 +187,8 @@ module tb_decoder;
   int                       tree_edges;
   int                       expect_passes;
   cal_rows_t                window_weights;
-  layer_load_t              layers        [MAX_LAYERS];
-  logic        [CORR_W-1:0] expected      [         $];
+  layer_load_t              layers         [MAX_LAYERS];
+  logic        [CORR_W-1:0] expected       [         $];
 
   task automatic read_window(int handle);
     int                           number;
@@ -233,8 +233,8 @@ module tb_decoder;
         $display("FAIL: malformed layer %0d of window %0d", k, window_index);
         $fatal(1, "bad vectors");
       end
-      layers[k].layer        = LAYER_W'(k);
-      layers[k].events       = events;
+      layers[k].layer      = LAYER_W'(k);
+      layers[k].events     = events;
       layers[k].time_code  = time_code;
       layers[k].space_code = space_code;
     end
@@ -497,8 +497,9 @@ module tb_decoder;
     cycles_handle = 0;
     if ($value$plusargs("cycles_file=%s", cycles_file)) begin
       cycles_handle = $fopen(cycles_file, "w");
-      $fdisplay(cycles_handle,
-                "window,kind,d,defects,growth_rounds,passes,tree_edges,corrections,load,first,decode");
+      $fdisplay(
+          cycles_handle,
+          "window,kind,d,defects,growth_rounds,passes,tree_edges,corrections,load,first,decode");
     end
 
     handle = $fopen(vectors, "r");

@@ -135,16 +135,16 @@ module tb_detect;
     ) > 0) begin
       void'($sscanf(line, "%s", kind));
       if (kind == "out") begin
-        detect_out_t                        expected;
-        int unsigned                        t;
-        int unsigned                        status;
-        int unsigned                        basis;
-        int unsigned                        raw;
-        logic        [         MAX_ANC-1:0] events;
+        detect_out_t                      expected;
+        int unsigned                      t;
+        int unsigned                      status;
+        int unsigned                      basis;
+        int unsigned                      raw;
+        logic        [       MAX_ANC-1:0] events;
         logic        [MAX_ANC*CODE_W-1:0] weights;
-        logic        [         MAX_ANC-1:0] hot;
-        logic        [        MAX_DATA-1:0] data_leak;
-        logic        [        MAX_DATA-1:0] data_erase;
+        logic        [       MAX_ANC-1:0] hot;
+        logic        [      MAX_DATA-1:0] data_leak;
+        logic        [      MAX_DATA-1:0] data_erase;
         void'($sscanf(
             line,
             "out %d %d %d %d %h %h %h %h %h",
@@ -158,15 +158,15 @@ module tb_detect;
             data_leak,
             data_erase
         ));
-        expected             = '0;
-        expected.status      = round_status_e'(status);
-        expected.basis       = basis_e'(basis);
-        expected.raw_parity  = raw[0];
-        expected.events      = events;
-        expected.time_code = weights;
-        expected.hot         = hot;
-        expected.data_leak   = data_leak;
-        expected.data_erase  = data_erase;
+        expected            = '0;
+        expected.status     = round_status_e'(status);
+        expected.basis      = basis_e'(basis);
+        expected.raw_parity = raw[0];
+        expected.events     = events;
+        expected.time_code  = weights;
+        expected.hot        = hot;
+        expected.data_leak  = data_leak;
+        expected.data_erase = data_erase;
         expected_q[t].push_back(expected);
       end else if (kind == "rise") begin
         void'($sscanf(line, "rise %d %d", rises_expected[0], rises_expected[1]));

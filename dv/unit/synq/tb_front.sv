@@ -243,17 +243,17 @@ module tb_front;
     ) > 0) begin
       void'($sscanf(line, "%s", kind));
       if (kind == "rec") begin
-        queue_rec_t                         expected;
-        int unsigned                        round;
-        int unsigned                        status;
-        int unsigned                        basis;
-        int unsigned                        raw;
-        logic        [         MAX_ANC-1:0] events_x;
-        logic        [         MAX_ANC-1:0] events_z;
+        queue_rec_t                       expected;
+        int unsigned                      round;
+        int unsigned                      status;
+        int unsigned                      basis;
+        int unsigned                      raw;
+        logic        [       MAX_ANC-1:0] events_x;
+        logic        [       MAX_ANC-1:0] events_z;
         logic        [MAX_ANC*CODE_W-1:0] weight_x;
         logic        [MAX_ANC*CODE_W-1:0] weight_z;
-        logic        [        MAX_DATA-1:0] leak;
-        logic        [        MAX_DATA-1:0] erase;
+        logic        [      MAX_DATA-1:0] leak;
+        logic        [      MAX_DATA-1:0] erase;
         void'($sscanf(
             line,
             "rec %h %d %d %d %h %h %h %h %h %h",
@@ -268,16 +268,16 @@ module tb_front;
             leak,
             erase
         ));
-        expected               = '0;
-        expected.status        = round_status_e'(status);
-        expected.basis         = basis_e'(basis);
-        expected.raw_parity    = raw[0];
-        expected.events_x      = events_x;
-        expected.events_z      = events_z;
+        expected             = '0;
+        expected.status      = round_status_e'(status);
+        expected.basis       = basis_e'(basis);
+        expected.raw_parity  = raw[0];
+        expected.events_x    = events_x;
+        expected.events_z    = events_z;
         expected.time_code_x = weight_x;
         expected.time_code_z = weight_z;
-        expected.data_leak     = leak;
-        expected.data_erase    = erase;
+        expected.data_leak   = leak;
+        expected.data_erase  = erase;
         expected_q.push_back(expected);
       end else if (kind == "cnt") begin
         void'($sscanf(

@@ -104,16 +104,16 @@ module tb_synq;
   // Parse one record into the two detection outputs and the queue record it becomes
   task automatic parse_record(string text, output detect_out_t x, output detect_out_t z,
                               output queue_rec_t record);
-    int unsigned                        status;
-    int unsigned                        basis;
-    int unsigned                        raw_x;
-    int unsigned                        raw_z;
-    logic        [         MAX_ANC-1:0] events_x;
-    logic        [         MAX_ANC-1:0] events_z;
+    int unsigned                      status;
+    int unsigned                      basis;
+    int unsigned                      raw_x;
+    int unsigned                      raw_z;
+    logic        [       MAX_ANC-1:0] events_x;
+    logic        [       MAX_ANC-1:0] events_z;
     logic        [MAX_ANC*CODE_W-1:0] weight_x;
     logic        [MAX_ANC*CODE_W-1:0] weight_z;
-    logic        [        MAX_DATA-1:0] leak;
-    logic        [        MAX_DATA-1:0] erase;
+    logic        [      MAX_DATA-1:0] leak;
+    logic        [      MAX_DATA-1:0] erase;
     void'($sscanf(
         text,
         "%d %d %d %d %h %h %h %h %h %h",
@@ -128,28 +128,28 @@ module tb_synq;
         leak,
         erase
     ));
-    x                    = '0;
-    x.status             = round_status_e'(status);
-    x.basis              = basis_e'(basis);
-    x.raw_parity         = raw_x[0];
-    x.events             = events_x;
+    x                  = '0;
+    x.status           = round_status_e'(status);
+    x.basis            = basis_e'(basis);
+    x.raw_parity       = raw_x[0];
+    x.events           = events_x;
     x.time_code        = weight_x;
-    x.data_leak          = leak;
-    x.data_erase         = erase;
-    z                    = x;
-    z.raw_parity         = raw_z[0];
-    z.events             = events_z;
+    x.data_leak        = leak;
+    x.data_erase       = erase;
+    z                  = x;
+    z.raw_parity       = raw_z[0];
+    z.events           = events_z;
     z.time_code        = weight_z;
-    record               = '0;
-    record.status        = x.status;
-    record.basis         = x.basis;
-    record.raw_parity    = raw_x[0] | raw_z[0];
-    record.events_x      = events_x;
-    record.events_z      = events_z;
+    record             = '0;
+    record.status      = x.status;
+    record.basis       = x.basis;
+    record.raw_parity  = raw_x[0] | raw_z[0];
+    record.events_x    = events_x;
+    record.events_z    = events_z;
     record.time_code_x = weight_x;
     record.time_code_z = weight_z;
-    record.data_leak     = leak;
-    record.data_erase    = erase;
+    record.data_leak   = leak;
+    record.data_erase  = erase;
   endtask
 
   task automatic read_expected(string path);
