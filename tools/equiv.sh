@@ -68,6 +68,12 @@ lib_list=$(printf "'%s', " "${libs[@]}")
   echo "report_json: 'report.json'"
   echo "log_file: 'equiv.log'"
   echo "budget_wall_s: ${EQUIV_WALL_S:-3600}"
+  if [[ -n ${EQUIV_THREADS:-} ]]; then
+    echo "threads: $EQUIV_THREADS"
+  fi
+  if [[ -n ${EQUIV_RSS_GB:-} ]]; then
+    echo "budget_rss_gb: $EQUIV_RSS_GB"
+  fi
   if [[ -n ${EQUIV_RESET:-} ]]; then
     echo "reset: {${EQUIV_RESET%=*}: ${EQUIV_RESET#*=}}"
     echo "reset_cycles: ${EQUIV_RESET_CYCLES:-2}"
