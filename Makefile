@@ -66,10 +66,12 @@ PNR_CHECK      ?= syn/check_layout.py
 PNR_DIR         = $(BUILD)/pnr
 PNR_UNITS      ?= amb_ingest amb_detect amb_synq amb_window amb_graph amb_grow amb_root amb_peel \
                   amb_frame amb_monitor amb_regs amb_apb_bridge
-PNR_REDUCED    ?= amb_grow
-PNR_DISTANCE   ?= 5
+PNR_BLOCKS     ?= amb_decoder amb_qec
 PNR_JOBS       ?= 2
 PNR_CORES      ?= 4
+PNR_EQUIV_WALL ?= 3600
+PNR_SYNTH      ?= yes
+PNR_TIME       ?= /usr/bin/time -f '%e %M'
 PNR_PERIODS    ?= core_clk=12.5 apb_clk=40
 EQUIV_CLOCKS   ?= i_clk i_pclk
 NETLIST         = $(SYNTH_DIR)/$(TOP).v
@@ -302,58 +304,60 @@ equiv: synth
 
 # Layout, one unit at a time from one configuration and SDC
 
+# Lay out the units in parallel, then each whole block alone
 pnr: check-kit
 	@test -f $(PNR_CONFIG) || { echo "pnr: $(PNR_CONFIG) is missing"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
-	@test -n "$(strip $(PNR_UNITS))" || { echo "pnr: PNR_UNITS names no unit"; exit 1; }
+	@test -n "$(strip $(PNR_UNITS) $(PNR_BLOCKS))" || { echo "pnr: PNR_UNITS and PNR_BLOCKS name nothing"; exit 1; }
 	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time: $(PNR_UNITS)"
+	@echo "pnr: $(words $(PNR_BLOCKS)) whole blocks, one at a time: $(PNR_BLOCKS)"
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
+	$(if $(strip $(PNR_UNITS)),$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || status=1;) \
+	$(if $(strip $(PNR_BLOCKS)),$(MAKE) --no-print-directory -k -j 1 $(addprefix pnr-,$(PNR_BLOCKS)) || status=1;) \
 	$(MAKE) --no-print-directory pnr-check || status=1; \
 	exit $$status
 
 pnr-check:
 	@mkdir -p $(PNR_DIR)
-	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) \
-	  | tee $(PNR_DIR)/summary.txt
+	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) \
+	  $(addprefix $(PNR_DIR)/,$(PNR_UNITS) $(PNR_BLOCKS)) | tee $(PNR_DIR)/summary.txt
 
-# Synthesize, lay out, prove and check one unit
-# A reduced unit is built from a copy of the package with a smaller maximum
-# distance, because at full size it is far past 40,000 cells.
+# Synthesize, lay out, prove and check one unit or block
 pnr-%: SYNTH_DIR = $(PNR_DIR)/$*/synth
 
-# Keep the root table's registers by name. Synthesis merges and drops enough of
-# them otherwise that the equivalence check cannot pair the registers and ends
-# without an answer.
-PNR_KEEP_REGISTERS ?= amb_root
+# Keep the root table's registers by name, also in the blocks that hold it.
+# Synthesis merges and drops enough of them otherwise that the equivalence
+# check cannot pair the registers and ends without an answer.
+PNR_KEEP_REGISTERS ?= amb_root amb_decoder amb_qec
 pnr-%: export SYNTH_REGISTERS = $(if $(filter $*,$(PNR_KEEP_REGISTERS)),keep,free)
 
+# Name the units inside each block, for its paths between units
+PNR_PARTS_amb_decoder = u_graph u_grow u_root u_peel
+PNR_PARTS_amb_qec     = $(SYNTH_UNITS)
+pnr-%: export SIGNOFF_UNITS = $(PNR_PARTS_$*)
+pnr-%: export EQUIV_WALL_S = $(PNR_EQUIV_WALL)
+pnr-%: export EQUIV_THREADS = $(PNR_CORES)
+
 pnr-%: check-kit
-	@unit=$*; dir=$(abspath $(PNR_DIR)/$*); rm -rf $$dir; mkdir -p $$dir/synth; \
+	@unit=$*; dir=$(abspath $(PNR_DIR)/$*); netlist=$$dir/synth/$$unit.v; \
 	filelist=$(abspath $(TOP_FILELIST)); \
-	if [ -n "$(filter $*,$(PNR_REDUCED))" ]; then \
-	  mkdir -p $$dir/rtl; \
-	  sed -E 's/^(\s*localparam int unsigned MAX_DISTANCE = )[0-9]+;/\1$(PNR_DISTANCE);/' \
-	    rtl/amb_pkg.sv > $$dir/rtl/amb_pkg.sv; \
-	  if cmp -s rtl/amb_pkg.sv $$dir/rtl/amb_pkg.sv; then \
-	    echo "pnr: $$unit: MAX_DISTANCE not found in rtl/amb_pkg.sv"; exit 1; fi; \
-	  awk -v pkg=$$dir/rtl/amb_pkg.sv -v rtl=$(abspath $(dir $(TOP_FILELIST))) \
-	    '$$1 == "amb_pkg.sv" { print pkg; next } /^[A-Za-z0-9_]+\.sv$$/ { print rtl "/" $$0; next } { print }' \
-	    $(TOP_FILELIST) > $$dir/rtl/files.f; \
-	  filelist=$$dir/rtl/files.f; echo "d=$(PNR_DISTANCE)" > $$dir/size.txt; \
-	  echo "pnr: $$unit: reduced size, maximum distance $(PNR_DISTANCE)"; \
+	if [ "$(PNR_SYNTH)" = no ] && [ -f $$netlist ]; then \
+	  echo "pnr: $$unit: laying out again from $$netlist"; \
+	  find $$dir -mindepth 1 -maxdepth 1 -not -name synth -not -name synth.log -not -name time_synth.txt \
+	    -exec rm -rf {} +; \
 	else \
-	  echo full > $$dir/size.txt; \
+	  rm -rf $$dir; mkdir -p $$dir/synth; \
+	  echo "pnr: $$unit: synthesis, log in $$dir/synth.log"; \
+	  SYNTH_TOP=$$unit SYNTH_FILELIST=$$filelist SYNTH_DIR=$$dir/synth SYNTH_THREADS=$(PNR_CORES) \
+	  SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEF=$(TECH_LEF) SYNTH_CELL_LEFS='$(CELL_LEFS)' SYNTH_SDC=$(PNR_SDC) \
+	    $(PNR_TIME) -o $$dir/time_synth.txt $(SYNTH_CMD) > $$dir/synth.log 2>&1 \
+	    || echo "pnr: $$unit: synthesis failed"; \
 	fi; \
-	echo "pnr: $$unit: synthesis, log in $$dir/synth.log"; \
-	SYNTH_TOP=$$unit SYNTH_FILELIST=$$filelist SYNTH_DIR=$$dir/synth SYNTH_THREADS=$(PNR_CORES) \
-	SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEF=$(TECH_LEF) SYNTH_CELL_LEFS='$(CELL_LEFS)' SYNTH_SDC=$(PNR_SDC) \
-	  $(SYNTH_CMD) > $$dir/synth.log 2>&1 || echo "pnr: $$unit: synthesis failed"; \
-	netlist=$$dir/synth/$$unit.v; \
 	if [ -f $$netlist ]; then \
 	  echo "pnr: $$unit: layout, log in $$dir/flow.log"; \
-	  (cd $$dir && MAKEFLAGS= $(PNR_FLOW) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) TOP=$$unit \
-	    NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$$netlist) > $$dir/flow.log 2>&1 \
+	  (cd $$dir && MAKEFLAGS= $(PNR_TIME) -o $$dir/time_layout.txt $(PNR_FLOW) \
+	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) TOP=$$unit NUM_CORES=$(PNR_CORES) \
+	    SYNTH_NETLIST_FILES=$$netlist) > $$dir/flow.log 2>&1 \
 	    || echo "pnr: $$unit: layout failed"; \
 	fi; \
 	routed=$$(find $$dir/results -name 6_final.v 2>/dev/null | head -n 1); \
@@ -361,8 +365,8 @@ pnr-%: check-kit
 	  clocks=; for clock in $(EQUIV_CLOCKS); do \
 	    grep -qE "^\s*input\s+$$clock\s*;" $$netlist && clocks="$$clocks $$clock"; done; \
 	  echo "pnr: $$unit: equivalence of the routed netlist, clocks$$clocks, log in $$dir/equiv.log"; \
-	  $(EQUIV_HOOK) $$unit $$filelist $$routed $$dir/synth/stages $$dir/equiv $$clocks -- $(SYNTH_LIBS) \
-	    > $$dir/equiv.log 2>&1 || true; \
+	  $(PNR_TIME) -o $$dir/time_equiv.txt $(EQUIV_HOOK) $$unit $$filelist $$routed $$dir/synth/stages \
+	    $$dir/equiv $$clocks -- $(SYNTH_LIBS) > $$dir/equiv.log 2>&1 || true; \
 	fi; \
 	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) $$dir | tee $$dir/check.txt
 

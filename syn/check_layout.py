@@ -8,6 +8,7 @@ from pathlib import Path
 
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
+SHOWN_FAILING = 20
 
 
 class Unit:
@@ -17,6 +18,8 @@ class Unit:
         self.platform = platform
         self.problems = []
         self.figures = {}
+        self.between = []
+        self.failing = []
 
     def stage_folder(self, kind):
         return self.folder / kind / self.platform / self.name / "base"
@@ -42,6 +45,10 @@ def read_signoff(unit):
             slacks[(words[1], words[2])] = (float(words[3]), " -> ".join(words[4:6]))
         elif words[0] == "clock" and len(words) == 3:
             clocks[words[1]] = float(words[2])
+        elif words[0] == "between" and (len(words) == 8 or (len(words) == 6 and words[3] == "none")):
+            unit.between.append(words[1:])
+        elif words[0] == "failing" and len(words) == 8:
+            unit.failing.append(words[1:])
         elif words[0] in ("cells", "macros", "unrouted") and len(words) == 2:
             unit.figures[words[0]] = int(words[1])
         elif words[0] in ("cell_area", "macro_area") and len(words) == 2:
@@ -176,9 +183,57 @@ def read_equivalence(unit):
         unit.problems.append(f"equivalence {verdicts[-1].removeprefix('equiv: ')}")
 
 
-def read_size(unit):
-    text = unit.read(unit.folder / "size.txt", "size note")
-    unit.figures["size"] = text.strip() if text else "?"
+def read_run(unit):
+    for step in ("synth", "layout", "equiv"):
+        path = unit.folder / f"time_{step}.txt"
+        if not path.is_file():
+            continue
+        words = path.read_text(errors="replace").split()
+        if not words:
+            continue
+        try:
+            seconds, kilobytes = float(words[-2]), int(words[-1])
+        except (IndexError, ValueError):
+            unit.problems.append(f"run time of {step} not understood ({path})")
+            continue
+        unit.figures[f"{step}_time"] = seconds
+        unit.figures[f"{step}_memory"] = kilobytes / 1024 / 1024
+
+    # Name the last stage that the flow started, and add up the finished ones
+    logs = unit.stage_folder("logs")
+    stages = sorted(logs.glob("[0-9]_*.log")) if logs.is_dir() else []
+    if stages:
+        unit.figures["stage"] = stages[-1].name.split(".")[0]
+    seconds = 0.0
+    kilobytes = 0
+    for log in stages:
+        found = re.search(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+).*Peak memory: (\d+)KB", log.read_text(errors="replace"))
+        if found:
+            hours, minutes, rest, peak = found.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
+            kilobytes = max(kilobytes, int(peak))
+    unit.figures["stages_time"] = seconds
+    unit.figures["stages_memory"] = kilobytes / 1024 / 1024
+
+
+def show_paths(unit):
+    for words in unit.between:
+        kind, corner = words[0], words[1]
+        if len(words) == 5 and words[2] == "none":
+            print(
+                f"layout:   {unit.name}: {kind} {corner}: no path between units "
+                f"among the worst paths into {words[3]} ends (down to {float(words[4]):.3f} ns)"
+            )
+        else:
+            print(
+                f"layout:   {unit.name}: {kind} {corner}: worst between units {float(words[2]):.3f} ns, "
+                f"{words[5]} -> {words[6]}, {words[3]} -> {words[4]}"
+            )
+    for kind, corner, slack, start, end, source, target in unit.failing[:SHOWN_FAILING]:
+        where = "within " + source if source == target else f"{source} -> {target}"
+        print(f"layout:   {unit.name}: failing {kind} {corner} {float(slack):.3f} ns, {where}, {start} -> {end}")
+    if len(unit.failing) > SHOWN_FAILING:
+        print(f"layout:   {unit.name}: {len(unit.failing) - SHOWN_FAILING} more failing ends in the sign-off report")
 
 
 def number(value, form):
@@ -200,9 +255,9 @@ def main():
         periods[clock] = float(value)
 
     header = (
-        f"{'unit':<16} {'size':<8} {'cells':>7} {'area um2':>11} {'macros':>6} "
+        f"{'unit':<16} {'cells':>7} {'area um2':>11} {'macros':>6} "
         f"{'setup slow':>10} {'hold slow':>9} {'setup fast':>10} {'hold fast':>9} "
-        f"{'drc':>4} {'unrouted':>8} {'equiv':>5}  result"
+        f"{'drc':>4} {'unrouted':>8} {'equiv':>5} {'min':>5} {'GB':>5}  result"
     )
     print(f"layout: {header}")
     failed = 0
@@ -211,7 +266,7 @@ def main():
         if not unit.folder.is_dir():
             unit.problems.append(f"no layout folder {unit.folder}")
         else:
-            read_size(unit)
+            read_run(unit)
             read_signoff(unit)
             check_clocks(unit, periods)
             read_drc(unit)
@@ -220,14 +275,29 @@ def main():
         figures = unit.figures
         area = figures.get("cell_area", 0) + figures.get("macro_area", 0) if "cell_area" in figures else None
         result = "FAIL" if unit.problems else "PASS"
+        minutes = sum(figures.get(f"{step}_time", 0) for step in ("synth", "layout", "equiv")) / 60
+        memory = max((figures.get(f"{step}_memory", 0) for step in ("synth", "layout", "equiv")), default=0)
         print(
-            f"layout: {unit.name:<16} {figures.get('size', '?'):<8} {number(figures.get('cells'), '{:7d}')} "
+            f"layout: {unit.name:<16} {number(figures.get('cells'), '{:7d}')} "
             f"{number(area, '{:11.0f}')} {number(figures.get('macros'), '{:6d}')} "
             f"{number(figures.get(('setup', 'slow')), '{:10.3f}')} {number(figures.get(('hold', 'slow')), '{:9.3f}')} "
             f"{number(figures.get(('setup', 'fast')), '{:10.3f}')} {number(figures.get(('hold', 'fast')), '{:9.3f}')} "
             f"{number(figures.get('drc'), '{:4d}')} {number(figures.get('unrouted'), '{:8d}')} "
-            f"{figures.get('equiv', '-'):>5}  {result}"
+            f"{figures.get('equiv', '-'):>5} {number(minutes or None, '{:5.1f}')} {number(memory or None, '{:5.1f}')}"
+            f"  {result}"
         )
+        for step in ("synth", "layout", "equiv"):
+            if f"{step}_time" in figures:
+                print(
+                    f"layout:   {unit.name}: {step} {figures[f'{step}_time'] / 60:.1f} min, "
+                    f"peak {figures[f'{step}_memory']:.1f} GB"
+                )
+        if "cells" not in figures and "stage" in figures:
+            print(
+                f"layout:   {unit.name}: the flow reached stage {figures['stage']}, after "
+                f"{figures['stages_time'] / 60:.1f} min in the stages before it, peak {figures['stages_memory']:.1f} GB"
+            )
+        show_paths(unit)
         for problem in unit.problems:
             print(f"layout:   {unit.name}: {problem}")
         failed += bool(unit.problems)

@@ -21,6 +21,60 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Name the unit that holds a pin
+# The netlist is flat, so a cell keeps its instance path in its name, with
+# dots between the levels. The longest listed path that prefixes it wins.
+proc pin_unit {pin units} {
+  if {[get_property $pin is_port]} {
+    return port
+  }
+  set name [get_full_name [get_cells -of_objects $pin]]
+  set found block
+  foreach unit $units {
+    if {[string first "$unit." $name] == 0 && [string length $unit] > [string length $found]} {
+      set found $unit
+    }
+  }
+  return $found
+}
+
+# Record the worst paths between units
+# Each timed end keeps its worst path, so a path between units is seen where it
+# is the worst into its end. Every failing end is listed, with its units.
+set units [expr {[info exists ::env(SIGNOFF_UNITS)] ? $::env(SIGNOFF_UNITS) : ""}]
+set path_count [expr {[info exists ::env(SIGNOFF_PATHS)] ? $::env(SIGNOFF_PATHS) : 5000}]
+if {[llength $units] > 0} {
+  foreach corner $::env(CORNERS) {
+    foreach check {max min} {
+      set kind [expr {$check eq "max" ? "setup" : "hold"}]
+      set paths [find_timing_paths -path_delay $check -corner $corner \
+        -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
+      set found 0
+      set last ""
+      foreach path $paths {
+        set slack [get_property $path slack]
+        set last $slack
+        set start [get_property $path startpoint]
+        set end [get_property $path endpoint]
+        set from [pin_unit $start $units]
+        set to [pin_unit $end $units]
+        if {$slack < 0} {
+          puts $report [format "failing %s %s %.4f %s %s %s %s" $kind $corner $slack \
+            [get_full_name $start] [get_full_name $end] $from $to]
+        }
+        if {!$found && $from ne $to && $from ne "port" && $to ne "port"} {
+          set found 1
+          puts $report [format "between %s %s %.4f %s %s %s %s" $kind $corner $slack \
+            [get_full_name $start] [get_full_name $end] $from $to]
+        }
+      }
+      if {!$found} {
+        puts $report [format "between %s %s none %d %s" $kind $corner [llength $paths] $last]
+      }
+    }
+  }
+}
+
 # Record clock periods
 foreach clock [all_clocks] {
   puts $report [format "clock %s %.4f" [get_full_name $clock] [get_property $clock period]]
