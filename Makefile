@@ -111,7 +111,9 @@ help:
 	@echo "make synth       synthesis of the full design at the slow corner"
 	@echo "make gatesim     top-level test and reset from unknown state on the synthesized netlist"
 	@echo "make equiv       equivalence of the synthesized netlist against the RTL"
-	@echo "make pnr         synthesis, place and route, checks and equivalence of each unit (PNR_UNITS=...)"
+	@echo "make pnr         synthesis, place and route, checks and equivalence of each unit (PNR_UNITS=...),"
+	@echo "                 then of the decoder and the instance (PNR_BLOCKS=...)"
+	@echo "make pnr-check   the layout figures again from the reports"
 	@echo "make format      Verible format check (format-fix rewrites the files)"
 	@echo "make versions    versions of the tools"
 	@echo "make clean       remove $(BUILD)/"
@@ -302,7 +304,7 @@ equiv: synth
 	$(EQUIV_HOOK) $(TOP) $(TOP_FILELIST) $(SYNTH_DIR)/$(TOP).v $(SYNTH_DIR)/stages $(BUILD)/equiv/synth \
 	  $(EQUIV_CLOCKS) -- $(SYNTH_LIBS)
 
-# Layout, one unit at a time from one configuration and SDC
+# Layout from one configuration and SDC
 
 # Lay out the units in parallel, then each whole block alone
 pnr: check-kit
