@@ -26,9 +26,9 @@ export ADDITIONAL_TYP_LIBS  += $(foreach macro,$(SRAM_MACROS),$(SRAM_KIT)/lib/$(
 export ADDITIONAL_GDS       += $(foreach macro,$(SRAM_MACROS),$(SRAM_KIT)/gds/$(macro).gds)
 
 # Floorplan
-# The full instance holds about 11 mm2 of cells and 44 SRAM macros (6 mm2), so
-# its die leaves the cells near half density around the macro halos. A unit
-# run alone is sized from its own area.
+# The full instance holds about 6 mm2 of cells and 56 SRAM macros (7 mm2) on a
+# die of 31 mm2, which leaves room for the macro halos and the channels between
+# them. A unit or the decoder is sized from its own area.
 ifeq ($(TOP),amb_qec)
 export DIE_AREA  = 0 0 5600 5600
 export CORE_AREA = 20 20 5580 5580
