@@ -303,9 +303,9 @@ def main():
         failed += bool(unit.problems)
 
     if failed:
-        print(f"layout: FAIL, {failed} of {len(args.units)} units fail")
+        print(f"layout: FAIL, {failed} of {len(args.units)} layouts fail")
         return 1
-    print(f"layout: PASS, {len(args.units)} units")
+    print(f"layout: PASS, {len(args.units)} layouts")
     return 0
 
 
