@@ -37,6 +37,14 @@ export CORE_UTILIZATION = 35
 endif
 export PLACE_DENSITY    = 0.60
 
+# Let the pins of the calibration unit take every track
+# Alone it has 5,304 ports (the shadow table in, both expanded tables out), more
+# than the edge of a die sized from its cells holds at every second track. In the
+# instance these are internal nets.
+ifeq ($(TOP),amb_calib)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Widen the margin between die and core
 # The macro placer puts macros against the core edge, and the pins on that edge
 # then have only the margin to reach around them. The kit's 17.5 um margin
