@@ -725,9 +725,34 @@ Counting the nodes of front(k-1) as growing can only shorten a step. It lets
 the limits of those nodes be formed in pass k-1, right after their own
 growth, when the activity of their far ends in pass k is not yet known.
 
-amb_grow forms Δ_k from these limits before the nodes of front(k) grow. The
-lanes, the frontier scan and the merge of the lane reports keep the canonical
-order of version 1.0.
+A pass starts with the activity queries. Every candidate node goes to the
+root table, and the active ones form front(k), while front(k-1) is kept in a
+second bitmap. While the results come back, a limit scan reads the nodes of
+front(k) that were not in front(k-1) and forms the limits of their unfused
+edges. Results return in request order, so a row is scanned as soon as the row
+above it has all its results, and only the last rows of the scan run after the
+queries. The growth scan of pass k-1 has already formed the limits of every
+edge of front(k-1) from the counts after its own step. A limit is kept as a
+15-bit thermometer mask, and Δ_k is the lowest set bit of the OR of all masks,
+or 1 when no edge sets one. The limit scan stops early once an edge limits the
+step to 1. In the first pass no far end is read, because no edge has grown.
+
+In the growth scan each lane adds Δ_k to every unfused count of its node. The
+lower end of an edge that grows from both ends decides the fusion and reports
+it, and the upper end must reach the same verdict. It takes the lower end's
+entry from the node store read of its own group when both are in one group,
+from the write-stage registers when the lower end was in the group just
+before (a node store read there could meet that group's write), and from the
+node store otherwise, where the lower end's fused flag already holds the
+verdict. The weight of a slot is formed in the lane from the node's flag codes
+and the expanded row of its ancilla, registered with the group. The lanes, the
+frontier scan and the merge of the lane reports keep the canonical order of
+version 1.0.
+
+A pass costs about 15 cycles of activity queries plus one cycle per candidate
+group and the root table's latency, a few cycles of limit-scan tail, and a
+growth scan of about 8 cycles plus 3 cycles per group of up to four nodes in
+one layer, plus the stalls of the union path.
 
 ``o_passes`` counts the passes of the window in progress and holds the count
 of the last window from ``o_done`` until the next launch. The reference model
@@ -804,13 +829,85 @@ The unit is synthesized with its registers kept by name, so that the
 equivalence check can pair them and prove the routed netlist. The README gives
 the figures.
 
-The proof in ``formal/root`` (``make formal``) checks amb_root with two lanes
-and 16 nodes against a reference that applies every group in lane order. It
-starts from any table that union by size can leave: a forest no more than five
-steps deep whose root sizes count their nodes, with free defects, capped flags
-and stale window tags. After one reset cycle the reference takes the table as
-it stands, so the proof covers every request sequence of its length from any
-such table, not only from a cleared one.
+The root table has three proofs in ``formal/root`` (``make formal``), each with
+two lanes and 16 nodes. Two of them are unbounded and one is bounded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Design
+     - Scope
+   * - Resolve (``resolve.sby``)
+     - amb_root_resolve
+     - unbounded (induction), with a cover task
+   * - Handoff (``handoff.sby``)
+     - amb_root
+     - unbounded (induction)
+   * - Whole table (``root.sby``)
+     - amb_root
+     - bounded at depth 8
+
+The resolve proof checks amb_root_resolve against a reference that applies the
+requests of each group one at a time in lane order: union by size, a tie to
+the lower root address, B always wins, and the capped rule. The reference keeps
+only the roots of the group's ends, so it needs no table. Every lane result
+(tree edge, root, activity, capped and odd), every table write and the unions
+that the resolve keeps for the next group must match it, from any roots that
+the find stage can hand over under the conditions below. The cluster cap can
+change at any time. The lanes of the first half see the cap of the first cycle
+and the others the cap of the fire cycle, as if the register write landed
+between two unions. The cover task reaches a found root that the last group
+changed, two lanes that merge into one root, B winning such a merge, and a
+capped odd query.
+
+.. list-table:: Conditions of the resolve proof
+   :header-rows: 1
+
+   * - Condition
+     - Rule
+     - Checked by
+   * - Handoff
+     - The first half and the fire alternate, and the lanes and found roots do
+       not change between them.
+     - the handoff proof, and assertions in amb_root_resolve in every
+       simulation
+   * - In table
+     - Every root that a used end names is a node or B.
+     - the whole-table harness in simulation
+   * - Sizes count
+     - A root other than B has a size from 1 to 16, and the distinct roots of
+       one group hold no more than 16 nodes.
+     - the whole-table harness in simulation
+   * - Roots agree
+     - Two ends with one root see one size, parity and capped flag.
+     - the whole-table harness in simulation
+   * - Roots left
+     - No current root lost a union of the group resolved last, and a root
+       that the last group ended at carries the fields that group left.
+     - the whole-table harness in simulation
+   * - Found
+     - A found root is the current root, or a root that a union of the last
+       group joined, when the current root is the one that union ended at.
+     - the whole-table harness in simulation
+
+The handoff proof takes amb_root with free requests, maintenance, flushes and
+table contents. The last five conditions concern the find stage and the table,
+so only the whole-table harness can check them. It asserts them every time a
+group reaches the resolve, against the roots that its reference saw when the
+group was accepted and the unions of the group resolved before. Within 8
+cycles they would reach only the first union group, and with them the bounded
+proof did not finish within 4 minutes with any of the three solvers, so
+``root.sby`` runs without them (``FIND_CHECK=0``). They are checked in
+simulation (``make test TESTS=root_harness_random``), where about 2,000 groups
+are handed a found root that the last group changed.
+
+The whole-table proof checks amb_root against a reference that applies every
+group in lane order. It starts from any table that union by size can leave: a
+forest no more than five steps deep whose root sizes count their nodes, with
+free defects, capped flags and stale window tags. After one reset cycle the
+reference takes the table as it stands, so the proof covers every request
+sequence of its length from any such table, not only from a cleared one.
 
 .. list-table::
    :header-rows: 1
@@ -827,19 +924,24 @@ such table, not only from a cleared one.
    * - Progress
      - a result follows within 24 cycles while ``i_res_ready`` is held
 
-The proof is bounded at 8 cycles, the reset cycle and 7 cycles of requests,
-because the solver time grows several times over with each further cycle. That
-reaches the first union group's result and the query groups around it, but not
-a second union group behind it or the 24-cycle progress bound. The same
-properties are concurrent assertions in the random testbench of the harness
-(``make test TESTS=root_harness_random``), which builds 1,000 tables by union
-by size and checks about 42,000 result groups from them.
+The whole-table proof is bounded at depth 8, because the solver time grows
+several times over with each further cycle. The proof tool registers the
+harness checks, so a check sees the cycle before, and the depth covers the
+reset cycle and 6 cycles of requests. That reaches the first union group's result and the query groups
+around it, but not a second union group behind it or the 24-cycle progress
+bound. The same properties are concurrent assertions in the random testbench
+of the harness (``make test TESTS=root_harness_random``), which builds 1,000
+tables by union by size and checks about 42,000 result groups from them.
 
-A second testbench (``make test TESTS=root_resolve_random``) drives
-amb_root_resolve alone with four lanes. It hands each end either its current
-root or, as a find that read the entry before the last group's writes would,
-the root from before that group, and checks the lane results, the write set
-and the kept unions of every group against the same lane-order reference.
+Two more testbenches drive amb_root_resolve alone. ``root_resolve_random``
+runs four lanes against its own lane-order reference. It hands each end either
+its current root or, as a find that read the entry before the last group's
+writes would, the root from before that group, and checks the lane results,
+the write set and the kept unions of every group.
+``root_resolve_proof_lanes2`` and ``root_resolve_proof_lanes4`` run the
+resolve proof's harness itself from a table model in the same way, with cap
+changes and flushes, so its conditions and properties are checked as
+concurrent assertions in the simulator.
 
 Frame tracker
 -------------

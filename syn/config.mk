@@ -26,9 +26,9 @@ export ADDITIONAL_TYP_LIBS  += $(foreach macro,$(SRAM_MACROS),$(SRAM_KIT)/lib/$(
 export ADDITIONAL_GDS       += $(foreach macro,$(SRAM_MACROS),$(SRAM_KIT)/gds/$(macro).gds)
 
 # Floorplan
-# The full instance holds about 11 mm2 of cells and 44 SRAM macros (6 mm2), so
-# its die leaves the cells near half density around the macro halos. A unit
-# run alone is sized from its own area.
+# The full instance holds about 6 mm2 of cells and 56 SRAM macros (7 mm2) on a
+# die of 31 mm2, which leaves room for the macro halos and the channels between
+# them. A unit or the decoder is sized from its own area.
 ifeq ($(TOP),amb_qec)
 export DIE_AREA  = 0 0 5600 5600
 export CORE_AREA = 20 20 5580 5580
@@ -36,6 +36,14 @@ else
 export CORE_UTILIZATION = 35
 endif
 export PLACE_DENSITY    = 0.60
+
+# Let the pins of the calibration unit take every track
+# Alone it has 5,304 ports (the shadow table in, both expanded tables out), more
+# than the edge of a die sized from its cells holds at every second track. In the
+# instance these are internal nets.
+ifeq ($(TOP),amb_calib)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 
 # Widen the margin between die and core
 # The macro placer puts macros against the core edge, and the pins on that edge
