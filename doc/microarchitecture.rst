@@ -826,8 +826,8 @@ cycle, which is the worst path with ideal clocks. Laid out alone
 (``make pnr PNR_UNITS=amb_root``), the unit meets the clock at both corners
 with more than 0.9 ns of setup slack, and the resolve is not its worst path.
 The unit is synthesized with its registers kept by name, so that the
-equivalence check can pair them and prove the routed netlist. The README gives
-the figures.
+equivalence check can pair them and prove the routed netlist. The layout
+guide in ``syn/`` gives the figures.
 
 The root table has three proofs in ``formal/root`` (``make formal``), each with
 two lanes and 16 nodes. Two of them are unbounded and one is bounded.
