@@ -57,6 +57,8 @@ module amb_graph
 
   // Existing space slots and boundary slot of every ancilla at one distance, from the same rules
   // as amb_geom_anc
+  // Keep this function out of line coverage, because it is called with constant distances only and
+  // folds to a table, so its lines count nothing that the simulation can reach or miss.
   /* verilator coverage_off */
   function automatic logic [MAX_ANC-1:0][SPACE_SLOTS:0] anc_slots_of(int unsigned d);
     logic        [    MAX_ANC-1:0][SPACE_SLOTS:0] slots;
