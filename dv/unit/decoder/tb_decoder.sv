@@ -42,11 +42,12 @@ module tb_decoder;
   tb_grow_rate #(
       .LANES(`DEC_LANES)
   ) u_grow_rate (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_phase(u_dut.u_grow.phase_r),
-      .i_take (u_dut.u_grow.scan_take),
-      .i_lane (u_dut.u_grow.scan_lane)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_growing(u_dut.state_r == 3'd3),
+      .i_phase  (u_dut.u_grow.phase_r),
+      .i_take   (u_dut.u_grow.scan_take),
+      .i_lane   (u_dut.u_grow.scan_lane)
   );
 
   amb_decoder #(
@@ -432,6 +433,7 @@ module tb_decoder;
       kind_decode_max[kind] = decode_cycles;
     end
     kind_decode_all[kind].push_back(decode_cycles);
+    u_grow_rate.add_passes(int'(done_passes));
     if (handle != 0) begin
       $fdisplay(handle, "%0d,%s,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d", window_index, kind, d,
                 defects, growth_rounds, expect_passes, tree_edges, seen.size(), load_cycles,
@@ -441,7 +443,12 @@ module tb_decoder;
 
   // Report cycles by window kind and check the budgets
   task automatic report_timing();
-    u_grow_rate.report("decoder");
+    bit growth_ok;
+    u_grow_rate.report("decoder", `DEC_TYPE == 0 ? "x" : "z", growth_ok);
+    if (!growth_ok) begin
+      errors++;
+      $error("growth figures could not be measured");
+    end
     foreach (kind_windows[name]) begin
       int    sorted_cycles[$];
       int    p99;
@@ -467,6 +474,18 @@ module tb_decoder;
             real'(kind_load_sum[name]) / kind_windows[name]
         )
       };
+      $display("%s", line);
+      line = $sformatf(
+          "FIGURE decode_%s type=%s mean=%0.1f p99=%0d max=%0d windows=%0d",
+          name,
+          `DEC_TYPE == 0 ? "x" : "z",
+          mean,
+          sorted_cycles[(sorted_cycles.size()*99+99)/100-1],
+          sorted_cycles[$],
+          sorted_cycles.size()
+      );
+      if (mean_budget > 0) line = {line, $sformatf(" target_mean=%0d", mean_budget)};
+      if (max_budget > 0) line = {line, $sformatf(" target_max=%0d", max_budget)};
       $display("%s", line);
       if (mean_budget > 0 && mean > mean_budget) begin
         errors++;

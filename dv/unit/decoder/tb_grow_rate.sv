@@ -6,6 +6,7 @@ module tb_grow_rate #(
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
+    input logic             i_growing,
     input logic [      2:0] i_phase,
     input logic             i_take,
     input logic [LANES-1:0] i_lane
@@ -20,10 +21,14 @@ module tb_grow_rate #(
   longint       round_windows[ROUNDS_MAX];
   longint       round_cycles [ROUNDS_MAX];
   longint       round_nodes  [ROUNDS_MAX];
+  longint       pass_cycles;
+  longint       passes;
 
   initial begin
-    phase_seen = '0;
-    round      = 0;
+    phase_seen  = '0;
+    round       = 0;
+    pass_cycles = 0;
+    passes      = 0;
     for (int k = 0; k < ROUNDS_MAX; k++) begin
       round_windows[k] = 0;
       round_cycles[k]  = 0;
@@ -37,6 +42,9 @@ module tb_grow_rate #(
       phase_seen <= '0;
     end else begin
       phase_seen <= i_phase;
+      if (i_growing && i_phase != PHASE_ZERO) begin
+        pass_cycles++;
+      end
       if (i_phase == PHASE_ZERO && phase_seen != PHASE_ZERO) begin
         round = 0;
       end
@@ -53,8 +61,13 @@ module tb_grow_rate #(
     end
   end
 
-  // Print nodes grown per cycle, per growth round and over all rounds
-  task automatic report(string prefix);
+  // Add the growth passes of a decoded window
+  function automatic void add_passes(int count);
+    passes += count;
+  endfunction
+
+  // Print nodes grown per cycle, per growth round and over all rounds, then the figure line
+  task automatic report(string prefix, string type_name, output bit ok);
     longint cycles;
     longint nodes;
     cycles = 0;
@@ -74,6 +87,18 @@ module tb_grow_rate #(
     end else begin
       $display("%s: all growth rounds, %0d nodes in %0d cycles, %0.2f nodes per cycle of %0d lanes",
                prefix, nodes, cycles, real'(nodes) / real'(cycles), LANES);
+    end
+
+    // A run with passes but no counted scan means the monitor lost the engine's signals
+    ok = (passes == 0) || (cycles > 0 && nodes > 0 && pass_cycles > 0);
+    if (!ok) begin
+      $display("%s: %0d passes, but %0d nodes, %0d scan cycles and %0d pass cycles counted",
+               prefix, passes, nodes, cycles, pass_cycles);
+    end else if (passes > 0) begin
+      $display(
+          "FIGURE growth type=%s nodes_per_cycle=%0.3f cycles_per_pass=%0.1f passes=%0d nodes=%0d scan_cycles=%0d pass_cycles=%0d lanes=%0d",
+          type_name, real'(nodes) / real'(cycles), real'(pass_cycles) / real'(passes), passes,
+          nodes, cycles, pass_cycles, LANES);
     end
   endtask
 

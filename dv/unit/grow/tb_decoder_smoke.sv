@@ -47,24 +47,29 @@ module tb_decoder_smoke;
   int                          windows;
   int unsigned                 cycles;
   int unsigned                 window_cycles;
-  int unsigned                 phase_cycles  [PHASES];
-  int unsigned                 phase_total   [PHASES];
+  int unsigned                 phase_cycles      [PHASES];
+  int unsigned                 phase_total       [PHASES];
   int unsigned                 decode_total;
   int unsigned                 decode_max;
   int unsigned                 load_total;
   int unsigned                 decode_budget;
   int unsigned                 window_budget;
+  int unsigned                 window_max_budget;
   int unsigned                 arrival;
-  int                          received      [     $];
+  int                          received          [     $];
+  int                          decode_all        [     $];
+  int                          window_all        [     $];
+  bit                          growth_ok;
 
   tb_grow_rate #(
       .LANES(LANES)
   ) u_grow_rate (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_phase(u_dut.u_grow.phase_r),
-      .i_take (u_dut.u_grow.scan_take),
-      .i_lane (u_dut.u_grow.scan_lane)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_growing(u_dut.state_r == 3'd3),
+      .i_phase  (u_dut.u_grow.phase_r),
+      .i_take   (u_dut.u_grow.scan_take),
+      .i_lane   (u_dut.u_grow.scan_lane)
   );
 
   amb_decoder #(
@@ -132,6 +137,31 @@ module tb_decoder_smoke;
     end
   end
 
+  // Print mean, 99th percentile (nearest rank) and worst of one measure over the windows
+  function automatic void figure(string what, int values[$], int unsigned mean_target,
+                                 int unsigned max_target);
+    int     sorted[$];
+    longint sum;
+    string  line;
+    sorted = values;
+    sorted.sort();
+    sum = 0;
+    foreach (sorted[k]) sum += sorted[k];
+    if (sorted.size() == 0) return;
+    line = $sformatf(
+        "FIGURE %s type=%s mean=%0.1f p99=%0d max=%0d windows=%0d",
+        what,
+        TYPE == TYPE_X ? "x" : "z",
+        real'(sum) / sorted.size(),
+        sorted[(sorted.size()*99+99)/100-1],
+        sorted[$],
+        sorted.size()
+    );
+    if (mean_target != 0) line = {line, $sformatf(" target_mean=%0d", mean_target)};
+    if (max_target != 0) line = {line, $sformatf(" target_max=%0d", max_target)};
+    $display("%s", line);
+  endfunction
+
   initial begin
     string                        path;
     string                        tag;
@@ -166,6 +196,9 @@ module tb_decoder_smoke;
     end
     if (!$value$plusargs("window_budget=%d", window_budget)) begin
       window_budget = 0;
+    end
+    if (!$value$plusargs("window_max_budget=%d", window_max_budget)) begin
+      window_max_budget = 0;
     end
     if (!$value$plusargs("arrival=%d", arrival)) begin
       arrival = 0;
@@ -272,6 +305,9 @@ module tb_decoder_smoke;
       if (cycles - launch_start > decode_max) begin
         decode_max = cycles - launch_start;
       end
+      decode_all.push_back(cycles - launch_start);
+      window_all.push_back(cycles - load_start);
+      u_grow_rate.add_passes(int'(passes));
       @(posedge clk);
 
       received.sort();
@@ -304,11 +340,17 @@ module tb_decoder_smoke;
           "tb_decoder_smoke: window %0d, %0d layers, %0d defects, %0d corrections, %0d passes, cycles scrub %0d zero %0d activity %0d growth %0d drain %0d peel %0d",
           windows, layers, defect_total, received.size(), passes, phase_cycles[0], phase_cycles[1],
           phase_cycles[2], phase_cycles[3], phase_cycles[4], phase_cycles[5]);
+      $display("tb_decoder_smoke: window %0d, load %0d, decode %0d, load and decode %0d cycles",
+               windows, window_all[$] - decode_all[$], decode_all[$], window_all[$]);
       windows++;
     end
     $fclose(fd);
 
-    u_grow_rate.report("tb_decoder_smoke");
+    u_grow_rate.report("tb_decoder_smoke", TYPE == TYPE_X ? "x" : "z", growth_ok);
+    if (!growth_ok) begin
+      $error("growth figures could not be measured");
+      errors++;
+    end
     $display(
         "tb_decoder_smoke: mean cycles per window by phase: scrub %0d zero %0d activity %0d growth %0d drain %0d peel %0d",
         phase_total[0] / windows, phase_total[1] / windows, phase_total[2] / windows,
@@ -326,6 +368,17 @@ module tb_decoder_smoke;
       $error("mean load and decode of %0d cycles is over the budget of %0d",
              (load_total + decode_total) / windows, window_budget);
       errors++;
+    end
+    figure("decode", decode_all, decode_budget, 0);
+    figure("window", window_all, window_budget, window_max_budget);
+    if (window_max_budget != 0) begin
+      foreach (window_all[k]) begin
+        if (window_all[k] > window_max_budget) begin
+          $error("window %0d: load and decode of %0d cycles is over the budget of %0d", k,
+                 window_all[k], window_max_budget);
+          errors++;
+        end
+      end
     end
     $display("tb_decoder_smoke: %0d windows, %0d mismatches", windows, errors);
     if (errors == 0 && windows > 0) begin
