@@ -489,10 +489,10 @@ def scenario_burst(args):
     # below the reset threshold. The ports show a frame's last word, not its queue write,
     # so allow the ingest budget (CRC 3, detection 10, queue 2 cycles) on top of the
     # monitor's 8 cycles.
-    exp.settings.update(measure=2, burst_end_round=start + args.burst - 1, throttle_rise=32,
-                        throttle_release=24, target_peak=192, target_reaction=8,
-                        ingest_allowance=15, target_release=400, gap_percent=5,
-                        rsp_stall_percent=0)
+    exp.settings.update(measure=2, burst_start_round=start, burst_end_round=start + args.burst - 1,
+                        throttle_rise=32, throttle_release=24, target_peak=192,
+                        target_reaction=8, ingest_allowance=15, target_release=400,
+                        gap_percent=5, rsp_stall_percent=0)
     return "plain", [exp]
 
 
@@ -1336,10 +1336,10 @@ def scenario_burst_cal(args):
                            init_basis=args.basis, p_data=data_rates, p_meas=meas_rates,
                            regs={"ROUND_PERIOD": 2000, "THROTTLE_1": (24 << 16) | 32})
     spread_requests(exp)
-    exp.settings.update(measure=2, burst_end_round=start + args.burst - 1, throttle_rise=32,
-                        throttle_release=24, target_peak=192, target_reaction=8,
-                        ingest_allowance=15, target_release=400, gap_percent=5,
-                        rsp_stall_percent=0)
+    exp.settings.update(measure=2, burst_start_round=start, burst_end_round=start + args.burst - 1,
+                        throttle_rise=32, throttle_release=24, target_peak=192,
+                        target_reaction=8, ingest_allowance=15, target_release=400,
+                        gap_percent=5, rsp_stall_percent=0)
     number = book.add(table)
     exp.action("start", 0, "table", number)
     exp.action("start", 0, "apply")

@@ -1046,6 +1046,28 @@ module tb_env
     $display("METRIC %s%s %0.1f %s%s", PREFIX, what, value, unit, target);
   endfunction
 
+  // Print mean, 99th percentile (nearest rank) and worst of one measure on a FIGURE line
+  function automatic void figure(string what, longint values[$], string count_name, string extra);
+    longint sorted[$];
+    longint sum;
+    sorted = values;
+    sorted.sort();
+    sum = 0;
+    foreach (sorted[k]) sum += sorted[k];
+    $display("FIGURE %s%s mean=%0.1f p99=%0d max=%0d %s=%0d%s", PREFIX, what,
+             real'(sum) / sorted.size(), sorted[(sorted.size()*99+99)/100-1], sorted[$],
+             count_name, sorted.size(), extra);
+  endfunction
+
+  // Last round of a window, whose frame completes its input
+  function automatic longint window_last_round(int d, longint final_round, int t, int w);
+    if (scoreboard.marker_count[t][w] == d
+        && longint'(scoreboard.marker_first[t][w]) + d - 1 != final_round) begin
+      return longint'(scoreboard.marker_first[t][w]) + 2 * d - 1;
+    end
+    return final_round;
+  endfunction
+
   task automatic report_rate(int d, longint final_round);
     longint latency     [$];
     longint sum;
@@ -1059,9 +1081,7 @@ module tb_env
       latency.delete();
       for (int w = 0; w < scoreboard.marker_cycle[t].size(); w++) begin
         longint last_round;
-        last_round = (scoreboard.marker_count[t][w] == d
-                      && longint'(scoreboard.marker_first[t][w]) + d - 1 != final_round)
-            ? longint'(scoreboard.marker_first[t][w]) + 2 * d - 1 : final_round;
+        last_round = window_last_round(d, final_round, t, w);
         if (readout.round_accept.exists(int'(last_round))) begin
           latency.push_back(scoreboard.marker_cycle[t][w] - readout.round_accept[int'(last_round)]);
           sum += latency[$];
@@ -1075,6 +1095,9 @@ module tb_env
       target = setting("target_decode", 0);
       metric(t == 0 ? "window_cycles_x_mean" : "window_cycles_z_mean", mean, "cycles", $sformatf(
              " over %0d windows, last frame to marker (target %0d)", latency.size(), target));
+      figure($sformatf("decode type=%s", t == 0 ? "x" : "z"), latency, "windows",
+             target > 0 ? $sformatf(" from=last_frame target_mean=%0d", target
+             ) : " from=last_frame");
       if (target > 0 && mean > target) begin
         error(name, $sformatf("mean window cycles of type %0d is %0.1f, target %0d", t, mean, target
               ));
@@ -1105,6 +1128,8 @@ module tb_env
       target = setting("target_ff_p99", 0);
       metric("ff_latency_p99", real'(latency[index]), "cycles", $sformatf(
              " over %0d responses, max %0d (target %0d)", latency.size(), latency[$], target));
+      figure("ff_latency", latency, "responses", target > 0 ? $sformatf(" target_p99=%0d", target
+             ) : "");
       if (target > 0 && latency[index] > target) begin
         error(name, $sformatf(
               "99th-percentile feed-forward latency %0d, target %0d", latency[index], target));
@@ -1112,7 +1137,7 @@ module tb_env
     end
   endtask
 
-  task automatic report_burst(logic [31:0] depth_register);
+  task automatic report_burst(int d, longint final_round, logic [31:0] depth_register);
     longint target;
     real    rounds;
     int     round_period;
@@ -1124,6 +1149,8 @@ module tb_env
                "target_peak", 192
            )
            ));
+    $display("FIGURE %squeue_peak rounds=%0d polled=%0d target_below=%0d", PREFIX,
+             depth_register[24:16], poll_peak, setting("target_peak", 192));
     if (depth_register[24:16] >= setting("target_peak", 192)) begin
       error(name, $sformatf(
             "queue peak %0d, target below %0d", depth_register[24:16], setting("target_peak", 192)
@@ -1148,6 +1175,8 @@ module tb_env
              target,
              allowance
              ));
+      $display("FIGURE %sthrottle_reaction cycles=%0d target=%0d allowance=%0d", PREFIX, reaction,
+               target, allowance);
       if (early_level_cycle >= 0) begin
         error(name, $sformatf(
               "throttle level was already up when depth reached RISE, cycle %0d", early_level_cycle
@@ -1186,8 +1215,75 @@ module tb_env
              real'(level_zero_cycle - burst_end_cycle) / round_period,
              target
              ));
+      $display("FIGURE %srelease rounds=%0.1f level_zero=%0.1f target=%0d", PREFIX, rounds,
+               real'(level_zero_cycle - burst_end_cycle) / round_period, target);
       if (rounds > target) begin
         error(name, $sformatf("depth released after %0.1f rounds, target %0d", rounds, target));
+      end
+    end
+    report_burst_windows(d, final_round);
+  endtask
+
+  // Time the windows that hold burst rounds. A window's load is not visible at the ports, so it
+  // is timed from the later of its last frame and its type's previous marker, which charges a
+  // backlogged window its reload and makes the times add up to the commit spacing.
+  task automatic report_burst_windows(int d, longint final_round);
+    longint burst_first;
+    longint ceiling;
+    longint times       [$];
+    burst_first = setting("burst_start_round", -1);
+    if (!$value$plusargs("window_ceiling=%d", ceiling)) ceiling = 0;
+    if (burst_first < 0 || burst_end_round < burst_first) begin
+      error(name, $sformatf(
+            "burst rounds unknown (%0d to %0d), windows not timed", burst_first, burst_end_round));
+      return;
+    end
+    for (int t = 0; t < 2; t++) begin
+      times.delete();
+      for (int w = 0; w < scoreboard.marker_cycle[t].size(); w++) begin
+        longint first_round;
+        longint last_round;
+        longint start_cycle;
+        string  origin_name;
+        first_round = scoreboard.marker_first[t][w];
+        last_round  = window_last_round(d, final_round, t, w);
+        if (last_round < burst_first || first_round > burst_end_round) continue;
+        if (!readout.round_accept.exists(int'(last_round))) begin
+          error(name, $sformatf(
+                "type %0d window %0d holds burst rounds, but the frame of its round %0d was not seen",
+                t,
+                w,
+                last_round
+                ));
+          continue;
+        end
+        start_cycle = readout.round_accept[int'(last_round)];
+        origin_name = "last frame";
+        if (w > 0 && scoreboard.marker_cycle[t][w-1] > start_cycle) begin
+          start_cycle = scoreboard.marker_cycle[t][w-1];
+          origin_name = "previous marker";
+        end
+        times.push_back(scoreboard.marker_cycle[t][w] - start_cycle);
+        $display("[%s] type %0d window %0d, rounds %0d to %0d: %0d cycles from its %s", name, t, w,
+                 first_round, last_round, times[$], origin_name);
+        if (ceiling > 0 && times[$] > ceiling) begin
+          error(name, $sformatf(
+                "type %0d window %0d, rounds %0d to %0d, took %0d cycles, ceiling %0d",
+                t,
+                w,
+                first_round,
+                last_round,
+                times[$],
+                ceiling
+                ));
+        end
+      end
+      if (times.size() == 0) begin
+        error(name, $sformatf("no window of type %0d holds burst rounds", t));
+      end else begin
+        figure($sformatf("burst_window type=%s", t == 0 ? "x" : "z"), times, "windows",
+               ceiling > 0 ? $sformatf(" from=last_frame_or_marker target_max=%0d", ceiling
+               ) : " from=last_frame_or_marker");
       end
     end
   endtask
@@ -1852,7 +1948,7 @@ module tb_env
 
     // Scenario measurements
     if (setting("measure", 0) == 1) report_rate(d, final_round);
-    if (setting("measure", 0) == 2) report_burst(depth_register);
+    if (setting("measure", 0) == 2) report_burst(d, final_round, depth_register);
     if (setting("measure", 0) == 3) begin
       $display(
           "[%s] stall with a feed-forward request outstanding in %0d cycles, reasons DEPTH %0d TIME %0d",
