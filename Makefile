@@ -98,12 +98,13 @@ FORMAL_DIR     ?= formal
 
 SV_FILES = $(shell find rtl dv \( -name '*.sv' -o -name '*.svh' \) -not -path 'dv/tests/fixtures/*' 2>/dev/null | sort)
 
-.PHONY: help lint test list-tests elab coverage formal mutants check-kit synth gatesim equiv pnr \
-        pnr-check format format-fix versions clean
+.PHONY: help lint test list-tests figures elab coverage formal mutants check-kit synth gatesim equiv \
+        pnr pnr-check format format-fix versions clean
 
 help:
 	@echo "make lint        Verilator and slang lint of each design build"
 	@echo "make test        every registered test (TESTS=glob, RANDOM_STATE=seed, TEST_ROOTS=dirs)"
+	@echo "make figures     table of the performance figures from the logs of make test"
 	@echo "make elab        synthesis read of the design: no latch, loop, undriven or multiply driven net"
 	@echo "make coverage    Verilator line and branch coverage of the Verilator-capable tests"
 	@echo "make formal      every formal/*.sby and formal/*/*.sby job"
@@ -140,6 +141,9 @@ test:
 
 list-tests:
 	@$(RUNNER) --list $(TEST_ROOTS)
+
+figures:
+	$(PYTHON) dv/figures.py --build $(BUILD) --out $(BUILD)/figures.txt
 
 # Elaboration
 
