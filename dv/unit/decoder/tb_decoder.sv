@@ -151,11 +151,15 @@ module tb_decoder;
         done_passes = passes;
         done_cycle  = cycle;
       end
-      if (quiet && (corr_valid || done || busy)) begin
-        errors++;
-        $error("output while the window is abandoned: valid %b done %b busy %b", corr_valid, done,
-               busy);
-      end
+    end
+  end
+
+  // Check that an abandoned window keeps no output, whatever run is
+  always @(posedge clk) begin
+    if (rst_n && quiet && (corr_valid || done || busy)) begin
+      errors++;
+      $error("output while the window is abandoned: valid %b done %b busy %b", corr_valid, done,
+             busy);
     end
   end
 
@@ -345,7 +349,8 @@ module tb_decoder;
       run <= 1'b0;
       @(posedge clk);
       decoding = 1'b0;
-      quiet    = 1'b1;
+      @(negedge clk);
+      quiet = 1'b1;
       idle_cycles(3);
       quiet = 1'b0;
       run <= 1'b1;
