@@ -306,6 +306,11 @@ module tb_decoder_smoke;
           phase_cycles[2], phase_cycles[3], phase_cycles[4], phase_cycles[5]);
       windows++;
     end
+    // The file ends in X, so a cut or malformed file cannot pass on the windows before the fault
+    if (code != 1 || tag != "X") begin
+      $error("window file ends without its X line, after window %0d", windows);
+      errors++;
+    end
     $fclose(fd);
 
     u_grow_rate.report("tb_decoder_smoke");
