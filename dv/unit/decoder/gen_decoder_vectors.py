@@ -2,15 +2,19 @@
 """Decoder windows and the reference model's corrections for the amb_decoder testbench."""
 
 import argparse
+import sys
 
 import numpy as np
 
 from ambmodel import TYPE_X
 from ambmodel.calib import (calibrated_table, expand_rows, pack_rows, random_table, reset_table,
                             uniform_table, weighted_layers)
+from ambmodel.cases import read_cases
 from ambmodel.decoder import DECODE_OK, SPACE, TIME, Layer, Shape, clean_layer, decode_window
 from ambmodel.generator import rates_for_density
 from ambmodel.geometry import SLOT_BOUND, geometry
+from ambmodel.hazards import SETS as HAZARD_SETS
+from ambmodel.hazards import check_targets, hazard_set
 from ambmodel.windows import WEIGHTS_CLEAN, WEIGHTS_MIXED, fault_window, random_window
 
 DISTANCES = (3, 5, 7, 9, 11)
@@ -361,13 +365,15 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--type", type=int, choices=(0, 1), default=0)
     parser.add_argument("--set", choices=("functional", "timing", "directed", "calibrated", "two_boundary",
-                                          "table_zero"),
+                                          "table_zero") + HAZARD_SETS,
                         default="functional")
     parser.add_argument("--windows", type=int, default=3, help="windows of each kind per distance")
     parser.add_argument("--density", type=float, default=0.01, help="event density of the timing set")
     parser.add_argument("--distance", type=int, default=0, help="only this distance")
     parser.add_argument("--scale", type=float, default=0.0,
                         help="timing set: calibrated tables of this scale from rates spread over a decade")
+    parser.add_argument("--distances", type=int, nargs="+", default=[11, 5], help="distances of a hazard set")
+    parser.add_argument("--cases", help="case file of the late_union set")
     parser.add_argument("--out", default="decoder_vectors.txt")
     args = parser.parse_args()
 
@@ -413,6 +419,19 @@ def main():
         geom = geometry(args.distance or 11)
         for layers, shape, table, kind in two_boundary_windows(geom, t):
             windows.append((geom, layers, shape, DEFAULT_CAP, kind, table))
+    elif args.set in HAZARD_SETS:
+        cases = read_cases(args.cases) if args.cases else ()
+        drawn, totals = hazard_set(args.set, t, args.distances, args.windows, rng, cases)
+        for d, layers, shape, table, cap, kind in drawn:
+            windows.append((geometry(d), layers, shape, cap, kind, table))
+        lines, missed = check_targets(args.set, totals)
+        for line in lines:
+            print(f"decoder vectors: {args.set} hazards at {line}")
+        for d, lanes, key, value, least in missed:
+            print(f"decoder vectors: {args.set} set misses its target at d {d}, {lanes} lanes: "
+                  f"{key} {value}, at least {least}")
+        if missed or not windows:
+            sys.exit(1)
     else:
         d = args.distance or 11
         geom = geometry(d)

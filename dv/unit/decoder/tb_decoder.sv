@@ -77,12 +77,20 @@ module tb_decoder;
 
   always #5 clk = ~clk;
 
+  // Growth scan probes, with the phase code that tb_grow_rate uses
+  localparam logic [2:0] PHASE_GROW = 3'd3;
+  logic in_scan;
+  logic scan_take;
+  assign in_scan   = (u_dut.u_grow.phase_r == PHASE_GROW);
+  assign scan_take = u_dut.u_grow.scan_take;
+
   // Run settings
   int                            ready_percent;
   int                            abandon_every;
   int                            reset_every;
   int                            mean_budget;
   int                            max_budget;
+  int                            min_scan_flushes;
   string                         vectors;
   string                         cycles_file;
 
@@ -100,6 +108,8 @@ module tb_decoder;
   decode_status_e                done_status;
   logic           [PASSES_W-1:0] done_passes;
   bit                            passes_held;
+  int                            flushes = 0;
+  int                            scan_flushes = 0;
 
   // Timing by window kind
   int                            kind_windows      [string];
@@ -324,6 +334,7 @@ module tb_decoder;
     seen.delete();
     done_seen        = 1'b0;
     first_corr_cycle = -1;
+    quiet            = 1'b0;
     launch <= 1'b1;
     shape  <= next_shape;
     @(posedge clk);
@@ -358,6 +369,48 @@ module tb_decoder;
     end
     $display("decoder: window %0d interrupted by %s", window_index,
              use_reset ? "reset" : "run low");
+  endtask
+
+  // Drop run in one growth scan of the window, a few groups after the scan starts. The check for
+  // quiet outputs runs from the second cycle after the drop until the next launch, because a
+  // unit must abandon its work within one cycle of seeing run low.
+  task automatic flush_in_scan();
+    int target;
+    int skip;
+    int scans;
+    bit scan_seen;
+    bit hit;
+    target    = $urandom_range(1, (expect_passes > 0) ? expect_passes : 1);
+    skip      = $urandom_range(0, 3);
+    scans     = 0;
+    scan_seen = 1'b0;
+    hit       = 1'b0;
+    while (!done_seen) begin
+      @(posedge clk);
+      if (in_scan && !scan_seen) begin
+        scans++;
+      end
+      scan_seen = in_scan;
+      if (in_scan && scans >= target && scan_take) begin
+        if (skip == 0) begin
+          hit = 1'b1;
+          break;
+        end
+        skip--;
+      end
+    end
+    run <= 1'b0;
+    @(posedge clk);
+    decoding = 1'b0;
+    @(negedge clk);
+    quiet = 1'b1;
+    idle_cycles($urandom_range(0, 2));
+    run <= 1'b1;
+    @(posedge clk);
+    flushes++;
+    scan_flushes += hit;
+    $display("decoder: window %0d (%s) flushed %s growth scan %0d of %0d", window_index, kind,
+             hit ? "in" : "after its end, aimed at", target, expect_passes);
   endtask
 
   function automatic string describe(logic [CORR_W-1:0] value);
@@ -499,6 +552,7 @@ module tb_decoder;
     if (!$value$plusargs("reset_every=%d", reset_every)) reset_every = 0;
     if (!$value$plusargs("mean_budget=%d", mean_budget)) mean_budget = 0;
     if (!$value$plusargs("max_budget=%d", max_budget)) max_budget = 0;
+    if (!$value$plusargs("min_scan_flushes=%d", min_scan_flushes)) min_scan_flushes = 0;
     cycles_handle = 0;
     if ($value$plusargs("cycles_file=%s", cycles_file)) begin
       cycles_handle = $fopen(cycles_file, "w");
@@ -555,6 +609,14 @@ module tb_decoder;
         window_cycles = 0;
       end
 
+      // Abandon a flush window in a growth scan, and check only the window after it
+      if (kind.substr(0, 4) == "flush") begin
+        load_window(load_cycles);
+        start_decode();
+        flush_in_scan();
+        continue;
+      end
+
       load_window(load_cycles);
       start_decode();
       while (!done_seen) begin
@@ -579,8 +641,16 @@ module tb_decoder;
 
     idle_cycles(4);
     report_timing();
-    if (errors == 0 && decoded == window_total && decoded > 0) begin
-      $display("PASS: %0d windows, %0d interrupted and decoded again", decoded, interrupted);
+    if (flushes > 0) begin
+      $display("decoder: %0d windows flushed, %0d of them in a growth scan", flushes, scan_flushes);
+    end
+    if (scan_flushes < min_scan_flushes) begin
+      errors++;
+      $error("%0d flushes in a growth scan, at least %0d needed", scan_flushes, min_scan_flushes);
+    end
+    if (errors == 0 && decoded + flushes == window_total && decoded > 0) begin
+      $display("PASS: %0d windows, %0d interrupted and decoded again, %0d flushed", decoded,
+               interrupted, flushes);
     end else begin
       $display("FAIL: %0d errors in %0d windows", errors, decoded);
     end

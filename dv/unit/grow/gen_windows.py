@@ -3,13 +3,16 @@
 
 import argparse
 import random
+import sys
 
 import numpy as np
 
 from ambmodel.calib import (expand_rows, pack_rows, random_table, reset_table, spread_rates,
                             table_from_rates, weighted_layers)
+from ambmodel.cases import read_cases
 from ambmodel.decoder import Layer, Shape, decode_window
 from ambmodel.geometry import geometry
+from ambmodel.hazards import check_targets, hazard_set
 
 
 def random_window(rng, geom, t, layers, density, flag_rate, bottom_open, top_open):
@@ -49,6 +52,46 @@ def hex_of(values, width):
     return f"{number:x}"
 
 
+def window_lines(geom, t, data, shape, cap, table):
+    """W, L and C lines of one window, with the model's corrections and pass count."""
+    result = decode_window(geom, t, weighted_layers(geom, t, table, data), shape, cap)
+    lines = [f"W {shape.layers} {int(shape.bottom_open)} {int(shape.top_open)} {cap} {result.status} "
+             f"{len(result.corrections)} {sum(int(x.events.sum()) for x in data)} "
+             f"{result.stats['passes']}"]
+    for layer, entry in enumerate(data):
+        lines.append(f"L {layer} {hex_of(entry.events, 1)} {hex_of(entry.time_weight, 2)} "
+                     f"{hex_of(entry.space_weight, 2)}")
+    for kind, layer, index in result.corrections:
+        lines.append(f"C {kind} {layer} {index}")
+    return lines, result
+
+
+def hazard_windows(options):
+    """Windows of the hazard sets at one distance, each after its own table."""
+    rng = np.random.default_rng(options.seed)
+    geom = geometry(options.distance)
+    cases = read_cases(options.cases) if options.cases else ()
+    lines = []
+    for name in options.hazards:
+        drawn, totals = hazard_set(name, options.type, [options.distance], options.windows, rng, cases)
+        report, missed = check_targets(name, totals)
+        for line in report:
+            print(f"gen_windows: {name} hazards at {line}")
+        for d, lanes, key, value, least in missed:
+            print(f"gen_windows: {name} set misses its target at d {d}, {lanes} lanes: {key} {value}, "
+                  f"at least {least}")
+        if missed or not drawn:
+            sys.exit(1)
+        for _, data, shape, table, cap, kind in drawn:
+            lines.append(f"T {pack_rows(expand_rows(geom, options.type, table)):x}")
+            window_text, result = window_lines(geom, options.type, data, shape, cap, table)
+            lines.extend(window_text)
+            print(f"gen_windows: {kind}: {shape.layers} layers, {result.stats['defects']} defects, "
+                  f"{len(result.corrections)} corrections, status {result.status}, "
+                  f"{result.stats['growth_rounds']} rounds in {result.stats['passes']} passes")
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--distance", type=int, default=11)
@@ -63,8 +106,16 @@ def main():
                         help="draw a calibration table from LOW to HIGH instead of the reset table")
     parser.add_argument("--rates", nargs=2, type=float, metavar=("RATE", "SCALE"),
                         help="derive the table of scale SCALE from rates of mean RATE spread over a decade")
+    parser.add_argument("--hazards", nargs="+", choices=("neighbours", "far_end", "dense", "late_union"),
+                        help="windows of these hazard sets, --windows of each kind, instead of random ones")
+    parser.add_argument("--cases", help="case file of the late_union set")
     parser.add_argument("--out", default="windows.txt")
     options = parser.parse_args()
+    if options.hazards:
+        lines = hazard_windows(options) + ["X"]
+        with open(options.out, "w", encoding="utf-8") as handle:
+            handle.write("\n".join(lines) + "\n")
+        return
     rng = random.Random(options.seed)
     geom = geometry(options.distance)
     d = options.distance
@@ -95,16 +146,8 @@ def main():
         data = random_window(rng, geom, options.type, layers, options.density,
                              options.flag_rate, bottom_open, top_open)
         shape = Shape(layers, bottom_open, top_open)
-        result = decode_window(geom, options.type, weighted_layers(geom, options.type, table, data),
-                               shape, cap)
-        lines.append(f"W {layers} {int(bottom_open)} {int(top_open)} {cap} {result.status} "
-                     f"{len(result.corrections)} {sum(int(x.events.sum()) for x in data)} "
-                     f"{result.stats['passes']}")
-        for layer, entry in enumerate(data):
-            lines.append(f"L {layer} {hex_of(entry.events, 1)} {hex_of(entry.time_weight, 2)} "
-                         f"{hex_of(entry.space_weight, 2)}")
-        for kind, layer, index in result.corrections:
-            lines.append(f"C {kind} {layer} {index}")
+        window_text, result = window_lines(geom, options.type, data, shape, cap, table)
+        lines.extend(window_text)
         print(f"gen_windows: window {window}: {layers} layers, {result.stats['defects']} defects, "
               f"{len(result.corrections)} corrections, status {result.status}, "
               f"{result.stats['growth_rounds']} rounds in {result.stats['passes']} passes")

@@ -204,13 +204,21 @@ module tb_decoder_smoke;
     run <= 1'b1;
     @(posedge clk);
 
-    // Take the expanded weight table, then the windows
+    // Take the expanded weight table, then the windows, each of which can change the table
     code = $fscanf(fd, "%s", tag);
     if (code == 1 && tag == "T") begin
       code = $fscanf(fd, "%h", weights);
       code = $fscanf(fd, "%s", tag);
     end
-    while (code == 1 && tag == "W") begin
+    while (code == 1 && (tag == "W" || tag == "T")) begin
+      // Take a new weight table between windows
+      if (tag == "T") begin
+        if ($fscanf(fd, "%h", weights) != 1) begin
+          $fatal(1, "malformed weight table after window %0d", windows);
+        end
+        code = $fscanf(fd, "%s", tag);
+        continue;
+      end
       code = $fscanf(
           fd,
           "%d %d %d %d %d %d %d %d",
