@@ -237,13 +237,21 @@ module tb_decoder_smoke;
     run <= 1'b1;
     @(posedge clk);
 
-    // Take the expanded weight table, then the windows
+    // Take the expanded weight table, then the windows, each of which can change the table
     code = $fscanf(fd, "%s", tag);
     if (code == 1 && tag == "T") begin
       code = $fscanf(fd, "%h", weights);
       code = $fscanf(fd, "%s", tag);
     end
-    while (code == 1 && tag == "W") begin
+    while (code == 1 && (tag == "W" || tag == "T")) begin
+      // Take a new weight table between windows
+      if (tag == "T") begin
+        if ($fscanf(fd, "%h", weights) != 1) begin
+          $fatal(1, "malformed weight table after window %0d", windows);
+        end
+        code = $fscanf(fd, "%s", tag);
+        continue;
+      end
       code = $fscanf(
           fd,
           "%d %d %d %d %d %d %d %d",
@@ -343,6 +351,11 @@ module tb_decoder_smoke;
       $display("tb_decoder_smoke: window %0d, load %0d, decode %0d, load and decode %0d cycles",
                windows, window_all[$] - decode_all[$], decode_all[$], window_all[$]);
       windows++;
+    end
+    // The file ends in X, so a cut or malformed file cannot pass on the windows before the fault
+    if (code != 1 || tag != "X") begin
+      $error("window file ends without its X line, after window %0d", windows);
+      errors++;
     end
     $fclose(fd);
 
