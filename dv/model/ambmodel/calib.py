@@ -1,7 +1,7 @@
 """Calibrated edge weights."""
 
 import math
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import numpy as np
 
@@ -22,6 +22,8 @@ CODE_NORMAL = 2
 TABLE_X_BASE = 0x100
 TABLE_Z_BASE = 0x140
 TABLE_TIME_BASE = 0x180
+TABLE_CORR = 0x1C0
+CORRELATED_RESET = 1
 
 
 def flag_weight(code, weight):
@@ -49,17 +51,20 @@ class CalTable:
 
     x_data[q] and z_data[q] are the X-graph and Z-graph weights of data qubit
     q, and time[k] the time-like weight of ancilla qubit d*d + k (X ancilla a
-    is entry a, Z ancilla a is entry n_anc + a).
+    is entry a, Z ancilla a is entry n_anc + a). correlated[t] is W_c of the
+    graph of type t, which only correlated decoding reads.
     """
 
     x_data: np.ndarray
     z_data: np.ndarray
     time: np.ndarray
+    correlated: np.ndarray = field(default_factory=lambda: np.full(2, CORRELATED_RESET))
 
     def __post_init__(self):
         self.x_data = _entries(self.x_data, MAX_DATA)
         self.z_data = _entries(self.z_data, MAX_DATA)
         self.time = _entries(self.time, TIME_ENTRIES)
+        self.correlated = _entries(np.broadcast_to(self.correlated, (2,)), 2, CORRELATED_RESET)
 
     def data(self, t):
         return self.x_data if t == TYPE_X else self.z_data
@@ -68,15 +73,20 @@ class CalTable:
         """Time-like weights of the ancillas of type t at the geometry's distance."""
         return self.time[t * geom.n_anc:(t + 1) * geom.n_anc]
 
+    def correlated_weight(self, t):
+        return int(self.correlated[t])
+
     def copy(self):
-        return CalTable(self.x_data.copy(), self.z_data.copy(), self.time.copy())
+        return CalTable(self.x_data.copy(), self.z_data.copy(), self.time.copy(), self.correlated.copy())
 
     def is_reset(self):
-        return all(np.all(v == WEIGHT_RESET) for v in (self.x_data, self.z_data, self.time))
+        return (all(np.all(v == WEIGHT_RESET) for v in (self.x_data, self.z_data, self.time))
+                and np.all(self.correlated == CORRELATED_RESET))
 
     def __eq__(self, other):
         return (isinstance(other, CalTable) and np.array_equal(self.x_data, other.x_data)
-                and np.array_equal(self.z_data, other.z_data) and np.array_equal(self.time, other.time))
+                and np.array_equal(self.z_data, other.z_data) and np.array_equal(self.time, other.time)
+                and np.array_equal(self.correlated, other.correlated))
 
     def packed(self):
         """cal_table_t as an integer: data_x at the bottom, then data_z, then time_anc."""
@@ -97,12 +107,16 @@ class CalTable:
                 words.append((base + 4 * w, value))
         return words
 
+    def correlated_word(self):
+        """(offset, value) of the TABLE_CORR word: X graph in bits 3:0, Z graph in bits 7:4."""
+        return TABLE_CORR, int(self.correlated[0]) | int(self.correlated[1]) << 4
 
-def _entries(values, count):
+
+def _entries(values, count, fill=WEIGHT_RESET):
     array = np.asarray(values, dtype=np.int64).ravel()
     if array.size > count or np.any(array < 0) or np.any(array > WEIGHT_MAX):
         raise ValueError("table entries must be 0 to 15, at most one per qubit")
-    full = np.full(count, WEIGHT_RESET, dtype=np.uint8)
+    full = np.full(count, fill, dtype=np.uint8)
     full[:array.size] = array
     return full
 
@@ -113,6 +127,13 @@ def reset_table():
 
 def uniform_table(weight):
     return CalTable(np.full(MAX_DATA, weight), np.full(MAX_DATA, weight), np.full(TIME_ENTRIES, weight))
+
+
+def with_correlated(table, weights):
+    """Copy of a table with W_c set, one value for both graphs or one per graph."""
+    copy = table.copy()
+    copy.correlated = _entries(np.broadcast_to(weights, (2,)), 2, CORRELATED_RESET)
+    return copy
 
 
 def random_table(geom, rng, low=0, high=WEIGHT_MAX):

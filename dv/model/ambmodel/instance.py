@@ -7,6 +7,7 @@ import numpy as np
 
 from . import TYPE_X, TYPE_Z
 from .calib import CalTable, layer_weights, reset_table
+from .correlate import decode_correlated
 from .decoder import DECODE_CAPPED, SPACE, TIME, Layer, Shape, decode_window
 from .frames import FRAME_FINAL, check_frame
 from .generator import fixed_type, measured_type
@@ -51,6 +52,7 @@ DEFAULT_REGS = {
 
 COUNTERS = ("FRAMES_OK", "CRC_ERRORS", "LENGTH_ERRORS", "HEADER_ERRORS", "DUPLICATES",
             "LATE_FRAMES", "GAP_ROUNDS", "TIMEOUT_ROUNDS", "WINDOWS", "FF_REQUESTS")
+CORRELATION_COUNTERS = ("MARK_OVERFLOWS",)
 ERROR_COUNTER = {"crc": "CRC_ERRORS", "length": "LENGTH_ERRORS", "header": "HEADER_ERRORS"}
 
 
@@ -73,6 +75,7 @@ class ExperimentResult:
     events: list = field(default_factory=lambda: [[], []])
     carried: list = field(default_factory=lambda: [[], []])
     window_stats: list = field(default_factory=list)
+    correlation: list = field(default_factory=list)
     records: list = field(default_factory=list)
     queued: list = field(default_factory=list)
     final: tuple = None
@@ -124,14 +127,16 @@ def table_lookup(tables):
 
 
 class _Run:
-    def __init__(self, d, init_basis, regs, tables=None):
+    def __init__(self, d, init_basis, regs, tables=None, correlate=False):
         self.d = d
+        self.correlate = correlate
+        self.counter_names = COUNTERS + (CORRELATION_COUNTERS if correlate else ())
         self.table_for = table_lookup(tables)
         self.window_index = 0
         self.geom = geometry(d)
         self.init_basis = init_basis
         self.regs = regs
-        self.counters = {name: 0 for name in COUNTERS}
+        self.counters = {name: 0 for name in self.counter_names}
         self.irq = set()
         self.responses = []
         self.experiments = []
@@ -180,11 +185,11 @@ class _Run:
         self.lost = False
         self.queue = []
         self.buffer = []
-        self.counters = {name: 0 for name in COUNTERS}
+        self.counters = {name: 0 for name in self.counter_names}
         self.irq = set()
 
     def clear_counters(self):
-        self.counters = {name: 0 for name in COUNTERS}
+        self.counters = {name: 0 for name in self.counter_names}
 
     def count(self, name, amount=1):
         self.counters[name] = min(self.counters[name] + amount, 0xFFFFFFFF)
@@ -385,15 +390,12 @@ class _Run:
             else:
                 return
 
-    def decode(self, records, final):
-        d = self.d
+    def window_layers(self, records, final, table):
+        """Layers and shape of each type, both None for a type without a graph."""
         geom = self.geom
         first = self.head
         basis = records[-1].basis
-        found = [set(), set()]
-        carry = [np.zeros(geom.n_anc, dtype=np.uint8), np.zeros(geom.n_anc, dtype=np.uint8)]
-        stats = {}
-        table = self.table_for(self.window_index)
+        layers, shapes = [None, None], [None, None]
         for t in (TYPE_X, TYPE_Z):
             count = len(records)
             if final and t != measured_type(basis):
@@ -402,38 +404,71 @@ class _Run:
             top_open = not final or t != measured_type(basis)
             if count < (2 if bottom_open else 1):
                 continue
-            layers = []
+            layers[t] = []
             for layer, record in enumerate(records[:count]):
                 events = record.events[t].copy()
                 if layer == 0:
                     events ^= self.carry[t]
                 time_weight, space_weight = layer_weights(geom, t, table, record.time_weight[t],
                                                           record.space_weight)
-                layers.append(Layer(events, time_weight, space_weight))
-            shape = Shape(count, bottom_open, top_open)
-            result = decode_window(geom, t, layers, shape, self.regs["CLUSTER_CAP"])
-            stats[t] = result.stats
-            if result.status == DECODE_CAPPED:
+                layers[t].append(Layer(events, time_weight, space_weight))
+            shapes[t] = Shape(count, bottom_open, top_open)
+        return layers, shapes
+
+    def decode(self, records, final):
+        d = self.d
+        geom = self.geom
+        first = self.head
+        found = [set(), set()]
+        carry = [np.zeros(geom.n_anc, dtype=np.uint8), np.zeros(geom.n_anc, dtype=np.uint8)]
+        stats = {}
+        table = self.table_for(self.window_index)
+        layers, shapes = self.window_layers(records, final, table)
+
+        # Decode each type once, or in two passes with marks
+        passes = None
+        if self.correlate:
+            passes = decode_correlated(geom, layers, shapes, table.correlated, self.regs["CLUSTER_CAP"])
+            if any(p is not None and DECODE_CAPPED in (p.first.status, p.second.status) for p in passes):
                 self.lose(LOST_CAPPED)
                 return
+            results = [None if p is None else p.second for p in passes]
+        else:
+            results = [None, None]
+            for t in (TYPE_X, TYPE_Z):
+                if shapes[t] is None:
+                    continue
+                results[t] = decode_window(geom, t, layers[t], shapes[t], self.regs["CLUSTER_CAP"])
+                if results[t].status == DECODE_CAPPED:
+                    self.lose(LOST_CAPPED)
+                    return
 
-            # Keep the commit region
-            for kind, layer, index in result.corrections:
+        # Keep the commit region
+        for t in (TYPE_X, TYPE_Z):
+            if results[t] is None:
+                continue
+            stats[t] = results[t].stats
+            for kind, layer, index in results[t].corrections:
                 if final or layer < d:
                     found[t].add((kind, first + layer, index))
                 if not final and kind == TIME and layer == d - 1:
                     carry[t][index] ^= 1
 
         committed = len(records) if final else d
-        self.commit_window(first, committed, found, carry, stats, final, records[-1])
+        self.commit_window(first, committed, found, carry, stats, final, records[-1], passes)
 
-    def commit_window(self, first, committed, found, carry, stats, final, last):
+    def commit_window(self, first, committed, found, carry, stats, final, last, passes=None):
         result = self.result
         for t in (TYPE_X, TYPE_Z):
             result.windows[t].append((first, committed, found[t]))
             result.carried[t].append(carry[t].copy())
             self.carry[t] = carry[t]
         result.window_stats.append(stats)
+        if self.correlate:
+            result.correlation.append(passes)
+            for t in (TYPE_X, TYPE_Z):
+                if passes[t] is not None and passes[t].overflow:
+                    self.count("MARK_OVERFLOWS")
         self.window_index += 1
 
         # Observable changes per round
@@ -500,10 +535,11 @@ class InstanceModel:
     after_frame=N arrives after the first N frames and before the next one.
     """
 
-    def __init__(self, d, init_basis, regs=None, enable_cycle=0, tables=None):
+    def __init__(self, d, init_basis, regs=None, enable_cycle=0, tables=None, correlate=False):
         self.d = d
         self.init_basis = init_basis
         self.tables = tables
+        self.correlate = correlate
         self.regs = dict(DEFAULT_REGS)
         self.regs.update(regs or {})
         self.enable_cycle = enable_cycle
@@ -574,7 +610,7 @@ class InstanceModel:
         return self._results
 
     def _replay(self):
-        run = _Run(self.d, self.init_basis, self.regs, self.tables)
+        run = _Run(self.d, self.init_basis, self.regs, self.tables, self.correlate)
         run.enable(self.enable_cycle)
         for _, _, _, kind, payload in sorted(self.inputs):
             if kind == "frame":

@@ -59,3 +59,32 @@ def fault_window(geom, t, shape, faults, mix=WEIGHTS_CLEAN, rng=None):
             space_weight = random_weights(rng, geom.n_data, mix)
         window.append(Layer(events[layer], time_weight, space_weight))
     return window, data
+
+
+def pair_window(geom, shapes, faults, weights=None):
+    """Windows of both types whose events come from explicit faults.
+
+    shapes[t] is the Shape of type t. A fault is ('data', layer, qubit,
+    pauli) with pauli X, Y or Z, or ('meas', layer, type, ancilla). weights,
+    when given, is a function (t, layer) -> (time weights, space weights).
+    Returns the layers of each type and the residual errors seen by each
+    graph (Z errors for the X graph, X errors for the Z graph).
+    """
+    flips = {"X": (0, 1), "Y": (1, 1), "Z": (1, 0)}
+    per_type = [[], []]
+    for fault in faults:
+        if fault[0] == "data":
+            _, layer, qubit, pauli = fault
+            for t in (0, 1):
+                if flips[pauli][t]:
+                    per_type[t].append(("data", layer, qubit))
+        else:
+            _, layer, t, ancilla = fault
+            per_type[t].append(("meas", layer, ancilla))
+    layers, errors = [None, None], [None, None]
+    for t in (0, 1):
+        layers[t], errors[t] = fault_window(geom, t, shapes[t], per_type[t])
+        if weights is not None:
+            for k, layer in enumerate(layers[t]):
+                layer.time_weight, layer.space_weight = weights(t, k)
+    return layers, errors
