@@ -191,12 +191,14 @@ def reseal(words):
 
 def generate(d, rounds, seed, init_basis=0, final_basis=0, p_data=0.0, p_meas=0.0,
              density=None, leak_rate=0.0, erase_rate=0.0, stuck=(), hot=(), faults=None,
-             random_faults=True):
+             random_faults=True, p_depol=0.0):
     """Simulate one memory experiment of `rounds` syndrome rounds and a FINAL round.
 
     density, when given, sets p_data and p_meas (rates_for_density). p_data
     may instead give one rate per data qubit, and p_meas one rate per ancilla
-    in frame order (X ancillas, then Z). Explicit
+    in frame order (X ancillas, then Z). p_depol adds depolarizing data
+    faults, X, Y and Z each with a third of the rate, scalar or per data
+    qubit, drawn after the other data errors of a round. Explicit
     faults are tuples ('data', round, qubit, pauli) with round 0..rounds (an
     error just before that round's measurement), ('meas', round, type,
     ancilla), ('leak', round, qubit) and ('erase', round, qubit) with qubit in
@@ -209,13 +211,18 @@ def generate(d, rounds, seed, init_basis=0, final_basis=0, p_data=0.0, p_meas=0.
     exp = Experiment(d, rounds, seed, init_basis, final_basis)
     if density is not None:
         p_data, p_meas = rates_for_density(d, density)
-    exp.p_data, exp.p_meas = p_data, p_meas
+    exp.p_data, exp.p_meas, exp.p_depol = p_data, p_meas, p_depol
     n_data, n_anc, n_qubits = geom.n_data, geom.n_anc, geom.n_qubits
     p_meas_of = [p_meas, p_meas]
     if np.ndim(p_data):
         p_data = np.asarray(p_data, dtype=float)
         if p_data.shape != (n_data,):
             raise ValueError("p_data needs one rate per data qubit")
+    if np.ndim(p_depol):
+        p_depol = np.asarray(p_depol, dtype=float)
+        if p_depol.shape != (n_data,):
+            raise ValueError("p_depol needs one rate per data qubit")
+    depolarizing = np.any(np.asarray(p_depol) > 0.0)
     if np.ndim(p_meas):
         p_meas = np.asarray(p_meas, dtype=float)
         if p_meas.shape != (2 * n_anc,):
@@ -282,6 +289,13 @@ def generate(d, rounds, seed, init_basis=0, final_basis=0, p_data=0.0, p_meas=0.
                         apply_pauli(q, pauli, r, "erased")
                 elif leak[r, q] and rng.random() < 0.5:
                     apply_pauli(q, "XYZ"[rng.integers(3)], r, "leaked")
+
+            # Draw depolarizing faults only when asked, so older seeds keep their runs
+            if depolarizing:
+                strike = rng.random(n_data) < p_depol
+                paulis = rng.integers(3, size=n_data)
+                for q in np.flatnonzero(strike):
+                    apply_pauli(int(q), "XYZ"[paulis[q]], r, "depolarizing")
         for fault in explicit.get(r, ()):
             if fault[0] == "data":
                 apply_pauli(fault[2], fault[3], r, "explicit")
