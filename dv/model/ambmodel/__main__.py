@@ -11,10 +11,12 @@ from .decoder import decode_window
 from .generator import generate, rates_for_density
 from .geometry import geometry
 from .instance import InstanceModel
+from .study import format_study, run_study
 from .windows import WEIGHTS_CLEAN, WEIGHTS_MIXED, random_window
 
 STAT_KEYS = ("defects", "load_fusions", "growth_rounds", "passes", "node_grows", "slot_grows",
              "reports", "unions", "dropped", "corrections", "max_cluster")
+CORRELATED_KEYS = ("first_passes", "marks")
 
 
 def progress(text):
@@ -57,17 +59,23 @@ def command_stats(args):
             table, p_data, p_meas = calibrated_table(geom, rate, np.random.default_rng(seed), args.scale)
             rates = {"p_data": p_data, "p_meas": p_meas}
         exp = generate(args.d, args.rounds, seed, leak_rate=args.leak, erase_rate=args.erase, **rates)
-        model = InstanceModel(args.d, 0, tables=table)
+        model = InstanceModel(args.d, 0, tables=table, correlate=args.correlate)
         model.feed_frames(exp.frames())
-        for stats in model.results().window_stats:
-            samples.extend(stats.values())
+        results = model.results()
+        for k, stats in enumerate(results.window_stats):
+            for t, values in stats.items():
+                if args.correlate:
+                    passes = results.correlation[k][t]
+                    values = dict(values, first_passes=passes.passes[0], marks=len(passes.marks))
+                samples.append(values)
         progress(f"seed {seed}: {len(samples)} window decodes")
         seed += 1
     samples = samples[:args.windows]
     table = f" calibrated scale={args.scale}" if args.scale else ""
-    print(f"d={args.d} density={args.density} leak={args.leak} erase={args.erase}{table} "
+    correlate = " correlated" if args.correlate else ""
+    print(f"d={args.d} density={args.density} leak={args.leak} erase={args.erase}{table}{correlate} "
           f"decodes={len(samples)}")
-    summarize(samples, STAT_KEYS, sys.stdout)
+    summarize(samples, STAT_KEYS + (CORRELATED_KEYS if args.correlate else ()), sys.stdout)
 
 
 def command_windows(args):
@@ -95,13 +103,25 @@ def command_windows(args):
     progress(f"wrote {args.count} windows to {args.out}")
 
 
+def write_marks(out, passes):
+    """Mark lists, marker bits and pass counts of one window."""
+    for t in (TYPE_X, TYPE_Z):
+        if passes[t] is None:
+            continue
+        entry = passes[t]
+        out.write(f"passes {t} {entry.passes[0]} {entry.passes[1]} applied {int(entry.applied)} "
+                  f"overflow {int(entry.overflow)}\n")
+        for layer, qubit in entry.marks:
+            out.write(f"mark {t} {layer} {qubit}\n")
+
+
 def command_experiment(args):
     """Frames of one experiment and the instance's expected results."""
     exp = generate(args.d, args.rounds, args.seed, init_basis=args.init_basis,
                    final_basis=args.final_basis, density=args.density,
                    leak_rate=args.leak, erase_rate=args.erase)
     frames = exp.frames(jitter=args.jitter)
-    model = InstanceModel(args.d, args.init_basis)
+    model = InstanceModel(args.d, args.init_basis, correlate=args.correlate)
     model.feed_frames(frames)
     results = model.results()
     with open(args.frames, "w") as out:
@@ -116,12 +136,23 @@ def command_experiment(args):
                 for kind, rnd, index in sorted(results.windows[t][k][2]):
                     out.write(f"corr {t} {kind} {rnd} {index}\n")
                 out.write(f"carry {t} {hex_bits(results.carried[t][k])}\n")
+            if args.correlate:
+                write_marks(out, results.correlation[k])
         if results.final is not None:
             out.write("final {} {} {}\n".format(*results.final))
         for name, value in results.counters.items():
             out.write(f"counter {name} {value}\n")
     progress(f"{len(frames)} frames, {len(results.windows[TYPE_X])} windows, "
              f"final {results.final}, logical {exp.logical}")
+
+
+def command_study(args):
+    """Logical error rate with correlation off and on for each W_c."""
+    weights = tuple(int(w) for w in args.weights.split(","))
+    for d in (int(x) for x in args.d.split(",")):
+        result = run_study(d, args.runs, args.rate, args.meas_rate, args.rounds or d, weights,
+                           args.seed, progress, args.report_every)
+        print(format_study(result), flush=True)
 
 
 def main(argv=None):
@@ -137,6 +168,7 @@ def main(argv=None):
     stats.add_argument("--erase", type=float, default=0.0)
     stats.add_argument("--scale", type=float, default=0.0,
                        help="calibrated table of this scale from rates spread over a decade")
+    stats.add_argument("--correlate", action="store_true", help="decode in two passes with marks")
     stats.add_argument("--seed", type=int, default=1)
     stats.set_defaults(run=command_stats)
 
@@ -160,10 +192,22 @@ def main(argv=None):
     experiment.add_argument("--init-basis", type=int, default=0)
     experiment.add_argument("--final-basis", type=int, default=0)
     experiment.add_argument("--jitter", type=int, default=0)
+    experiment.add_argument("--correlate", action="store_true", help="decode in two passes with marks")
     experiment.add_argument("--seed", type=int, default=1)
     experiment.add_argument("--frames", required=True)
     experiment.add_argument("--expected", required=True)
     experiment.set_defaults(run=command_experiment)
+
+    study = commands.add_parser("study", help="logical error rate with correlation off and on")
+    study.add_argument("--d", default="5,7", help="distances, comma separated")
+    study.add_argument("--runs", type=int, default=20000)
+    study.add_argument("--rate", type=float, default=0.03, help="depolarizing data error rate")
+    study.add_argument("--meas-rate", type=float, default=0.015)
+    study.add_argument("--rounds", type=int, default=0, help="syndrome rounds, d when 0")
+    study.add_argument("--weights", default="0,1,2", help="W_c values, comma separated")
+    study.add_argument("--seed", type=int, default=100000)
+    study.add_argument("--report-every", type=int, default=1000)
+    study.set_defaults(run=command_study)
 
     args = parser.parse_args(argv)
     args.run(args)
