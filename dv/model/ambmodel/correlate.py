@@ -116,7 +116,7 @@ def decode_correlated(geom, layers, shapes, correlated_weights=(CORRELATED_RESET
                                        shapes[t])
         overflow = len(marks) > list_size
 
-        # Pass 2 without marks repeats pass 1 on the same load
+        # Repeat pass 1 when no mark applies
         if marks and not overflow:
             second = decode_window(geom, t, marked_layers(layers[t], marks, correlated_weights[t]),
                                    shapes[t], cluster_cap, growth=growth)

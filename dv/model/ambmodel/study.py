@@ -125,7 +125,8 @@ def format_study(result):
                      f"  overflows {result.overflows[setting]}")
         lines.append(text)
     for first, second in zip(result.weights, result.weights[1:]):
-        difference, below, above, p_value = result.lower(first, second)
+        difference, below, above, first_lower = result.lower(first, second)
+        second_lower = result.lower(second, first)[3]
         lines.append(f"  W_c={second} minus W_c={first} {difference:.4f} ({below:.4f} to {above:.4f})"
-                     f"  McNemar p {p_value:.1e}")
+                     f"  McNemar p W_c={first} lower {first_lower:.1e}, W_c={second} lower {second_lower:.1e}")
     return "\n".join(lines)

@@ -127,14 +127,14 @@ def test_boundary_slot_marks(t):
                                               np.full(geom.n_data, 9, dtype=np.uint8)))
         return decode_correlated(geom, layers, [shape, shape], (1, 1)), layers
 
-    # One boundary qubit
+    # Mark the only boundary qubit of a corner ancilla
     (corner,) = geom.boundary_qubits[t][single]
     passes, layers = run(corner, {corner: 4})
     assert passes[t].first.corrections == [(SPACE, 0, corner)]
     assert passes[other].marks == [(0, corner)]
     check_marked_weights(geom, other, shape, layers[other], passes[other].marks, 1)
 
-    # Two boundary qubits: the lower weight marks, the canonical qubit on a tie
+    # Mark the lighter of two boundary qubits, the canonical one on a tie
     cases = [({low: 14, high: 4}, None, high), ({low: 4, high: 14}, None, low),
              ({low: 6, high: 6}, None, low), ({low: 14, high: 5}, {low: CODE_LEAKED}, high),
              ({low: 4, high: 14}, {high: CODE_LEAKED}, low), ({low: 9, high: 10}, {high: CODE_LEAKED}, high)]
@@ -154,7 +154,7 @@ def test_boundary_slot_marks(t):
 
 
 def test_mark_lowers_own_boundary_weight():
-    # Qubits 3 and 4 share the boundary slot of one Z ancilla at d = 5
+    # Use the two boundary qubits of one Z ancilla at d = 5
     geom = geometry(5)
     shape = Shape(1)
     pair = next(a for a in range(geom.n_anc) if len(geom.boundary_qubits[TYPE_Z][a]) == 2)
@@ -238,7 +238,7 @@ def test_marks_on_one_node():
     node = 7
     assert geom.support[TYPE_Z][node] == [13, 14, 24, 25]
 
-    # Y on qubits 24 and 25 corrects as 13 and 14 in the X graph
+    # Put Y errors on qubits 24 and 25
     layers, _ = pair_window(geom, [shape, shape], [("data", 0, 24, "Y"), ("data", 0, 25, "Y")])
     passes = decode_correlated(geom, layers, [shape, shape], (1, 1))
     two = passes[TYPE_Z].marks
@@ -255,7 +255,7 @@ def test_marks_on_one_node():
     three = passes[TYPE_Z].marks
     assert three == [(0, 13), (0, 14), (0, 24)]
 
-    # Every mark must land on the node's own slots
+    # Land every mark on the node's own slots
     for marks in (two, three):
         for layer, qubit in marks:
             assert node in target_edge(geom, TYPE_Z, qubit)[1:]
@@ -319,7 +319,7 @@ def test_list_overflow():
             assert committed == 0
         print(f"d=11: {len(z.marks)} marks, overflow {z.overflow}, logical error {committed}")
 
-    # 256 marks still apply, 257 do not
+    # Apply 256 marks but not 257
     assert not results[255].overflow and results[255].applied
     assert not results[256].overflow and results[256].applied
     assert results[257].overflow and not results[257].applied
@@ -374,7 +374,7 @@ def test_random_windows(d):
             other = 1 - t
             p = passes[t]
 
-            # Marks follow the other type's corrections in their order
+            # Follow the other type's corrections in their order
             expected = [expected_mark(geom, other, c, layers[other][c[1]].space_weight)
                         for c in passes[other].first.corrections]
             expected = [m for m in expected if m is not None]
@@ -382,7 +382,7 @@ def test_random_windows(d):
             assert p.marks == [m for m in expected if m[0] in present]
             assert p.dropped == [m for m in expected if m[0] not in present]
 
-            # Pass 2 is the decode of the marked weights, in any mark order
+            # Decode the marked weights again in reverse mark order
             check_marked_weights(geom, t, shapes[t], layers[t], p.marks, correlated[t])
             marked = marked_layers(layers[t], p.marks[::-1], correlated[t])
             again = decode_window(geom, t, marked, shapes[t])
@@ -405,13 +405,13 @@ def test_correlated_weight_zero_and_fifteen():
             codes, _ = random_window(geom, rng, 0.05, shape=shape)
             layers[t] = weighted_layers(geom, t, table, codes)
 
-        # W_c = 15 can lower no edge, so pass 2 repeats pass 1
+        # Lower nothing with W_c = 15
         passes = decode_correlated(geom, layers, [shape, shape], (15, 15))
         for p in passes:
             assert p.second.corrections == p.first.corrections
             assert p.second.tree_edges == p.first.tree_edges
 
-        # W_c = 0 fuses every marked edge at load
+        # Fuse every marked edge at load with W_c = 0
         passes = decode_correlated(geom, layers, [shape, shape], (0, 0))
         for t, p in enumerate(passes):
             before, after = check_marked_weights(geom, t, shape, layers[t], p.marks, 0)
