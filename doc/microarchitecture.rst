@@ -759,6 +759,121 @@ of the last window from ``o_done`` until the next launch. The reference model
 counts passes with the same rule, so the decoder's pass count of every window
 must equal the model's.
 
+Growth engine modules
+~~~~~~~~~~~~~~~~~~~~~
+
+amb_grow is split along its pipeline. The control part runs the passes and
+offers groups of up to LANES nodes of one row. The read stage takes a group,
+finds the far end of every slot and reads the node store. The write stage
+grows the group in the lanes, writes the entries back and sends the fused
+edges to the root table. Every group then retires into the control part in
+the order in which it was taken, and the control part updates the candidate
+bitmap and the step limit from that record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - amb_grow
+     - top of the engine, wiring only, with amb_grow_ports, which gives the
+       node store's eight ports to the write stage's writes first and then to
+       the read stage's reads
+   * - amb_grow_ctrl
+     - phase sequence, zero, candidate, frontier and anchor bitmaps, the
+       frontier and limit scans (two amb_grow_iter), step and limit merge,
+       pass count, activity queries and their results, the root-table request
+       mux, status
+   * - amb_grow_read
+     - read stage: group registers, far ends of every slot (amb_grow_slots),
+       expanded weights, node store reads, captured read data and forwarding
+   * - amb_grow_post
+     - write stage: growth decision of each lane (amb_grow_lane), node store
+       writes, the merge of the lane reports into union requests, and the
+       retire record
+
+The control part and the pipeline meet only at the signals below. The
+pipeline takes a group in the cycle in which both ``group_valid`` and
+``group_take`` are high, and it retires every group it takes exactly once, in
+take order.
+
+.. list-table:: Control to pipeline
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``group_valid``, ``group_take``
+     - 1, 1
+     - group offered, and taken by the read stage (from the pipeline)
+   * - ``group_row``, ``group_lane``, ``group_anc``
+     - LAYER_W, LANES, LANES × ANC_W
+     - row, used lanes and the ancilla of each lane, ascending by lane
+   * - ``group_zero``, ``group_limit``, ``group_grow``
+     - 1 each
+     - kind of the group: zero-weight fusion, limit scan or growth scan
+   * - ``group_first``
+     - 1
+     - the group belongs to the first pass, so no far end has grown
+   * - ``geom``, ``first_layer``, ``top_layer``, ``bottom_open``,
+       ``top_open``
+     - 
+     - shape of the window and the code, constant during a window
+   * - ``front``
+     - MAX_LAYERS × ANC_SLOTS
+     - growing nodes as the slot lookup sees them: front(k), and front(k-1)
+       as well while limit groups are offered
+   * - ``step``
+     - WEIGHT_W
+     - Δ of the pass, constant while a growth group is in flight
+   * - ``scan_start``
+     - 1
+     - pulse at the start of every scan
+   * - ``union_ready``
+     - 1
+     - the root table takes the union request, never in the query phase
+
+.. list-table:: Pipeline to control
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``retire_valid``
+     - 1
+     - one cycle per group, in take order
+   * - ``retire_zero``, ``retire_limit``, ``retire_row``, ``retire_lane``,
+       ``retire_anc``
+     - 
+     - the group's kind, row, lanes and ancillas as taken
+   * - ``retire_report``
+     - LANES × SLOT_COUNT
+     - edges that the lane fused and reports (in a zero group, the weight-0
+       edges that it reports)
+   * - ``retire_settled``
+     - LANES
+     - the lane's node has no unfused slot of nonzero weight left
+   * - ``retire_boundary``, ``retire_far``
+     - LANES × SLOT_COUNT, LANES × 4 × ANC_W
+     - far end of each slot is B, and the far ancilla of each space slot
+   * - ``retire_limit_mask``
+     - LANES × 15
+     - step limits of the lane's unfused edges, bit j for a step of at most
+       j + 1
+   * - ``pipe_idle``
+     - 1
+     - no group in the read or write stage
+   * - ``union_valid``, ``union_lane``, ``union_u``, ``union_v``,
+       ``union_slot``
+     - 
+     - up to LANES fused edges in canonical order, which the control part
+       passes to ``o_req_*`` outside the query phase
+
+The candidate bitmap and the step limit depend only on the retire records
+and their order, so the control part needs no view of the stages. The
+control part changes phase only while ``pipe_idle`` is high and no limit merge
+is pending.
+
 Root table
 ~~~~~~~~~~
 

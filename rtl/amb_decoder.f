@@ -4,6 +4,9 @@ amb_grow_iter.sv
 amb_grow_slots.sv
 amb_grow_ports.sv
 amb_grow_lane.sv
+amb_grow_ctrl.sv
+amb_grow_read.sv
+amb_grow_post.sv
 amb_grow.sv
 amb_root_query.sv
 amb_root_resolve.sv

@@ -44,9 +44,9 @@ module tb_decoder;
   ) u_grow_rate (
       .i_clk  (clk),
       .i_rst_n(rst_n),
-      .i_phase(u_dut.u_grow.phase_r),
-      .i_take (u_dut.u_grow.scan_take),
-      .i_lane (u_dut.u_grow.scan_lane)
+      .i_phase(u_dut.u_grow.u_ctrl.phase_r),
+      .i_take (u_dut.u_grow.u_ctrl.scan_take),
+      .i_lane (u_dut.u_grow.u_ctrl.scan_lane)
   );
 
   amb_decoder #(

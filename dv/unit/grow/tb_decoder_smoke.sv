@@ -62,9 +62,9 @@ module tb_decoder_smoke;
   ) u_grow_rate (
       .i_clk  (clk),
       .i_rst_n(rst_n),
-      .i_phase(u_dut.u_grow.phase_r),
-      .i_take (u_dut.u_grow.scan_take),
-      .i_lane (u_dut.u_grow.scan_lane)
+      .i_phase(u_dut.u_grow.u_ctrl.phase_r),
+      .i_take (u_dut.u_grow.u_ctrl.scan_take),
+      .i_lane (u_dut.u_grow.u_ctrl.scan_lane)
   );
 
   amb_decoder #(
@@ -113,9 +113,9 @@ module tb_decoder_smoke;
     if (busy) begin
       if (u_dut.state_r == 3'd2) begin
         phase_cycles[0] <= phase_cycles[0] + 1;
-      end else if (u_dut.state_r == 3'd3 && u_dut.u_grow.phase_r == 3'd1) begin
+      end else if (u_dut.state_r == 3'd3 && u_dut.u_grow.u_ctrl.phase_r == 3'd1) begin
         phase_cycles[1] <= phase_cycles[1] + 1;
-      end else if (u_dut.state_r == 3'd3 && u_dut.u_grow.phase_r == 3'd2) begin
+      end else if (u_dut.state_r == 3'd3 && u_dut.u_grow.u_ctrl.phase_r == 3'd2) begin
         phase_cycles[2] <= phase_cycles[2] + 1;
       end else if (u_dut.state_r == 3'd3) begin
         phase_cycles[3] <= phase_cycles[3] + 1;

@@ -1,0 +1,635 @@
+// Growth engine control
+
+module amb_grow_ctrl
+  import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
+  import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_DOWN, amb_pkg::SLOT_UP;
+  import amb_pkg::WEIGHT_W;
+  import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::BOUNDARY_NODE;
+  import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t, amb_pkg::geom_shape_t;
+#(
+    parameter  stab_type_e  TYPE     = TYPE_X,
+    parameter  int unsigned LANES    = amb_pkg::LANES,
+    localparam int unsigned BANKS    = 4,
+    localparam int unsigned PASS_W   = 16,
+    localparam int unsigned STEP_MAX = (1 << WEIGHT_W) - 1
+) (
+    input  logic                                                       i_clk,
+    input  logic                                                       i_rst_n,
+    input  logic          [    DIST_W-1:0]                             i_distance,
+    input  logic                                                       i_flush,
+    input  logic                                                       i_launch,
+    input  window_shape_t                                              i_shape,
+    // Nodes written by the load
+    input  logic          [     BANKS-1:0]                             i_node_valid,
+    input  logic          [     BANKS-1:0][     NODE_W-1:0]            i_node_addr,
+    input  logic          [     BANKS-1:0]                             i_node_defect,
+    input  logic          [     BANKS-1:0]                             i_node_zero,
+    // Root table requests and results
+    output logic                                                       o_req_valid,
+    input  logic                                                       i_req_ready,
+    output logic          [     LANES-1:0]                             o_req_lane,
+    output logic          [     LANES-1:0]                             o_req_query,
+    output logic          [     LANES-1:0][     NODE_W-1:0]            o_req_u,
+    output logic          [     LANES-1:0][     NODE_W-1:0]            o_req_v,
+    output logic          [     LANES-1:0][     SLOT_W-1:0]            o_req_slot,
+    input  logic                                                       i_res_fire,
+    input  logic          [     LANES-1:0]                             i_res_lane,
+    input  logic          [     LANES-1:0]                             i_res_query,
+    input  logic          [     LANES-1:0][     NODE_W-1:0]            i_res_node,
+    input  logic          [     LANES-1:0]                             i_res_active,
+    input  logic          [     LANES-1:0]                             i_res_capped_odd,
+    input  logic          [     LANES-1:0][     NODE_W-1:0]            i_res_root,
+    output logic          [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_anchor,
+    // Scan state to the pipeline
+    output geom_shape_t                                                o_geom,
+    output logic          [   LAYER_W-1:0]                             o_first_layer,
+    output logic          [   LAYER_W-1:0]                             o_top_layer,
+    output logic                                                       o_bottom_open,
+    output logic                                                       o_top_open,
+    output logic          [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_front,
+    output logic                                                       o_scan_start,
+    output logic          [  WEIGHT_W-1:0]                             o_step,
+    // Group offer
+    output logic                                                       o_group_valid,
+    input  logic                                                       i_group_take,
+    output logic          [   LAYER_W-1:0]                             o_group_row,
+    output logic          [     LANES-1:0]                             o_group_lane,
+    output logic          [     LANES-1:0][      ANC_W-1:0]            o_group_anc,
+    output logic                                                       o_group_zero,
+    output logic                                                       o_group_limit,
+    output logic                                                       o_group_grow,
+    output logic                                                       o_group_first,
+    // Retired groups, in group order
+    input  logic                                                       i_retire_valid,
+    input  logic                                                       i_retire_zero,
+    input  logic                                                       i_retire_limit,
+    input  logic          [   LAYER_W-1:0]                             i_retire_row,
+    input  logic          [     LANES-1:0]                             i_retire_lane,
+    input  logic          [     LANES-1:0][      ANC_W-1:0]            i_retire_anc,
+    input  logic          [     LANES-1:0][ SLOT_COUNT-1:0]            i_retire_report,
+    input  logic          [     LANES-1:0]                             i_retire_settled,
+    input  logic          [     LANES-1:0][ SLOT_COUNT-1:0]            i_retire_boundary,
+    input  logic          [     LANES-1:0][SPACE_SLOTS-1:0][ANC_W-1:0] i_retire_far,
+    input  logic          [     LANES-1:0][   STEP_MAX-1:0]            i_retire_limit_mask,
+    input  logic                                                       i_pipe_idle,
+    // Union requests of the pipeline
+    input  logic                                                       i_union_valid,
+    output logic                                                       o_union_ready,
+    input  logic          [     LANES-1:0]                             i_union_lane,
+    input  logic          [     LANES-1:0][     NODE_W-1:0]            i_union_u,
+    input  logic          [     LANES-1:0][     NODE_W-1:0]            i_union_v,
+    input  logic          [     LANES-1:0][     SLOT_W-1:0]            i_union_slot,
+    // Status
+    output logic                                                       o_done,
+    output logic                                                       o_capped,
+    output logic                                                       o_busy,
+    output logic          [    PASS_W-1:0]                             o_passes
+);
+
+  localparam int unsigned GROUP_COUNT_W = 16;
+
+  typedef enum logic [2:0] {
+    PHASE_IDLE  = 3'd0,
+    PHASE_ZERO  = 3'd1,
+    PHASE_QUERY = 3'd2,
+    PHASE_GROW  = 3'd3,
+    PHASE_DONE  = 3'd4,
+    PHASE_LIMIT = 3'd5
+  } phase_e;
+
+  // Phase and shape
+  phase_e                                           phase_r;
+  phase_e                                           phase_nxt;
+  window_shape_t                                    shape_r;
+  logic          [      LAYER_W-1:0]                first_layer;
+  logic          [      LAYER_W-1:0]                top_layer;
+  logic                                             capped_r;
+  logic          [GROUP_COUNT_W-1:0]                queries_sent_r;
+  logic          [GROUP_COUNT_W-1:0]                queries_back_r;
+  logic                                             scan_start;
+  logic                                             grow_start;
+  logic          [       PASS_W-1:0]                passes_r;
+
+  // Step of the pass
+  logic          [     WEIGHT_W-1:0]                step_r;
+  logic          [     WEIGHT_W-1:0]                step_next;
+  logic          [     STEP_MAX-1:0]                limit_r;
+  logic                                             limit_stage_valid_r;
+  logic          [        LANES-1:0][ STEP_MAX-1:0] limit_stage_r;
+  logic          [     STEP_MAX-1:0]                limit_stage_any;
+
+  // Bitmaps
+  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] zero_r;
+  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] cand_r;
+  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] front_r;
+  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] last_front_r;
+  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] anchor_r;
+  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] scan_rows;
+  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] slot_rows;
+  logic          [    ANC_SLOTS-1:0]                anc_mask;
+  logic          [    ANC_SLOTS-1:0]                cand_set_same;
+  logic          [    ANC_SLOTS-1:0]                cand_clear_same;
+  logic          [    ANC_SLOTS-1:0]                cand_set_down;
+  logic          [    ANC_SLOTS-1:0]                cand_set_up;
+  geom_shape_t                                      geom_shape;
+
+  // Scan output
+  logic                                             scan_valid;
+  logic          [      LAYER_W-1:0]                scan_row;
+  logic          [        LANES-1:0]                scan_lane;
+  logic          [        LANES-1:0][    ANC_W-1:0] scan_anc;
+  logic                                             scan_take;
+  logic                                             scan_busy;
+
+  // Limit scan of the newly active nodes, which follows the activity results
+  logic                                             limit_on;
+  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] limit_rows;
+  logic                                             limit_valid;
+  logic          [      LAYER_W-1:0]                limit_row;
+  logic          [        LANES-1:0]                limit_lane;
+  logic          [        LANES-1:0][    ANC_W-1:0] limit_anc;
+  logic                                             limit_take;
+  logic                                             limit_busy;
+  logic                                             limit_start;
+  logic                                             limit_running_r;
+  logic          [        LAYER_W:0]                limit_next_r;
+  logic          [        LAYER_W:0]                limit_end_r;
+  logic          [        LAYER_W:0]                limit_ready;
+  logic          [        LAYER_W:0]                result_row_r;
+  logic                                             limit_idle;
+  logic                                             query_done;
+
+  // Group offered to the read stage
+  logic                                             group_limit;
+  logic                                             group_limit_r;
+  logic                                             grow_r;
+  logic                                             first_pass_r;
+  logic                                             group_valid;
+  logic          [      LAYER_W-1:0]                group_row;
+  logic          [        LANES-1:0]                group_lane;
+  logic          [        LANES-1:0][    ANC_W-1:0] group_anc;
+  logic                                             pipe_empty;
+
+  // Row, ancilla and node helpers
+  // A window with no layers of this type (a final window at round 0) scans no row.
+  assign first_layer = shape_r.bottom_open ? LAYER_W'(1) : LAYER_W'(0);
+  assign top_layer   = (shape_r.layers == '0) ? '0 : shape_r.layers - LAYER_W'(1);
+
+  always_comb begin
+    for (int a = 0; a < ANC_SLOTS; a++) begin
+      anc_mask[a] = (ANC_W'(a) < geom_shape.anc_count);
+    end
+    for (int r = 0; r < MAX_LAYERS; r++) begin
+      logic [ANC_SLOTS-1:0] row;
+      case (phase_r)
+        PHASE_ZERO:  row = zero_r[r];
+        PHASE_QUERY: row = cand_r[r];
+        default:     row = front_r[r];
+      endcase
+      scan_rows[r] = (LAYER_W'(r) >= first_layer && LAYER_W'(r) < shape_r.layers) ? (row & anc_mask)
+          : '0;
+      limit_rows[r] = (LAYER_W'(r) >= first_layer && LAYER_W'(r) < shape_r.layers
+          && (LAYER_W + 1)'(r) >= limit_next_r && (LAYER_W + 1)'(r) < limit_end_r)
+          ? (front_r[r] & ~last_front_r[r] & anc_mask) : '0;
+      slot_rows[r] = group_limit ? (front_r[r] | last_front_r[r]) : front_r[r];
+    end
+  end
+
+  amb_grow_iter #(
+      .LANES(LANES)
+  ) u_iter (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(scan_start),
+      .i_stop (i_flush),
+      .i_rows (scan_rows),
+      .i_take (scan_take),
+      .o_valid(scan_valid),
+      .o_row  (scan_row),
+      .o_lane (scan_lane),
+      .o_anc  (scan_anc),
+      .o_busy (scan_busy)
+  );
+
+  // Rows below the latest activity result are final, because results come back in request order.
+  // The limit scan takes a row once the row above it is final.
+  always_comb begin
+    limit_ready = '0;
+    if (phase_r == PHASE_LIMIT) begin
+      limit_ready = (LAYER_W + 1)'(MAX_LAYERS);
+    end else if (!query_done && result_row_r > (LAYER_W + 1)'(1)) begin
+      limit_ready = result_row_r - (LAYER_W + 1)'(1);
+    end
+  end
+
+  assign limit_idle  = !limit_running_r && !limit_busy;
+  assign limit_start = limit_on && limit_idle && limit_ready > limit_next_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      limit_running_r <= 1'b0;
+      limit_next_r    <= '0;
+      limit_end_r     <= '0;
+      result_row_r    <= '0;
+    end else begin
+      if (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY) begin
+        limit_next_r <= '0;
+        result_row_r <= '0;
+      end else if (limit_start) begin
+        limit_running_r <= 1'b1;
+        limit_end_r     <= limit_ready;
+      end else if (limit_running_r && !limit_busy) begin
+        limit_running_r <= 1'b0;
+        limit_next_r    <= limit_end_r;
+      end
+      if (i_res_fire && phase_r == PHASE_QUERY && (i_res_query & i_res_lane) != '0) begin
+        result_row_r <= {1'b0, i_res_node[0][NODE_W-1:ANC_W]};
+      end
+    end
+  end
+
+  amb_grow_iter #(
+      .LANES(LANES)
+  ) u_limit_iter (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(limit_start),
+      .i_stop (i_flush),
+      .i_rows (limit_rows),
+      .i_take (limit_take),
+      .o_valid(limit_valid),
+      .o_row  (limit_row),
+      .o_lane (limit_lane),
+      .o_anc  (limit_anc),
+      .o_busy (limit_busy)
+  );
+
+  // Offer the limit scan's groups to the read stage during and after the activity queries
+  assign group_limit = group_limit_r;
+  assign group_valid = group_limit ? limit_valid : scan_valid && phase_r != PHASE_QUERY;
+  assign group_row = group_limit ? limit_row : scan_row;
+  assign group_lane = group_limit ? limit_lane : scan_lane;
+  assign group_anc = group_limit ? limit_anc : scan_anc;
+
+  assign o_group_valid = group_valid;
+  assign o_group_row = group_row;
+  assign o_group_lane = group_lane;
+  assign o_group_anc = group_anc;
+  assign o_group_zero = (phase_r == PHASE_ZERO);
+  assign o_group_limit = group_limit;
+  assign o_group_grow = grow_r;
+  assign o_group_first = first_pass_r;
+
+  assign scan_take = (phase_r == PHASE_QUERY) ? scan_valid && i_req_ready : i_group_take && !group_limit;
+  assign limit_take = i_group_take && group_limit;
+
+  // Scan state of the pipeline
+  amb_geom_shape #(
+      .TYPE(TYPE)
+  ) u_shape (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_distance  (i_distance),
+      .o_shape     (geom_shape),
+      .o_data_count(),
+      .o_row0_mask (),
+      .o_col0_mask ()
+  );
+
+  assign o_geom        = geom_shape;
+  assign o_first_layer = first_layer;
+  assign o_top_layer   = top_layer;
+  assign o_bottom_open = shape_r.bottom_open;
+  assign o_top_open    = shape_r.top_open;
+  assign o_front       = slot_rows;
+  assign o_scan_start  = scan_start;
+  assign o_step        = step_r;
+
+  // Step limits of a retired group, merged into the running limit a cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      limit_stage_valid_r <= 1'b0;
+    end else begin
+      limit_stage_valid_r <= i_retire_valid && !i_retire_zero;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_retire_valid) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        limit_stage_r[lane] <= i_retire_lane[lane] ? i_retire_limit_mask[lane] : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    limit_stage_any = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      limit_stage_any = limit_stage_any | limit_stage_r[lane];
+    end
+  end
+
+  // Take the smallest limit as the step, and one where no edge sets a limit
+  always_comb begin
+    step_next = WEIGHT_W'(1);
+    for (int j = STEP_MAX - 1; j >= 0; j--) begin
+      if (limit_r[j]) begin
+        step_next = WEIGHT_W'(j + 1);
+      end
+    end
+  end
+
+  // The limits of a growth scan hold for the next pass, together with those of its new nodes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      limit_r <= '0;
+      step_r  <= WEIGHT_W'(1);
+    end else if (i_launch && phase_r == PHASE_IDLE) begin
+      limit_r <= '0;
+    end else if (grow_start) begin
+      limit_r <= '0;
+      step_r  <= step_next;
+    end else if (limit_stage_valid_r) begin
+      limit_r <= limit_r | limit_stage_any;
+    end
+  end
+
+  // Root table requests: queries straight from the scan, unions from the pipeline
+  assign o_union_ready = i_req_ready && phase_r != PHASE_QUERY;
+
+  always_comb begin
+    if (phase_r == PHASE_QUERY) begin
+      o_req_valid = scan_valid;
+      o_req_lane  = scan_lane;
+      o_req_query = scan_lane;
+      o_req_v     = '0;
+      o_req_slot  = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        o_req_u[lane] = {scan_row, scan_anc[lane]};
+      end
+    end else begin
+      o_req_valid = i_union_valid;
+      o_req_lane  = i_union_lane;
+      o_req_query = '0;
+      o_req_u     = i_union_u;
+      o_req_v     = i_union_v;
+      o_req_slot  = i_union_slot;
+    end
+  end
+
+  assign pipe_empty = i_pipe_idle && !limit_stage_valid_r;
+  assign query_done = !scan_busy && queries_sent_r == queries_back_r;
+
+  // Skip the limit scan once an edge limits the step to one
+  assign limit_on   = (phase_r == PHASE_QUERY || phase_r == PHASE_LIMIT) && !limit_r[0];
+
+  // Phase sequence: zero-weight fusion, then activity, step limit and growth in turn
+  always_comb begin
+    phase_nxt  = phase_r;
+    scan_start = 1'b0;
+    grow_start = 1'b0;
+    case (phase_r)
+      PHASE_IDLE: begin
+        if (i_launch) begin
+          phase_nxt  = PHASE_ZERO;
+          scan_start = 1'b1;
+        end
+      end
+      PHASE_ZERO, PHASE_GROW: begin
+        if (!scan_busy && pipe_empty) begin
+          phase_nxt  = PHASE_QUERY;
+          scan_start = 1'b1;
+        end
+      end
+      // Wait for the limit scan of the rows already final, then finish it over the rest
+      PHASE_QUERY: begin
+        if (query_done && limit_idle && pipe_empty) begin
+          if (front_r == '0) begin
+            phase_nxt = PHASE_DONE;
+          end else if (limit_on) begin
+            phase_nxt = PHASE_LIMIT;
+          end else begin
+            phase_nxt  = PHASE_GROW;
+            scan_start = 1'b1;
+            grow_start = 1'b1;
+          end
+        end
+      end
+      PHASE_LIMIT: begin
+        if (limit_idle && pipe_empty && (limit_next_r == (LAYER_W + 1)'(MAX_LAYERS) || !limit_on)) begin
+          phase_nxt  = PHASE_GROW;
+          scan_start = 1'b1;
+          grow_start = 1'b1;
+        end
+      end
+      default: phase_nxt = PHASE_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      phase_r        <= PHASE_IDLE;
+      capped_r       <= 1'b0;
+      queries_sent_r <= '0;
+      queries_back_r <= '0;
+    end else begin
+      phase_r <= phase_nxt;
+      if (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY) begin
+        capped_r <= 1'b0;
+      end else if (i_res_fire && phase_r == PHASE_QUERY && (i_res_capped_odd & i_res_lane) != '0) begin
+        capped_r <= 1'b1;
+      end
+      if (phase_r == PHASE_QUERY && o_req_valid && i_req_ready) begin
+        queries_sent_r <= queries_sent_r + 1'b1;
+      end
+      if (i_res_fire && (i_res_query & i_res_lane) != '0) begin
+        queries_back_r <= queries_back_r + 1'b1;
+      end
+    end
+  end
+
+  // Decode the phase ahead for the paths through the geometry of the scanned group
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      group_limit_r <= 1'b0;
+      grow_r        <= 1'b0;
+      first_pass_r  <= 1'b1;
+    end else begin
+      group_limit_r <= (phase_nxt == PHASE_QUERY || phase_nxt == PHASE_LIMIT);
+      grow_r        <= (phase_nxt == PHASE_GROW);
+      if (i_launch && phase_r == PHASE_IDLE) begin
+        first_pass_r <= 1'b1;
+      end else if (grow_start) begin
+        first_pass_r <= 1'b0;
+      end
+    end
+  end
+
+  // Count the passes of the window, kept after it ends
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passes_r <= '0;
+    end else if (i_launch && phase_r == PHASE_IDLE) begin
+      passes_r <= '0;
+    end else if (grow_start && passes_r != '1) begin
+      passes_r <= passes_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_launch && phase_r == PHASE_IDLE) begin
+      shape_r <= i_shape;
+    end
+  end
+
+  // Collect the candidate changes of a finished group by row
+  // A settled node is cleared unless a later lane of the group fuses an edge to it, which keeps
+  // the order of the lane-by-lane updates.
+  always_comb begin
+    logic [ANC_SLOTS-1:0] own;
+    logic [ANC_SLOTS-1:0] lane_set;
+    logic [ANC_SLOTS-1:0] set_later;
+    cand_set_same   = '0;
+    cand_clear_same = '0;
+    cand_set_down   = '0;
+    cand_set_up     = '0;
+    set_later       = '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      own                     = '0;
+      own[i_retire_anc[lane]] = 1'b1;
+      lane_set                = '0;
+      if (i_retire_lane[lane] && !i_retire_limit) begin
+        if (i_retire_zero && i_retire_report[lane] != '0) begin
+          cand_set_same = cand_set_same | own;
+        end
+        if (!i_retire_zero && i_retire_settled[lane]) begin
+          cand_clear_same = cand_clear_same | (own & ~set_later);
+        end
+        for (int s = 0; s < SPACE_SLOTS; s++) begin
+          if (i_retire_report[lane][s] && !i_retire_boundary[lane][s]) begin
+            lane_set[i_retire_far[lane][s]] = 1'b1;
+          end
+        end
+        if (i_retire_report[lane][SLOT_DOWN] && !i_retire_boundary[lane][SLOT_DOWN]) begin
+          cand_set_down[i_retire_anc[lane]] = 1'b1;
+        end
+        if (i_retire_report[lane][SLOT_UP] && !i_retire_boundary[lane][SLOT_UP]) begin
+          cand_set_up[i_retire_anc[lane]] = 1'b1;
+        end
+      end
+      cand_set_same = cand_set_same | lane_set;
+      set_later     = set_later | lane_set;
+    end
+  end
+
+  // Bitmaps
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      zero_r       <= '0;
+      cand_r       <= '0;
+      front_r      <= '0;
+      last_front_r <= '0;
+      anchor_r     <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (i_node_valid[b] && i_node_zero[b]) begin
+          zero_r[i_node_addr[b][NODE_W-1:ANC_W]][i_node_addr[b][ANC_W-1:0]] <= 1'b1;
+        end
+      end
+      if (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY) begin
+        front_r      <= '0;
+        last_front_r <= front_r;
+        anchor_r     <= '0;
+      end
+      if (i_res_fire && phase_r == PHASE_QUERY) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (i_res_lane[lane] && i_res_query[lane] && i_res_active[lane]) begin
+            front_r[i_res_node[lane][NODE_W-1:ANC_W]][i_res_node[lane][ANC_W-1:0]] <= 1'b1;
+          end
+          if (i_res_lane[lane] && i_res_query[lane] && i_res_capped_odd[lane]) begin
+            anchor_r[i_res_root[lane][NODE_W-1:ANC_W]][i_res_root[lane][ANC_W-1:0]] <= 1'b1;
+          end
+        end
+      end
+      // Update the candidates row by row
+      for (int r = 0; r < MAX_LAYERS; r++) begin
+        logic [ANC_SLOTS-1:0] row;
+        row = cand_r[r];
+        for (int b = 0; b < BANKS; b++) begin
+          if (i_node_valid[b] && i_node_defect[b]
+              && i_node_addr[b][NODE_W-1:ANC_W] == LAYER_W'(r)) begin
+            row[i_node_addr[b][ANC_W-1:0]] = 1'b1;
+          end
+        end
+        // A node in the cluster of B never grows again
+        if (i_res_fire && phase_r == PHASE_QUERY) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (i_res_lane[lane] && i_res_query[lane] && i_res_root[lane] == BOUNDARY_NODE
+                && i_res_node[lane][NODE_W-1:ANC_W] == LAYER_W'(r)) begin
+              row[i_res_node[lane][ANC_W-1:0]] = 1'b0;
+            end
+          end
+        end
+        if (i_retire_valid && int'(i_retire_row) == r) begin
+          row = (row | cand_set_same) & ~cand_clear_same;
+        end
+        if (i_retire_valid && int'(i_retire_row) == r + 1) begin
+          row = row | cand_set_down;
+        end
+        if (i_retire_valid && int'(i_retire_row) + 1 == r) begin
+          row = row | cand_set_up;
+        end
+        cand_r[r] <= row;
+      end
+    end
+  end
+
+  // Roots of odd capped clusters from the last activity pass, kept by the peeling engine
+  assign o_anchor = anchor_r;
+  assign o_done   = (phase_r == PHASE_DONE);
+  assign o_capped = capped_r;
+  assign o_busy   = (phase_r != PHASE_IDLE);
+  assign o_passes = passes_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_launch_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_launch |-> phase_r == PHASE_IDLE)
+  else $error("growth engine launched while busy");
+
+  a_result_query_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_fire && (i_res_query & i_res_lane) != '0 |-> phase_r == PHASE_QUERY)
+  else $error("activity result outside the query phase");
+
+  a_union_outside_query :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_union_valid |-> phase_r != PHASE_QUERY)
+  else $error("union request during the activity queries");
+
+  a_phase_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_limit_r == (phase_r == PHASE_QUERY || phase_r == PHASE_LIMIT)
+      && grow_r == (phase_r == PHASE_GROW))
+  else $error("decoded phase flags out of step with the phase");
+
+  a_first_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r != PHASE_IDLE |-> first_pass_r == (passes_r == '0))
+  else $error("first pass flag out of step with the pass count");
+
+  a_step_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PHASE_GROW |-> step_r != '0)
+  else $error("growth pass with a step of zero");
+
+  a_take_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_group_take |-> group_valid)
+  else $error("pipeline took a group that was not offered");
+
+  a_limit_rows_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_group_take && group_limit && phase_r == PHASE_QUERY |-> (LAYER_W + 1)'(group_row) + 2
+      <= result_row_r)
+  else $error("limit scan read row %0d before the activity of the row above was final", group_row);
+`endif
+
+endmodule
