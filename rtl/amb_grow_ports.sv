@@ -5,6 +5,7 @@ module amb_grow_ports
   import amb_pkg::node_entry_t, amb_pkg::NODE_ENTRY_W;
 #(
     parameter  int unsigned LANES       = amb_pkg::LANES,
+    parameter  int unsigned GROUPS      = 1,
     localparam int unsigned READS       = SLOT_COUNT + 1,
     localparam int unsigned BANKS       = 4,
     localparam int unsigned BANK_W      = 2,
@@ -13,29 +14,30 @@ module amb_grow_ports
     localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS),
     localparam int unsigned ENTRY_W     = NODE_ENTRY_W
 ) (
-    input  logic                                                 i_clk,
-    input  logic                                                 i_rst_n,
+    input  logic                                                              i_clk,
+    input  logic                                                              i_rst_n,
     // Writes of the post stage
-    input  logic                                                 i_write_valid,
-    input  logic        [LANES-1:0]                              i_write_lane,
-    input  logic        [LANES-1:0][NODE_W-1:0]                  i_write_node,
-    input  node_entry_t [LANES-1:0]                              i_write_entry,
-    output logic        [LANES-1:0]                              o_write_grant,
-    // Reads of the read stage
-    input  logic                                                 i_read_valid,
-    input  logic        [LANES-1:0][ READS-1:0]                  i_read_need,
-    input  logic        [LANES-1:0][ READS-1:0][     NODE_W-1:0] i_read_node,
-    output logic        [LANES-1:0][ READS-1:0]                  o_read_grant,
-    output logic        [LANES-1:0][ READS-1:0][     BANK_W-1:0] o_read_bank,
-    output logic        [LANES-1:0][ READS-1:0]                  o_read_port,
+    input  logic                                                              i_write_valid,
+    input  logic        [ LANES-1:0]                                          i_write_lane,
+    input  logic        [ LANES-1:0][NODE_W-1:0]                              i_write_node,
+    input  node_entry_t [ LANES-1:0]                                          i_write_entry,
+    output logic        [ LANES-1:0]                                          o_write_grant,
+    // Reads of the groups in the read stage, oldest first
+    input  logic        [GROUPS-1:0]                                          i_read_valid,
+    input  logic        [GROUPS-1:0][ LANES-1:0][      READS-1:0]             i_read_need,
+    input  logic        [GROUPS-1:0][ LANES-1:0][      READS-1:0][NODE_W-1:0] i_read_node,
+    output logic        [GROUPS-1:0][ LANES-1:0][      READS-1:0]             o_read_grant,
+    output logic        [GROUPS-1:0][ LANES-1:0][      READS-1:0][BANK_W-1:0] o_read_bank,
+    output logic        [GROUPS-1:0][ LANES-1:0][      READS-1:0]             o_read_port,
     // Node store
-    output logic        [BANKS-1:0][ PORTS-1:0]                  o_acc_en,
-    output logic        [BANKS-1:0][ PORTS-1:0]                  o_acc_we,
-    output logic        [BANKS-1:0][ PORTS-1:0][BANK_ADDR_W-1:0] o_acc_word,
-    output logic        [BANKS-1:0][ PORTS-1:0][    ENTRY_W-1:0] o_acc_wdata
+    output logic        [ BANKS-1:0][ PORTS-1:0]                              o_acc_en,
+    output logic        [ BANKS-1:0][ PORTS-1:0]                              o_acc_we,
+    output logic        [ BANKS-1:0][ PORTS-1:0][BANK_ADDR_W-1:0]             o_acc_word,
+    output logic        [ BANKS-1:0][ PORTS-1:0][    ENTRY_W-1:0]             o_acc_wdata
 );
 
-  localparam int unsigned REQS = LANES * (READS + 1);
+  localparam int unsigned GROUP_REQS = LANES * READS;
+  localparam int unsigned REQS = LANES + GROUPS * GROUP_REQS;
 
   logic [REQS-1:0]                  alloc_req;
   logic [REQS-1:0][     BANK_W-1:0] alloc_bank;
@@ -45,35 +47,37 @@ module amb_grow_ports
   logic [REQS-1:0]                  alloc_port;
 
   // Rank each request among the earlier ones on its bank, saturated at two
-  // A prefix scan keeps the port allocation a few gates deep for any number of requests.
+  // A prefix scan keeps the port allocation a few gates deep for any number of requests. It is
+  // written on whole vectors (at least one, at least two) so that simulation steps a level at once.
   function automatic logic [REQS-1:0][1:0] bank_rank(logic [REQS-1:0] req,
                                                      logic [REQS-1:0][BANK_W-1:0] bank);
     logic [REQS-1:0][1:0] rank;
-    logic [REQS-1:0][1:0] scan;
-    logic [REQS-1:0][1:0] step;
+    logic [REQS-1:0]      on_bank;
+    logic [REQS-1:0]      one;
+    logic [REQS-1:0]      two;
     rank = '0;
     for (int b = 0; b < BANKS; b++) begin
       for (int i = 0; i < REQS; i++) begin
-        scan[i] = {1'b0, req[i] && bank[i] == BANK_W'(b)};
+        on_bank[i] = (bank[i] == BANK_W'(b));
       end
+      one = req & on_bank;
+      two = '0;
       for (int span = 1; span < REQS; span = 2 * span) begin
-        step = scan;
-        for (int i = span; i < REQS; i++) begin
-          step[i][0] = scan[i][0] | scan[i-span][0];
-          step[i][1] = scan[i][1] | scan[i-span][1] | (scan[i][0] & scan[i-span][0]);
-        end
-        scan = step;
+        two = two | (two << span) | (one & (one << span));
+        one = one | (one << span);
       end
-      for (int i = 1; i < REQS; i++) begin
-        if (bank[i] == BANK_W'(b)) begin
-          rank[i] = scan[i-1];
+      one = one << 1;
+      two = two << 1;
+      for (int i = 0; i < REQS; i++) begin
+        if (on_bank[i]) begin
+          rank[i] = {two[i], one[i]};
         end
       end
     end
     return rank;
   endfunction
 
-  // Collect the requests: own writes first, then reads in lane and slot order
+  // Collect the requests: writes first, then reads by group, lane and slot
   always_comb begin
     alloc_req  = '0;
     alloc_bank = '0;
@@ -83,11 +87,14 @@ module amb_grow_ports
       alloc_bank[lane] = i_write_node[lane][BANK_W-1:0];
       alloc_word[lane] = BANK_ADDR_W'(i_write_node[lane] >> BANK_W);
     end
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int k = 0; k < READS; k++) begin
-        alloc_req[LANES+lane*READS+k]  = i_read_valid && i_read_need[lane][k];
-        alloc_bank[LANES+lane*READS+k] = i_read_node[lane][k][BANK_W-1:0];
-        alloc_word[LANES+lane*READS+k] = BANK_ADDR_W'(i_read_node[lane][k] >> BANK_W);
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int k = 0; k < READS; k++) begin
+          alloc_req[LANES+g*GROUP_REQS+lane*READS+k] = i_read_valid[g] && i_read_need[g][lane][k];
+          alloc_bank[LANES+g*GROUP_REQS+lane*READS+k] = i_read_node[g][lane][k][BANK_W-1:0];
+          alloc_word[LANES+g*GROUP_REQS+lane*READS+k] =
+              BANK_ADDR_W'(i_read_node[g][lane][k] >> BANK_W);
+        end
       end
     end
   end
@@ -101,10 +108,14 @@ module amb_grow_ports
     end
     for (int lane = 0; lane < LANES; lane++) begin
       o_write_grant[lane] = alloc_grant[lane];
-      for (int k = 0; k < READS; k++) begin
-        o_read_grant[lane][k] = alloc_grant[LANES+lane*READS+k];
-        o_read_bank[lane][k]  = alloc_bank[LANES+lane*READS+k];
-        o_read_port[lane][k]  = alloc_port[LANES+lane*READS+k];
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int k = 0; k < READS; k++) begin
+          o_read_grant[g][lane][k] = alloc_grant[LANES+g*GROUP_REQS+lane*READS+k];
+          o_read_bank[g][lane][k]  = alloc_bank[LANES+g*GROUP_REQS+lane*READS+k];
+          o_read_port[g][lane][k]  = alloc_port[LANES+g*GROUP_REQS+lane*READS+k];
+        end
       end
     end
   end
@@ -185,26 +196,36 @@ module amb_grow_ports
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_write_grant[lane] |-> i_write_valid && i_write_lane[lane])
     else $error("write of lane %0d granted without a request", lane);
+  end
 
-    for (genvar k = 0; k < READS; k++) begin : g_read_assertions
-      a_read_served :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          o_read_grant[lane][k] |-> o_read_bank[lane][k] == i_read_node[lane][k][BANK_W-1:0]
-          && o_acc_en[o_read_bank[lane][k]][o_read_port[lane][k]]
-          && !o_acc_we[o_read_bank[lane][k]][o_read_port[lane][k]]
-          && o_acc_word[o_read_bank[lane][k]][o_read_port[lane][k]]
-          == BANK_ADDR_W'(i_read_node[lane][k] >> BANK_W))
-      else $error("read %0d of lane %0d granted on a port that does not serve it", k, lane);
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group_assertions
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_group_lane_assertions
+      for (genvar k = 0; k < READS; k++) begin : g_read_assertions
+        a_read_served :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            o_read_grant[g][lane][k] |-> o_read_bank[g][lane][k] == i_read_node[g][lane][k][BANK_W-1:0]
+            && o_acc_en[o_read_bank[g][lane][k]][o_read_port[g][lane][k]]
+            && !o_acc_we[o_read_bank[g][lane][k]][o_read_port[g][lane][k]]
+            && o_acc_word[o_read_bank[g][lane][k]][o_read_port[g][lane][k]]
+            == BANK_ADDR_W'(i_read_node[g][lane][k] >> BANK_W))
+        else
+          $error(
+              "read %0d of lane %0d in group %0d granted on a port that does not serve it",
+              k,
+              lane,
+              g
+          );
 
-      a_read_requested :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          o_read_grant[lane][k] |-> i_read_valid && i_read_need[lane][k])
-      else $error("read %0d of lane %0d granted without a request", k, lane);
+        a_read_requested :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            o_read_grant[g][lane][k] |-> i_read_valid[g] && i_read_need[g][lane][k])
+        else $error("read %0d of lane %0d in group %0d granted without a request", k, lane, g);
 
-      a_read_in_range :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_read_valid && i_read_need[lane][k] |-> i_read_node[lane][k] < NODE_W'(NODE_COUNT))
-      else $error("read %0d of lane %0d outside the node store", k, lane);
+        a_read_in_range :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            i_read_valid[g] && i_read_need[g][lane][k] |-> i_read_node[g][lane][k] < NODE_W'(NODE_COUNT))
+        else $error("read %0d of lane %0d in group %0d outside the node store", k, lane, g);
+      end
     end
   end
 
