@@ -739,20 +739,21 @@ step to 1. In the first pass no far end is read, because no edge has grown.
 
 In the growth scan each lane adds Δ_k to every unfused count of its node. The
 lower end of an edge that grows from both ends decides the fusion and reports
-it, and the upper end must reach the same verdict. It takes the lower end's
-entry from the node store read of its own group when both are in one group,
-from the write-stage registers when the lower end was in the group just
-before (a node store read there could meet that group's write), and from the
-node store otherwise, where the lower end's fused flag already holds the
-verdict. The weight of a slot is formed in the lane from the node's flag codes
+it, and the upper end must reach the same verdict. When both ends are in one
+group, both lanes read the entries from before the pass. When the lower end
+was in an earlier group, the upper end takes the lower end's entry after its
+growth, whose fused flag already holds the verdict: from that group while it
+is still in flight (`Growth pipeline`_), and from the node store once it has
+written. The weight of a slot is formed in the lane from the node's flag codes
 and the expanded row of its ancilla, registered with the group. The lanes, the
 frontier scan and the merge of the lane reports keep the canonical order of
 version 1.0.
 
 A pass costs about 15 cycles of activity queries plus one cycle per candidate
 group and the root table's latency, a few cycles of limit-scan tail, and a
-growth scan of about 8 cycles plus 3 cycles per group of up to four nodes in
-one layer, plus the stalls of the union path.
+growth scan that takes a group a cycle while the node store's ports and the
+report queue allow, plus about 5 cycles from the last group to its retirement
+and the drain of the union path.
 
 ``o_passes`` counts the passes of the window in progress and holds the count
 of the last window from ``o_done`` until the next launch. The reference model
@@ -764,11 +765,12 @@ Growth engine modules
 
 amb_grow is split along its pipeline. The control part runs the passes and
 offers groups of up to LANES nodes of one row. The read stage takes a group,
-finds the far end of every slot and reads the node store. The write stage
-grows the group in the lanes, writes the entries back and sends the fused
-edges to the root table. Every group then retires into the control part in
-the order in which it was taken, and the control part updates the candidate
-bitmap and the step limit from that record.
+finds the far end of every slot and reads the node store, with up to four
+groups in flight. The write stage grows the oldest group in the lanes, writes
+the entries back and queues the fused edges for the root table. Every group
+retires into the control part in the order in which it was taken, and the
+control part updates the candidate bitmap and the step limit from that
+record.
 
 .. list-table::
    :header-rows: 1
@@ -785,12 +787,13 @@ bitmap and the step limit from that record.
        pass count, activity queries and their results, the root-table request
        mux, status
    * - amb_grow_read
-     - read stage: group registers, far ends of every slot (amb_grow_slots),
-       expanded weights, node store reads, captured read data and forwarding
+     - read stage: the ring of groups in flight, far ends of every slot
+       (amb_grow_slots), expanded weights, node store reads of the two oldest
+       groups, captured read data and forwarding
    * - amb_grow_post
      - write stage: growth decision of each lane (amb_grow_lane), node store
-       writes, the merge of the lane reports into union requests, and the
-       retire record
+       writes, the retire record, and the report queue that merges the lane
+       reports into union requests
 
 The control part and the pipeline meet only at the signals below. The
 pipeline takes a group in the cycle in which both ``group_valid`` and
@@ -862,7 +865,7 @@ take order.
        j + 1
    * - ``pipe_idle``
      - 1
-     - no group in the read or write stage
+     - no group in the read or write stage and no report queued
    * - ``union_valid``, ``union_lane``, ``union_u``, ``union_v``,
        ``union_slot``
      - 
@@ -873,6 +876,158 @@ The candidate bitmap and the step limit depend only on the retire records
 and their order, so the control part needs no view of the stages. The
 control part changes phase only while ``pipe_idle`` is high and no limit merge
 is pending.
+
+Growth pipeline
+~~~~~~~~~~~~~~~
+
+The read stage holds the groups in flight in a ring of four entries. A group
+is taken in the cycle in which it is offered and the ring has a free entry.
+Its slots, far-end addresses and weights are registered in the entry with a
+read request for every far end that the lanes need and for the node itself.
+From the next cycle the two oldest groups with requests left issue them.
+amb_grow_ports gives each bank's two ports to the write stage's writes first,
+then to the oldest group's reads and then to the second's, in lane and slot
+order. A read returns one cycle after its grant and is registered through the
+bank and port mux alone. A far end keeps only the count and the fused flag of
+the slot that points back.
+
+The oldest entry moves to the write stage once all its reads and forwards are
+in and the write stage is free. Groups therefore compute, write and retire in
+take order, which is the scan order. The write stage writes the grown entries
+back and moves the group's fused edges, in (node, slot) order, into a report
+queue of 4 × LANES entries. Up to LANES reports from the head of the queue go
+to the root table in one request, so the reports of several groups can share a
+request. The root table's cost per request hardly depends on its number of
+lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Holds
+     - Leaves when
+   * - Take
+     - the offered group and its slot lookup
+     - the ring has a free entry
+   * - Issue
+     - the reads of the two oldest groups that are not yet granted
+     - every read of the group is granted
+   * - Return
+     - reads granted in the cycle before, and forwards not yet taken
+     - the data is captured and every forward is taken
+   * - Compute
+     - the oldest entry, through the lanes
+     - the write stage is free
+   * - Write
+     - the grown entries and the group's reports
+     - every write is granted and every report is queued
+   * - Report queue
+     - fused edges in canonical order
+     - the root table takes them
+
+From take to compute a group needs at least three cycles, so four entries let
+the ring take a group every cycle when the ports allow.
+
+Hazards
+^^^^^^^
+
+A node that an earlier group will write can be read by a later group while
+the earlier one is still in flight. In a growth scan that node is a grower
+below the reader, and the reader needs its entry after growth. Every read of
+the offered group is therefore compared at the take with the nodes of every
+group in flight that writes (the growth groups in the ring and in the write
+stage). The compare uses the writer's own far-end addresses, which point back
+at the offered group's nodes, so the offered group's slot lookup stays off the
+path. A match marks the read as forwarded from that group and lane, and no
+node store read is issued for it. The youngest match wins. A write stage that
+leaves in the take cycle has written its entries, so a read issued in a later
+cycle sees them in the node store.
+
+A forwarded read is taken from the write stage's registers in a cycle in which
+the write stage holds the writer. Because groups compute in order, the writer
+always reaches the write stage before the reader computes and stays there for
+at least one cycle. The write stage names
+its group by ring index. An index can be taken again while its old group is
+still in the write stage only when the ring is full, and no group is then
+taken until that group has left, so a forward never meets the wrong group.
+
+.. list-table:: Source of each node the lanes read
+   :header-rows: 1
+
+   * - Node
+     - Source
+   * - Grower below in the same group (peer)
+     - node store, the entry before the pass
+   * - Node that an older group in flight writes
+     - that group's entry after growth, forwarded
+   * - Any other node
+     - node store
+   * - The group's own nodes
+     - node store, or forwarded if an older group in flight writes them
+
+A read and a write of one word never meet in one cycle. Every read of a node
+with a write in flight is forwarded, and a group that is older than the
+writer has finished its reads before the writer computes.
+
+The control part changes phase only when the pipeline is idle, which includes
+an empty report queue, so the activity queries of the next pass follow the
+last union of the pass.
+
+Order and verdicts
+^^^^^^^^^^^^^^^^^^
+
+The pipeline gives each lane the same inputs as a design that holds one group
+until it has written. During a growth scan only growing nodes are written, each
+by its own group. A grower above the reader or in the same group has not yet
+computed, so the node store still holds its entry from before the pass. A
+grower below in an earlier group has computed, and its entry after growth is
+either still in flight, where it is forwarded, or already written. A node that
+does not grow keeps its entry through the scan. The lanes therefore reach the
+same fused flags, counts, reports and limits as in version 1.1, and both ends
+of every edge reach the same verdict.
+
+Groups retire in take order, so the candidate bitmap and the step limit see the
+same sequence of records. The report queue is first in, first out, so the root
+table receives the fused edges in the canonical order of version 1.1. Only
+their division into requests changes, and the root table resolves a request in
+lane order as if its unions came one at a time, so the unions, the tree edges
+and the forest are unchanged.
+
+Assertions
+^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Module
+     - Rule
+   * - ``a_read_not_in_flight``
+     - amb_grow_read
+     - no node store read is granted for a node that an older group in the
+       ring or the group in the write stage writes
+   * - ``a_forward_right_node``
+     - amb_grow_read
+     - a forward takes the entry of the node that it reads
+   * - ``a_forward_source_live``
+     - amb_grow_read
+     - a pending forward names an older writing group that is still in
+       flight
+   * - ``a_head_forwards_served``
+     - amb_grow_read
+     - when the oldest group has all its reads, the write stage holds every
+       group that it still waits for
+   * - ``a_forward_lower_grower``
+     - amb_grow_read
+     - a growth group forwards only the far end of a grower below it that is
+       not in its own group
+   * - ``a_report_order``
+     - amb_grow_post
+     - the reports of one scan reach the root table in strictly ascending
+       (reporting node, slot)
+   * - ``a_no_read_during_write``
+     - amb_grow_ports
+     - no bank reads and writes one word in the same cycle
 
 Root table
 ~~~~~~~~~~

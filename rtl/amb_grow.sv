@@ -2,7 +2,7 @@
 
 module amb_grow
   import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
-  import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::WEIGHT_W;
+  import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::WEIGHT_W, amb_pkg::COUNT_W;
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t, amb_pkg::geom_shape_t;
   import amb_pkg::node_entry_t, amb_pkg::NODE_ENTRY_W, amb_pkg::cal_row_t, amb_pkg::cal_rows_t;
@@ -61,82 +61,98 @@ module amb_grow
   localparam int unsigned READS = SLOT_COUNT + 1;
   localparam int unsigned BANK_W = 2;
   localparam int unsigned STEP_MAX = (1 << WEIGHT_W) - 1;
+  localparam int unsigned DEPTH = 4;
+  localparam int unsigned ISSUE = 2;
+  localparam int unsigned INDEX_W = $clog2(DEPTH);
+  localparam int unsigned SCAN_W = 4;
 
   // Scan state
-  geom_shape_t                                                geom_shape;
-  logic        [   LAYER_W-1:0]                               first_layer;
-  logic        [   LAYER_W-1:0]                               top_layer;
-  logic                                                       bottom_open;
-  logic                                                       top_open;
-  logic        [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]              front;
-  logic                                                       scan_start;
-  logic        [  WEIGHT_W-1:0]                               step;
+  geom_shape_t                                                            geom_shape;
+  logic        [   LAYER_W-1:0]                                           first_layer;
+  logic        [   LAYER_W-1:0]                                           top_layer;
+  logic                                                                   bottom_open;
+  logic                                                                   top_open;
+  logic        [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]                          front;
+  logic                                                                   scan_start;
+  logic        [  WEIGHT_W-1:0]                                           step;
 
   // Group offer
-  logic                                                       group_valid;
-  logic                                                       group_take;
-  logic        [   LAYER_W-1:0]                               group_row;
-  logic        [     LANES-1:0]                               group_lane;
-  logic        [     LANES-1:0][      ANC_W-1:0]              group_anc;
-  logic                                                       group_zero;
-  logic                                                       group_limit;
-  logic                                                       group_grow;
-  logic                                                       group_first;
+  logic                                                                   group_valid;
+  logic                                                                   group_take;
+  logic        [   LAYER_W-1:0]                                           group_row;
+  logic        [     LANES-1:0]                                           group_lane;
+  logic        [     LANES-1:0][      ANC_W-1:0]                          group_anc;
+  logic                                                                   group_zero;
+  logic                                                                   group_limit;
+  logic                                                                   group_grow;
+  logic                                                                   group_first;
 
   // Retired groups
-  logic                                                       retire_valid;
-  logic                                                       retire_zero;
-  logic                                                       retire_limit;
-  logic        [   LAYER_W-1:0]                               retire_row;
-  logic        [     LANES-1:0]                               retire_lane;
-  logic        [     LANES-1:0][      ANC_W-1:0]              retire_anc;
-  logic        [     LANES-1:0][ SLOT_COUNT-1:0]              retire_report;
-  logic        [     LANES-1:0]                               retire_settled;
-  logic        [     LANES-1:0][ SLOT_COUNT-1:0]              retire_boundary;
-  logic        [     LANES-1:0][SPACE_SLOTS-1:0][  ANC_W-1:0] retire_far;
-  logic        [     LANES-1:0][   STEP_MAX-1:0]              retire_limit_mask;
-  logic                                                       read_idle;
-  logic                                                       post_idle;
-  logic                                                       pipe_idle;
+  logic                                                                   retire_valid;
+  logic                                                                   retire_zero;
+  logic                                                                   retire_limit;
+  logic        [   LAYER_W-1:0]                                           retire_row;
+  logic        [     LANES-1:0]                                           retire_lane;
+  logic        [     LANES-1:0][      ANC_W-1:0]                          retire_anc;
+  logic        [     LANES-1:0][ SLOT_COUNT-1:0]                          retire_report;
+  logic        [     LANES-1:0]                                           retire_settled;
+  logic        [     LANES-1:0][ SLOT_COUNT-1:0]                          retire_boundary;
+  logic        [     LANES-1:0][SPACE_SLOTS-1:0][  ANC_W-1:0]             retire_far;
+  logic        [     LANES-1:0][   STEP_MAX-1:0]                          retire_limit_mask;
+  logic                                                                   read_idle;
+  logic                                                                   post_idle;
+  logic                                                                   pipe_idle;
 
   // Union requests
-  logic                                                       union_valid;
-  logic                                                       union_ready;
-  logic        [     LANES-1:0]                               union_lane;
-  logic        [     LANES-1:0][     NODE_W-1:0]              union_u;
-  logic        [     LANES-1:0][     NODE_W-1:0]              union_v;
-  logic        [     LANES-1:0][     SLOT_W-1:0]              union_slot;
+  logic                                                                   union_valid;
+  logic                                                                   union_ready;
+  logic        [     LANES-1:0]                                           union_lane;
+  logic        [     LANES-1:0][     NODE_W-1:0]                          union_u;
+  logic        [     LANES-1:0][     NODE_W-1:0]                          union_v;
+  logic        [     LANES-1:0][     SLOT_W-1:0]                          union_slot;
 
-  // Read stage to write stage
-  logic                                                       read_advance;
-  logic                                                       post_free;
-  logic                                                       read_zero;
-  logic                                                       read_limit;
-  logic                                                       read_first;
-  logic        [   LAYER_W-1:0]                               read_row;
-  logic        [     LANES-1:0]                               read_lane;
-  logic        [     LANES-1:0][     NODE_W-1:0]              read_node;
-  cal_row_t    [     LANES-1:0]                               read_weight;
-  logic        [     LANES-1:0][ SLOT_COUNT-1:0]              read_exists;
-  logic        [     LANES-1:0][ SLOT_COUNT-1:0]              read_boundary;
-  logic        [     LANES-1:0][ SLOT_COUNT-1:0]              read_front;
-  logic        [     LANES-1:0][ SLOT_COUNT-1:0]              read_below;
-  logic        [     LANES-1:0][ SLOT_COUNT-1:0][  LANES-1:0] read_peer;
-  logic        [     LANES-1:0][ SLOT_COUNT-1:0][ NODE_W-1:0] read_other;
-  logic        [     LANES-1:0][      READS-1:0][ENTRY_W-1:0] read_data;
+  // Oldest group of the read stage to the write stage
+  logic                                                                   read_advance;
+  logic        [   INDEX_W-1:0]                                           read_index;
+  logic        [    SCAN_W-1:0]                                           read_scan;
+  logic                                                                   read_zero;
+  logic                                                                   read_limit;
+  logic                                                                   read_first;
+  logic        [   LAYER_W-1:0]                                           read_row;
+  logic        [     LANES-1:0]                                           read_lane;
+  logic        [     LANES-1:0][     NODE_W-1:0]                          read_node;
+  cal_row_t    [     LANES-1:0]                                           read_weight;
+  logic        [     LANES-1:0][ SLOT_COUNT-1:0]                          read_exists;
+  logic        [     LANES-1:0][ SLOT_COUNT-1:0]                          read_boundary;
+  logic        [     LANES-1:0][ SLOT_COUNT-1:0]                          read_front;
+  logic        [     LANES-1:0][ SLOT_COUNT-1:0]                          read_below;
+  logic        [     LANES-1:0][ SLOT_COUNT-1:0]                          read_peer;
+  logic        [     LANES-1:0][ SLOT_COUNT-1:0][ NODE_W-1:0]             read_other;
+  node_entry_t [     LANES-1:0]                                           read_own;
+  logic        [     LANES-1:0][ SLOT_COUNT-1:0][COUNT_W-1:0]             read_far_count;
+  logic        [     LANES-1:0][ SLOT_COUNT-1:0]                          read_far_fused;
+
+  // Group of the write stage
+  logic                                                                   post_free;
+  logic                                                                   post_valid;
+  logic        [   INDEX_W-1:0]                                           post_index;
+  logic                                                                   post_writes;
+  logic        [     LANES-1:0]                                           post_lane;
+  logic        [     LANES-1:0][ SLOT_COUNT-1:0]                          post_edge;
+  logic        [     LANES-1:0][ SLOT_COUNT-1:0][ NODE_W-1:0]             post_other;
 
   // Node store ports
-  logic                                                       read_valid;
-  logic        [     LANES-1:0][      READS-1:0]              read_need;
-  logic        [     LANES-1:0][      READS-1:0][ NODE_W-1:0] read_addr;
-  logic        [     LANES-1:0][      READS-1:0]              read_grant;
-  logic        [     LANES-1:0][      READS-1:0][ BANK_W-1:0] read_grant_bank;
-  logic        [     LANES-1:0][      READS-1:0]              read_grant_port;
-  logic                                                       write_valid;
-  logic        [     LANES-1:0]                               write_lane;
-  logic        [     LANES-1:0][     NODE_W-1:0]              write_node;
-  node_entry_t [     LANES-1:0]                               write_entry;
-  logic        [     LANES-1:0]                               write_grant;
+  logic        [     ISSUE-1:0]                                           read_valid;
+  logic        [     ISSUE-1:0][      LANES-1:0][  READS-1:0]             read_need;
+  logic        [     ISSUE-1:0][      LANES-1:0][  READS-1:0][NODE_W-1:0] read_addr;
+  logic        [     ISSUE-1:0][      LANES-1:0][  READS-1:0]             read_grant;
+  logic        [     ISSUE-1:0][      LANES-1:0][  READS-1:0][BANK_W-1:0] read_grant_bank;
+  logic        [     ISSUE-1:0][      LANES-1:0][  READS-1:0]             read_grant_port;
+  logic                                                                   write_valid;
+  logic        [     LANES-1:0]                                           write_lane;
+  logic        [     LANES-1:0][     NODE_W-1:0]                          write_node;
+  node_entry_t [     LANES-1:0]                                           write_entry;
+  logic        [     LANES-1:0]                                           write_grant;
 
   assign pipe_idle = read_idle && post_idle;
 
@@ -212,7 +228,9 @@ module amb_grow
 
   amb_grow_read #(
       .TYPE (TYPE),
-      .LANES(LANES)
+      .LANES(LANES),
+      .DEPTH(DEPTH),
+      .ISSUE(ISSUE)
   ) u_read (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -241,10 +259,19 @@ module amb_grow
       .i_read_bank  (read_grant_bank),
       .i_read_port  (read_grant_port),
       .i_acc_rdata  (i_acc_rdata),
-      .i_write_entry(write_entry),
+      .i_post_valid (post_valid),
       .i_post_free  (post_free),
+      .i_post_index (post_index),
+      .i_post_writes(post_writes),
+      .i_post_lane  (post_lane),
+      .i_post_node  (write_node),
+      .i_post_edge  (post_edge),
+      .i_post_other (post_other),
+      .i_post_entry (write_entry),
       .o_advance    (read_advance),
       .o_idle       (read_idle),
+      .o_index      (read_index),
+      .o_scan       (read_scan),
       .o_zero       (read_zero),
       .o_limit      (read_limit),
       .o_first      (read_first),
@@ -258,11 +285,14 @@ module amb_grow
       .o_below      (read_below),
       .o_peer       (read_peer),
       .o_other      (read_other),
-      .o_data       (read_data)
+      .o_own        (read_own),
+      .o_far_count  (read_far_count),
+      .o_far_fused  (read_far_fused)
   );
 
   amb_grow_post #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .DEPTH(DEPTH)
   ) u_post (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -271,6 +301,8 @@ module amb_grow
       .i_advance          (read_advance),
       .o_free             (post_free),
       .o_idle             (post_idle),
+      .i_index            (read_index),
+      .i_scan             (read_scan),
       .i_zero             (read_zero),
       .i_limit            (read_limit),
       .i_first            (read_first),
@@ -284,7 +316,15 @@ module amb_grow
       .i_below            (read_below),
       .i_peer             (read_peer),
       .i_other            (read_other),
-      .i_data             (read_data),
+      .i_own              (read_own),
+      .i_far_count        (read_far_count),
+      .i_far_fused        (read_far_fused),
+      .o_valid            (post_valid),
+      .o_index            (post_index),
+      .o_writes           (post_writes),
+      .o_lane             (post_lane),
+      .o_edge             (post_edge),
+      .o_other            (post_other),
       .o_write_valid      (write_valid),
       .o_write_lane       (write_lane),
       .o_write_node       (write_node),
@@ -311,7 +351,8 @@ module amb_grow
 
   // Node store ports, writes ahead of reads
   amb_grow_ports #(
-      .LANES(LANES)
+      .LANES (LANES),
+      .GROUPS(ISSUE)
   ) u_ports (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

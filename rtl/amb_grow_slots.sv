@@ -24,30 +24,16 @@ module amb_grow_slots
     input  logic        [   LAYER_W-1:0]                             i_row,
     input  logic        [     LANES-1:0]                             i_lane,
     input  logic        [     LANES-1:0][     ANC_W-1:0]             i_anc,
-    // Group taken before this one in the same growth scan
-    input  logic                                                     i_last_valid,
-    input  logic        [     LANES-1:0][SLOT_COUNT-1:0]             i_last_exists,
-    input  logic        [     LANES-1:0][SLOT_COUNT-1:0]             i_last_boundary,
-    input  logic        [     LANES-1:0][SLOT_COUNT-1:0][NODE_W-1:0] i_last_other,
-    input  logic        [     LANES-1:0]                             i_last_lane,
     output logic        [     LANES-1:0][SLOT_COUNT-1:0]             o_exists,
     output logic        [     LANES-1:0][SLOT_COUNT-1:0]             o_boundary,
     output logic        [     LANES-1:0][SLOT_COUNT-1:0]             o_front,
     output logic        [     LANES-1:0][SLOT_COUNT-1:0]             o_below,
     output logic        [     LANES-1:0][SLOT_COUNT-1:0][NODE_W-1:0] o_node,
     output logic        [     LANES-1:0][SLOT_COUNT-1:0][ LANES-1:0] o_peer,
-    output logic        [     LANES-1:0][SLOT_COUNT-1:0][ LANES-1:0] o_forward,
     output logic        [     LANES-1:0][     READS-1:0]             o_read_want
 );
 
   localparam int unsigned OWN = SLOT_COUNT;
-
-  function automatic int opposite(int slot);
-    if (slot < SPACE_SLOTS) begin
-      return SPACE_SLOTS - 1 - slot;
-    end
-    return (slot == int'(SLOT_DOWN)) ? int'(SLOT_UP) : int'(SLOT_DOWN);
-  endfunction
 
   logic [    LANES-1:0][SPACE_SLOTS-1:0]            geom_exists;
   logic [    LANES-1:0][SPACE_SLOTS-1:0][ANC_W-1:0] geom_anc;
@@ -147,11 +133,8 @@ module amb_grow_slots
     end
   end
 
-  // Find the growers below that are not yet in the node store
-  // A grower below in this group is read before the group grows, so both lanes see the counts
-  // before the pass. One in the group before is taken from the write stage, because its write can
-  // meet this group's read. The group before is found from its own far ends, which keeps the
-  // geometry of this group off the path.
+  // Find the growers below in this group
+  // They are read before the group grows, so both lanes see the counts before the pass.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int s = 0; s < SLOT_COUNT; s++) begin
@@ -161,9 +144,6 @@ module amb_grow_slots
         for (int j = 0; j < LANES; j++) begin
           o_peer[lane][s][j] = lower_grower && s < SPACE_SLOTS && i_lane[j]
               && i_anc[j] == o_node[lane][s][ANC_W-1:0];
-          o_forward[lane][s][j] = i_grow && i_lane[lane] && i_last_valid && i_last_lane[j]
-              && s != int'(SLOT_BOUND) && i_last_exists[j][opposite(s)] && !i_last_boundary[j][
-              opposite(s)] && i_last_other[j][opposite(s)] == {i_row, i_anc[lane]};
         end
       end
     end
@@ -176,7 +156,7 @@ module amb_grow_slots
     for (int lane = 0; lane < LANES; lane++) begin
       for (int s = 0; s < SLOT_COUNT; s++) begin
         o_read_want[lane][s] = i_lane[lane] && (i_grow || (i_limit && !i_first_pass))
-            && o_exists[lane][s] && !o_boundary[lane][s] && o_forward[lane][s] == '0;
+            && o_exists[lane][s] && !o_boundary[lane][s];
       end
       o_read_want[lane][OWN] = i_lane[lane];
     end
@@ -198,21 +178,13 @@ module amb_grow_slots
 
     a_idle_lane_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_lane[lane] |-> o_read_want[lane] == '0 && o_peer[lane] == '0 && o_forward[lane] == '0)
+        !i_lane[lane] |-> o_read_want[lane] == '0 && o_peer[lane] == '0)
     else $error("empty lane %0d asks for node store data", lane);
 
     for (genvar s = 0; s < SLOT_COUNT; s++) begin : g_slot_assertions
-      a_one_source :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-          {o_peer[lane][s], o_forward[lane][s]}
-      ))
-      else $error("lane %0d slot %0d has two sources for its far end", lane, s);
-
-      a_forward_lower_grower :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          o_forward[lane][s] != '0 |-> o_exists[lane][s] && !o_boundary[lane][s]
-          && o_front[lane][s] && o_below[lane][s])
-      else $error("lane %0d slot %0d takes a far end that is no grower below", lane, s);
+      a_one_peer :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_peer[lane][s]))
+      else $error("lane %0d slot %0d has two peers for its far end", lane, s);
 
       a_peer_lower_lane :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
