@@ -45,9 +45,9 @@ module tb_decoder;
       .i_clk    (clk),
       .i_rst_n  (rst_n),
       .i_growing(u_dut.state_r == 3'd3),
-      .i_phase  (u_dut.u_grow.phase_r),
-      .i_take   (u_dut.u_grow.scan_take),
-      .i_lane   (u_dut.u_grow.scan_lane)
+      .i_phase  (u_dut.u_grow.u_ctrl.phase_r),
+      .i_take   (u_dut.u_grow.u_ctrl.scan_take),
+      .i_lane   (u_dut.u_grow.u_ctrl.scan_lane)
   );
 
   amb_decoder #(
@@ -82,8 +82,8 @@ module tb_decoder;
   localparam logic [2:0] PHASE_GROW = 3'd3;
   logic in_scan;
   logic scan_take;
-  assign in_scan   = (u_dut.u_grow.phase_r == PHASE_GROW);
-  assign scan_take = u_dut.u_grow.scan_take;
+  assign in_scan   = (u_dut.u_grow.u_ctrl.phase_r == PHASE_GROW);
+  assign scan_take = u_dut.u_grow.u_ctrl.scan_take;
 
   // Run settings
   int                            ready_percent;
