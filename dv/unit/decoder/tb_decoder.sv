@@ -42,11 +42,20 @@ module tb_decoder;
   tb_grow_rate #(
       .LANES(`DEC_LANES)
   ) u_grow_rate (
-      .i_clk  (clk),
-      .i_rst_n(rst_n),
-      .i_phase(u_dut.u_grow.phase_r),
-      .i_take (u_dut.u_grow.scan_take),
-      .i_lane (u_dut.u_grow.scan_lane)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_phase            (u_dut.u_grow.phase_r),
+      .i_take             (u_dut.u_grow.scan_take),
+      .i_lane             (u_dut.u_grow.scan_lane),
+      .i_scan_valid       (u_dut.u_grow.scan_valid),
+      .i_query_done       (u_dut.u_grow.query_done),
+      .i_limit_idle       (u_dut.u_grow.limit_idle),
+      .i_read_valid       (u_dut.u_grow.read_valid_r),
+      .i_post_valid       (u_dut.u_grow.post_valid_r),
+      .i_limit_stage_valid(u_dut.u_grow.limit_stage_valid_r),
+      .i_req_valid        (u_dut.u_grow.o_req_valid),
+      .i_req_ready        (u_dut.u_grow.i_req_ready),
+      .i_root_union_idle  (u_dut.u_root.union_idle)
   );
 
   amb_decoder #(

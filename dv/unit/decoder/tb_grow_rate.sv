@@ -1,4 +1,4 @@
-// Growth rate monitor
+// Growth rate and pass profile monitor
 
 module tb_grow_rate #(
     parameter int unsigned LANES      = 4,
@@ -8,37 +8,147 @@ module tb_grow_rate #(
     input logic             i_rst_n,
     input logic [      2:0] i_phase,
     input logic             i_take,
-    input logic [LANES-1:0] i_lane
+    input logic [LANES-1:0] i_lane,
+    // Growth engine state for the profile
+    input logic             i_scan_valid,
+    input logic             i_query_done,
+    input logic             i_limit_idle,
+    input logic             i_read_valid,
+    input logic             i_post_valid,
+    input logic             i_limit_stage_valid,
+    input logic             i_req_valid,
+    input logic             i_req_ready,
+    input logic             i_root_union_idle
 );
 
   // Growth engine phase codes
+  localparam logic [2:0] PHASE_IDLE = 3'd0;
   localparam logic [2:0] PHASE_ZERO = 3'd1;
+  localparam logic [2:0] PHASE_QUERY = 3'd2;
   localparam logic [2:0] PHASE_GROW = 3'd3;
+  localparam logic [2:0] PHASE_DONE = 3'd4;
+  localparam logic [2:0] PHASE_LIMIT = 3'd5;
+
+  // Profile classes of a busy cycle
+  typedef enum int {
+    CLASS_ZERO   = 0,
+    CLASS_QUERY  = 1,
+    CLASS_LIMIT  = 2,
+    CLASS_GROW   = 3,
+    CLASS_STALL  = 4,
+    CLASS_CHANGE = 5,
+    CLASS_DRAIN  = 6,
+    COUNT_GROUPS = 7,
+    COUNT_NODES  = 8
+  } class_e;
+  localparam int unsigned CLASSES = 9;
+  localparam int unsigned BUSY_CLASSES = 7;
 
   logic   [2:0] phase_seen;
   int           round;
-  longint       round_windows[ROUNDS_MAX];
-  longint       round_cycles [ROUNDS_MAX];
-  longint       round_nodes  [ROUNDS_MAX];
+  longint       round_windows [ROUNDS_MAX];
+  longint       round_cycles  [ROUNDS_MAX];
+  longint       round_nodes   [ROUNDS_MAX];
+
+  // Profile by pass, with the activity queries that end the window kept apart
+  int           pass;
+  bit           pass_grew;
+  bit           query_started;
+  longint       pass_now      [   CLASSES];
+  longint       pass_cycles   [ROUNDS_MAX] [CLASSES];
+  longint       end_windows;
+  longint       end_cycles    [   CLASSES];
+  longint       zero_windows;
+  longint       zero_cycles;
 
   initial begin
-    phase_seen = '0;
-    round      = 0;
+    phase_seen    = '0;
+    round         = 0;
+    pass          = 0;
+    pass_grew     = 1'b0;
+    query_started = 1'b0;
+    end_windows   = 0;
+    zero_windows  = 0;
+    zero_cycles   = 0;
     for (int k = 0; k < ROUNDS_MAX; k++) begin
       round_windows[k] = 0;
       round_cycles[k]  = 0;
       round_nodes[k]   = 0;
+      for (int c = 0; c < CLASSES; c++) begin
+        pass_cycles[k][c] = 0;
+      end
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      pass_now[c]   = 0;
+      end_cycles[c] = 0;
     end
   end
+
+  // Classify one busy cycle of the growth engine
+  // A query phase is a phase change until its first group enters the root table, which covers
+  // the drain of the last unions. The limit scan counts once every query result is back.
+  function automatic class_e classify();
+    logic pipe_busy;
+    pipe_busy = i_read_valid || i_post_valid || i_limit_stage_valid;
+    case (i_phase)
+      PHASE_ZERO:  return CLASS_ZERO;
+      PHASE_QUERY: begin
+        if (!i_query_done && (query_started || (i_req_valid && i_req_ready))) begin
+          return CLASS_QUERY;
+        end
+        if (!i_query_done) begin
+          return i_root_union_idle ? CLASS_CHANGE : CLASS_DRAIN;
+        end
+        return (!i_limit_idle || pipe_busy) ? CLASS_LIMIT : CLASS_CHANGE;
+      end
+      PHASE_LIMIT: return (!i_limit_idle || pipe_busy) ? CLASS_LIMIT : CLASS_CHANGE;
+      PHASE_GROW: begin
+        if (i_req_valid && !i_req_ready) begin
+          return CLASS_STALL;
+        end
+        return (i_scan_valid || pipe_busy) ? CLASS_GROW : CLASS_CHANGE;
+      end
+      default:     return CLASS_CHANGE;
+    endcase
+  endfunction
+
+  // Add the pass just ended to its row of the table, or to the end of the window
+  task automatic close_pass();
+    if (pass_grew) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        pass_cycles[pass][c] += pass_now[c];
+      end
+    end else if (pass > 0) begin
+      end_windows++;
+      for (int c = 0; c < CLASSES; c++) begin
+        end_cycles[c] += pass_now[c];
+      end
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      pass_now[c] = 0;
+    end
+    pass_grew = 1'b0;
+  endtask
 
   // Count grown nodes and cycles of each growth round, rounds above the table in its last row
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_seen <= '0;
+      for (int c = 0; c < CLASSES; c++) begin
+        pass_now[c] = 0;
+      end
+      pass      = 0;
+      pass_grew = 1'b0;
     end else begin
       phase_seen <= i_phase;
       if (i_phase == PHASE_ZERO && phase_seen != PHASE_ZERO) begin
         round = 0;
+        pass  = 0;
+        for (int c = 0; c < CLASSES; c++) begin
+          pass_now[c] = 0;
+        end
+        pass_grew = 1'b0;
+        zero_windows++;
       end
       if (i_phase == PHASE_GROW) begin
         if (phase_seen != PHASE_GROW) begin
@@ -50,15 +160,64 @@ module tb_grow_rate #(
           round_nodes[round] += $countones(i_lane);
         end
       end
+
+      // Profile
+      if (i_phase == PHASE_QUERY && phase_seen != PHASE_QUERY) begin
+        close_pass();
+        pass          = (pass < ROUNDS_MAX - 1) ? pass + 1 : pass;
+        query_started = 1'b0;
+      end
+      if (i_phase == PHASE_GROW) begin
+        pass_grew = 1'b1;
+      end
+      if (i_phase == PHASE_ZERO) begin
+        zero_cycles++;
+      end else if (i_phase != PHASE_IDLE) begin
+        pass_now[classify()]++;
+      end
+      if (i_phase == PHASE_QUERY && i_req_valid && i_req_ready) begin
+        query_started = 1'b1;
+        pass_now[COUNT_GROUPS]++;
+        pass_now[COUNT_NODES] += $countones(i_lane);
+      end
+      if (i_phase == PHASE_DONE) begin
+        close_pass();
+      end
     end
   end
 
-  // Print nodes grown per cycle, per growth round and over all rounds
+  function automatic string profile_line(longint cycles[CLASSES], longint count);
+    longint total;
+    total = 0;
+    for (int c = int'(CLASS_QUERY); c < BUSY_CLASSES; c++) begin
+      total += cycles[c];
+    end
+    return $sformatf(
+        "%0.1f query groups of %0.1f nodes, queries %0.1f, limit scan %0.1f, growth scan %0.1f, union stalls %0.1f, phase changes %0.1f (union drain %0.1f), total %0.1f cycles",
+        real'(cycles[COUNT_GROUPS]) / count,
+        real'(cycles[COUNT_NODES]) / count,
+        real'(cycles[CLASS_QUERY]) / count,
+        real'(cycles[CLASS_LIMIT]) / count,
+        real'(cycles[CLASS_GROW]) / count,
+        real'(cycles[CLASS_STALL]) / count,
+        real'(cycles[CLASS_CHANGE] + cycles[CLASS_DRAIN]) / count,
+        real'(cycles[CLASS_DRAIN]) / count,
+        real'(total) / count
+    );
+  endfunction
+
+  // Print nodes grown per cycle, per growth round and over all rounds, and the pass profile
   task automatic report(string prefix);
     longint cycles;
     longint nodes;
+    longint passes;
+    longint all_cycles[CLASSES];
     cycles = 0;
     nodes  = 0;
+    passes = 0;
+    for (int c = 0; c < CLASSES; c++) begin
+      all_cycles[c] = 0;
+    end
     for (int k = 1; k < ROUNDS_MAX; k++) begin
       if (round_windows[k] == 0) continue;
       cycles += round_cycles[k];
@@ -74,6 +233,37 @@ module tb_grow_rate #(
     end else begin
       $display("%s: all growth rounds, %0d nodes in %0d cycles, %0.2f nodes per cycle of %0d lanes",
                prefix, nodes, cycles, real'(nodes) / real'(cycles), LANES);
+    end
+
+    // Profile by pass
+    for (int k = 1; k < ROUNDS_MAX; k++) begin
+      if (round_windows[k] == 0) continue;
+      passes += round_windows[k];
+      for (int c = 0; c < CLASSES; c++) begin
+        all_cycles[c] += pass_cycles[k][c];
+      end
+      $display("%s: profile of pass %0d%s, %0d windows, mean %s", prefix, k,
+               (k == ROUNDS_MAX - 1) ? " and later" : "", round_windows[k], profile_line(
+               pass_cycles[k], round_windows[k]));
+    end
+    if (zero_windows > 0) begin
+      $display("%s: profile of zero-weight fusion, %0d windows, mean %0.1f cycles", prefix,
+               zero_windows, real'(zero_cycles) / zero_windows);
+    end
+    if (end_windows > 0) begin
+      $display("%s: profile of the last activity queries, %0d windows, mean %s", prefix,
+               end_windows, profile_line(end_cycles, end_windows));
+    end
+    if (passes > 0) begin
+      $display("%s: profile of all %0d passes, mean %s", prefix, passes, profile_line(all_cycles,
+                                                                                      passes));
+      for (int c = 0; c < CLASSES; c++) begin
+        all_cycles[c] += end_cycles[c];
+      end
+      $display("%s: profile with the last activity queries shared over the passes, mean %s",
+               prefix, profile_line(all_cycles, passes));
+      $display("%s: %0.2f passes a window, %0.2f nodes a cycle in the growth scans", prefix,
+               real'(passes) / zero_windows, real'(nodes) / real'(cycles));
     end
   endtask
 
