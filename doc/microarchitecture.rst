@@ -759,6 +759,96 @@ of the last window from ``o_done`` until the next launch. The reference model
 counts passes with the same rule, so the decoder's pass count of every window
 must equal the model's.
 
+Pass profile
+^^^^^^^^^^^^
+
+The decoder and growth testbenches end with a profile of the growth engine's
+busy cycles, by pass and over the run. Every busy cycle of a pass falls in one
+class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Cycles counted
+   * - Activity queries
+     - from the first query group that the root table takes until the last
+       result is back
+   * - Limit scan
+     - the limit scan still running once every activity result is back
+   * - Growth scan
+     - a growth group at the scan output or in the read or write stage
+   * - Union stall
+     - the growth scan's reports waiting for the root table to take them
+   * - Phase change
+     - no phase has work: a scan starting, the unions of the last reports
+       draining before the first query, and the cycle that picks the next
+       phase
+
+The zero-weight fusion is counted once a window. The last activity queries of
+a window find no active cluster and start no pass, so the profile gives them
+apart and also shares them over the passes of the run. The nodes a cycle are
+the nodes grown over the cycles of the growth phase.
+
+The table gives version 1.1's pass at d = 11, with the last activity queries
+shared over the passes. The 1% calibrated run uses a table of scale 2 from
+error rates spread over a decade (weights 8 to 13). The runs are
+``make test TESTS=decoder_budget_calibrated_1pct``, ``decoder_budget_1pct``
+and ``decoder_budget_10pct``, each a run of the growth testbench with four
+lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 1% calibrated
+     - 1% reset table
+     - 10% reset table
+   * - Windows, passes a window
+     - 20, 9.95
+     - 20, 2.90
+     - 6, 4.67
+   * - Query groups and nodes a pass
+     - 14.3, 30.6
+     - 17.1, 36.1
+     - 72.9, 249.8
+   * - Activity queries, cycles a pass
+     - 28.7
+     - 33.4
+     - 135.0
+   * - Limit scan
+     - 4.2
+     - 8.7
+     - 0.2
+   * - Growth scan
+     - 33.0
+     - 29.4
+     - 119.5
+   * - Union stalls
+     - 1.0
+     - 26.4
+     - 173.0
+   * - Phase changes (of which union drain)
+     - 8.8 (3.1)
+     - 11.2 (5.1)
+     - 11.0 (5.9)
+   * - Total, cycles a pass
+     - 75.6
+     - 109.1
+     - 438.7
+   * - Zero-weight fusion, cycles a window
+     - 2.0
+     - 2.0
+     - 2.0
+   * - Nodes a cycle in the growth scans
+     - 0.35
+     - 0.20
+     - 0.24
+   * - Mean decode, cycles a window
+     - 808
+     - 379
+     - 2,455 (3,196 the longest)
+
 Root table
 ~~~~~~~~~~
 
