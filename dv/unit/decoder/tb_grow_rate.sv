@@ -6,6 +6,7 @@ module tb_grow_rate #(
 ) (
     input logic             i_clk,
     input logic             i_rst_n,
+    input logic             i_growing,
     input logic [      2:0] i_phase,
     input logic             i_take,
     input logic [LANES-1:0] i_lane,
@@ -55,11 +56,13 @@ module tb_grow_rate #(
   bit           pass_grew;
   bit           query_started;
   longint       pass_now      [   CLASSES];
-  longint       pass_cycles   [ROUNDS_MAX] [CLASSES];
+  longint       profile_cycles[ROUNDS_MAX] [CLASSES];
   longint       end_windows;
   longint       end_cycles    [   CLASSES];
   longint       zero_windows;
   longint       zero_cycles;
+  longint       pass_cycles;
+  longint       passes;
 
   initial begin
     phase_seen    = '0;
@@ -70,12 +73,14 @@ module tb_grow_rate #(
     end_windows   = 0;
     zero_windows  = 0;
     zero_cycles   = 0;
+    pass_cycles   = 0;
+    passes        = 0;
     for (int k = 0; k < ROUNDS_MAX; k++) begin
       round_windows[k] = 0;
       round_cycles[k]  = 0;
       round_nodes[k]   = 0;
       for (int c = 0; c < CLASSES; c++) begin
-        pass_cycles[k][c] = 0;
+        profile_cycles[k][c] = 0;
       end
     end
     for (int c = 0; c < CLASSES; c++) begin
@@ -116,7 +121,7 @@ module tb_grow_rate #(
   task automatic close_pass();
     if (pass_grew) begin
       for (int c = 0; c < CLASSES; c++) begin
-        pass_cycles[pass][c] += pass_now[c];
+        profile_cycles[pass][c] += pass_now[c];
       end
     end else if (pass > 0) begin
       end_windows++;
@@ -141,6 +146,9 @@ module tb_grow_rate #(
       pass_grew = 1'b0;
     end else begin
       phase_seen <= i_phase;
+      if (i_growing && i_phase != PHASE_ZERO) begin
+        pass_cycles++;
+      end
       if (i_phase == PHASE_ZERO && phase_seen != PHASE_ZERO) begin
         round = 0;
         pass  = 0;
@@ -206,15 +214,21 @@ module tb_grow_rate #(
     );
   endfunction
 
-  // Print nodes grown per cycle, per growth round and over all rounds, and the pass profile
-  task automatic report(string prefix);
+  // Add the growth passes of a decoded window
+  function automatic void add_passes(int count);
+    passes += count;
+  endfunction
+
+  // Print nodes grown per cycle, per growth round and over all rounds, the pass profile, then the
+  // figure line
+  task automatic report(string prefix, string type_name, output bit ok);
     longint cycles;
     longint nodes;
-    longint passes;
-    longint all_cycles[CLASSES];
-    cycles = 0;
-    nodes  = 0;
-    passes = 0;
+    longint profile_passes;
+    longint all_cycles     [CLASSES];
+    cycles         = 0;
+    nodes          = 0;
+    profile_passes = 0;
     for (int c = 0; c < CLASSES; c++) begin
       all_cycles[c] = 0;
     end
@@ -238,13 +252,13 @@ module tb_grow_rate #(
     // Profile by pass
     for (int k = 1; k < ROUNDS_MAX; k++) begin
       if (round_windows[k] == 0) continue;
-      passes += round_windows[k];
+      profile_passes += round_windows[k];
       for (int c = 0; c < CLASSES; c++) begin
-        all_cycles[c] += pass_cycles[k][c];
+        all_cycles[c] += profile_cycles[k][c];
       end
       $display("%s: profile of pass %0d%s, %0d windows, mean %s", prefix, k,
                (k == ROUNDS_MAX - 1) ? " and later" : "", round_windows[k], profile_line(
-               pass_cycles[k], round_windows[k]));
+               profile_cycles[k], round_windows[k]));
     end
     if (zero_windows > 0) begin
       $display("%s: profile of zero-weight fusion, %0d windows, mean %0.1f cycles", prefix,
@@ -254,16 +268,28 @@ module tb_grow_rate #(
       $display("%s: profile of the last activity queries, %0d windows, mean %s", prefix,
                end_windows, profile_line(end_cycles, end_windows));
     end
-    if (passes > 0) begin
-      $display("%s: profile of all %0d passes, mean %s", prefix, passes, profile_line(all_cycles,
-                                                                                      passes));
+    if (profile_passes > 0) begin
+      $display("%s: profile of all %0d passes, mean %s", prefix, profile_passes, profile_line(
+               all_cycles, profile_passes));
       for (int c = 0; c < CLASSES; c++) begin
         all_cycles[c] += end_cycles[c];
       end
       $display("%s: profile with the last activity queries shared over the passes, mean %s",
-               prefix, profile_line(all_cycles, passes));
+               prefix, profile_line(all_cycles, profile_passes));
       $display("%s: %0.2f passes a window, %0.2f nodes a cycle in the growth scans", prefix,
-               real'(passes) / zero_windows, real'(nodes) / real'(cycles));
+               real'(profile_passes) / zero_windows, real'(nodes) / real'(cycles));
+    end
+
+    // A run with passes but no counted scan means the monitor lost the engine's signals
+    ok = (passes == 0) || (cycles > 0 && nodes > 0 && pass_cycles > 0);
+    if (!ok) begin
+      $display("%s: %0d passes, but %0d nodes, %0d scan cycles and %0d pass cycles counted",
+               prefix, passes, nodes, cycles, pass_cycles);
+    end else if (passes > 0) begin
+      $display(
+          "FIGURE growth type=%s nodes_per_cycle=%0.3f cycles_per_pass=%0.1f passes=%0d nodes=%0d scan_cycles=%0d pass_cycles=%0d lanes=%0d",
+          type_name, real'(nodes) / real'(cycles), real'(pass_cycles) / real'(passes), passes,
+          nodes, cycles, pass_cycles, LANES);
     end
   endtask
 
