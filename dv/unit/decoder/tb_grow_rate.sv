@@ -14,8 +14,7 @@ module tb_grow_rate #(
     input logic             i_scan_valid,
     input logic             i_query_done,
     input logic             i_limit_idle,
-    input logic             i_read_valid,
-    input logic             i_post_valid,
+    input logic             i_pipe_idle,
     input logic             i_limit_stage_valid,
     input logic             i_req_valid,
     input logic             i_req_ready,
@@ -94,7 +93,7 @@ module tb_grow_rate #(
   // the drain of the last unions. The limit scan counts once every query result is back.
   function automatic class_e classify();
     logic pipe_busy;
-    pipe_busy = i_read_valid || i_post_valid || i_limit_stage_valid;
+    pipe_busy = !i_pipe_idle || i_limit_stage_valid;
     case (i_phase)
       PHASE_ZERO:  return CLASS_ZERO;
       PHASE_QUERY: begin

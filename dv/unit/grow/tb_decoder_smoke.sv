@@ -67,17 +67,16 @@ module tb_decoder_smoke;
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_growing          (u_dut.state_r == 3'd3),
-      .i_phase            (u_dut.u_grow.phase_r),
-      .i_take             (u_dut.u_grow.scan_take),
-      .i_lane             (u_dut.u_grow.scan_lane),
-      .i_scan_valid       (u_dut.u_grow.scan_valid),
-      .i_query_done       (u_dut.u_grow.query_done),
-      .i_limit_idle       (u_dut.u_grow.limit_idle),
-      .i_read_valid       (u_dut.u_grow.read_valid_r),
-      .i_post_valid       (u_dut.u_grow.post_valid_r),
-      .i_limit_stage_valid(u_dut.u_grow.limit_stage_valid_r),
-      .i_req_valid        (u_dut.u_grow.o_req_valid),
-      .i_req_ready        (u_dut.u_grow.i_req_ready),
+      .i_phase            (u_dut.u_grow.u_ctrl.phase_r),
+      .i_take             (u_dut.u_grow.u_ctrl.scan_take),
+      .i_lane             (u_dut.u_grow.u_ctrl.scan_lane),
+      .i_scan_valid       (u_dut.u_grow.u_ctrl.scan_valid),
+      .i_query_done       (u_dut.u_grow.u_ctrl.query_done),
+      .i_limit_idle       (u_dut.u_grow.u_ctrl.limit_idle),
+      .i_pipe_idle        (u_dut.u_grow.u_ctrl.i_pipe_idle),
+      .i_limit_stage_valid(u_dut.u_grow.u_ctrl.limit_stage_valid_r),
+      .i_req_valid        (u_dut.u_grow.u_ctrl.o_req_valid),
+      .i_req_ready        (u_dut.u_grow.u_ctrl.i_req_ready),
       .i_root_union_idle  (u_dut.u_root.union_idle)
   );
 
@@ -127,9 +126,9 @@ module tb_decoder_smoke;
     if (busy) begin
       if (u_dut.state_r == 3'd2) begin
         phase_cycles[0] <= phase_cycles[0] + 1;
-      end else if (u_dut.state_r == 3'd3 && u_dut.u_grow.phase_r == 3'd1) begin
+      end else if (u_dut.state_r == 3'd3 && u_dut.u_grow.u_ctrl.phase_r == 3'd1) begin
         phase_cycles[1] <= phase_cycles[1] + 1;
-      end else if (u_dut.state_r == 3'd3 && u_dut.u_grow.phase_r == 3'd2) begin
+      end else if (u_dut.state_r == 3'd3 && u_dut.u_grow.u_ctrl.phase_r == 3'd2) begin
         phase_cycles[2] <= phase_cycles[2] + 1;
       end else if (u_dut.state_r == 3'd3) begin
         phase_cycles[3] <= phase_cycles[3] + 1;
