@@ -206,6 +206,13 @@ package amb_pkg;
     logic               top_open;
   } window_shape_t;
 
+  // Classes of the two clusters that a union joined: active, or inactive other than B and a lone
+  // node without a defect
+  typedef struct packed {
+    logic inactive;
+    logic active;
+  } joined_t;
+
   // Decoder corrections
   typedef enum logic [1:0] {
     CORR_SPACE  = 2'd0,

@@ -2,7 +2,7 @@
 
 module amb_root
   import amb_pkg::EPOCH_W, amb_pkg::NODE_W, amb_pkg::NODE_COUNT, amb_pkg::BOUNDARY_NODE;
-  import amb_pkg::SLOT_W;
+  import amb_pkg::SLOT_W, amb_pkg::joined_t;
 #(
     parameter  int unsigned LANES          = amb_pkg::LANES,
     parameter  int unsigned ADDR_W         = NODE_W,
@@ -13,40 +13,41 @@ module amb_root
     localparam int unsigned BANK_WORDS     = NODES / BANKS,
     localparam int unsigned BANK_ADDR_W    = $clog2(BANK_WORDS)
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic [    EPOCH_W-1:0]             i_epoch,
-    input  logic [     ADDR_W-1:0]             i_cluster_cap,
-    input  logic                               i_flush,
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic    [    EPOCH_W-1:0]             i_epoch,
+    input  logic    [     ADDR_W-1:0]             i_cluster_cap,
+    input  logic                                  i_flush,
     // Maintenance, only while idle
-    input  logic                               i_clear_valid,
-    input  logic [BANK_ADDR_W-1:0]             i_clear_word,
-    input  logic                               i_scrub_valid,
-    input  logic [BANK_ADDR_W-1:0]             i_scrub_word,
-    input  logic [    EPOCH_W-1:0]             i_scrub_epoch,
-    input  logic [      BANKS-1:0]             i_set_valid,
-    input  logic [      BANKS-1:0][ADDR_W-1:0] i_set_node,
+    input  logic                                  i_clear_valid,
+    input  logic    [BANK_ADDR_W-1:0]             i_clear_word,
+    input  logic                                  i_scrub_valid,
+    input  logic    [BANK_ADDR_W-1:0]             i_scrub_word,
+    input  logic    [    EPOCH_W-1:0]             i_scrub_epoch,
+    input  logic    [      BANKS-1:0]             i_set_valid,
+    input  logic    [      BANKS-1:0][ADDR_W-1:0] i_set_node,
     // Union and activity requests
-    input  logic                               i_req_valid,
-    output logic                               o_req_ready,
-    input  logic [      LANES-1:0]             i_req_lane,
-    input  logic [      LANES-1:0]             i_req_query,
-    input  logic [      LANES-1:0][ADDR_W-1:0] i_req_u,
-    input  logic [      LANES-1:0][ADDR_W-1:0] i_req_v,
-    input  logic [      LANES-1:0][SLOT_W-1:0] i_req_slot,
+    input  logic                                  i_req_valid,
+    output logic                                  o_req_ready,
+    input  logic    [      LANES-1:0]             i_req_lane,
+    input  logic    [      LANES-1:0]             i_req_query,
+    input  logic    [      LANES-1:0][ADDR_W-1:0] i_req_u,
+    input  logic    [      LANES-1:0][ADDR_W-1:0] i_req_v,
+    input  logic    [      LANES-1:0][SLOT_W-1:0] i_req_slot,
     // Results in request order
-    output logic                               o_res_valid,
-    input  logic                               i_res_ready,
-    output logic [      LANES-1:0]             o_res_lane,
-    output logic [      LANES-1:0]             o_res_query,
-    output logic [      LANES-1:0]             o_res_tree,
-    output logic [      LANES-1:0][ADDR_W-1:0] o_res_node,
-    output logic [      LANES-1:0][ADDR_W-1:0] o_res_other,
-    output logic [      LANES-1:0][SLOT_W-1:0] o_res_slot,
-    output logic [      LANES-1:0]             o_res_active,
-    output logic [      LANES-1:0]             o_res_capped_odd,
-    output logic [      LANES-1:0][ADDR_W-1:0] o_res_root,
-    output logic                               o_idle
+    output logic                                  o_res_valid,
+    input  logic                                  i_res_ready,
+    output logic    [      LANES-1:0]             o_res_lane,
+    output logic    [      LANES-1:0]             o_res_query,
+    output logic    [      LANES-1:0]             o_res_tree,
+    output logic    [      LANES-1:0][ADDR_W-1:0] o_res_node,
+    output logic    [      LANES-1:0][ADDR_W-1:0] o_res_other,
+    output logic    [      LANES-1:0][SLOT_W-1:0] o_res_slot,
+    output logic    [      LANES-1:0]             o_res_active,
+    output logic    [      LANES-1:0]             o_res_capped_odd,
+    output logic    [      LANES-1:0][ADDR_W-1:0] o_res_root,
+    output joined_t [      LANES-1:0]             o_res_joined,
+    output logic                                  o_idle
 );
 
   localparam int unsigned PORTS = 2;
@@ -173,6 +174,8 @@ module amb_root
   logic       [      LANES-1:0]                               lane_active;
   logic       [      LANES-1:0]                               lane_capped_odd;
   logic       [      LANES-1:0][ ADDR_W-1:0]                  lane_root;
+  logic       [      LANES-1:0]                               lane_joined_active;
+  logic       [      LANES-1:0]                               lane_joined_inactive;
   write_t     [     WRITES-1:0]                               write_new;
 
   // Bank ports
@@ -227,6 +230,7 @@ module amb_root
   logic       [      LANES-1:0]                               res_active_r;
   logic       [      LANES-1:0]                               res_capped_odd_r;
   logic       [      LANES-1:0][ ADDR_W-1:0]                  res_root_r;
+  joined_t    [      LANES-1:0]                               res_joined_r;
 
   // Scrub pipeline
   logic                                                       scrub_read_r;
@@ -535,28 +539,30 @@ module amb_root
       .ADDR_W  (ADDR_W),
       .BOUNDARY(BOUNDARY)
   ) u_resolve (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_flush       (i_flush),
-      .i_cluster_cap (i_cluster_cap),
-      .i_first       (resolve_first),
-      .i_fire        (resolve_fire),
-      .i_lane        (resolve_lane_r),
-      .i_query       (resolve_query_r),
-      .i_root_addr   (resolve_root_addr),
-      .i_root_size   (resolve_root_size),
-      .i_root_parity (resolve_root_parity),
-      .i_root_capped (resolve_root_capped),
-      .o_tree        (lane_tree),
-      .o_active      (lane_active),
-      .o_capped_odd  (lane_capped_odd),
-      .o_root        (lane_root),
-      .o_write_valid (new_write_valid),
-      .o_write_addr  (new_write_addr),
-      .o_write_parent(new_write_parent),
-      .o_write_size  (new_write_size),
-      .o_write_parity(new_write_parity),
-      .o_write_capped(new_write_capped)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush),
+      .i_cluster_cap    (i_cluster_cap),
+      .i_first          (resolve_first),
+      .i_fire           (resolve_fire),
+      .i_lane           (resolve_lane_r),
+      .i_query          (resolve_query_r),
+      .i_root_addr      (resolve_root_addr),
+      .i_root_size      (resolve_root_size),
+      .i_root_parity    (resolve_root_parity),
+      .i_root_capped    (resolve_root_capped),
+      .o_tree           (lane_tree),
+      .o_active         (lane_active),
+      .o_capped_odd     (lane_capped_odd),
+      .o_root           (lane_root),
+      .o_joined_active  (lane_joined_active),
+      .o_joined_inactive(lane_joined_inactive),
+      .o_write_valid    (new_write_valid),
+      .o_write_addr     (new_write_addr),
+      .o_write_parent   (new_write_parent),
+      .o_write_size     (new_write_size),
+      .o_write_parity   (new_write_parity),
+      .o_write_capped   (new_write_capped)
   );
 
   always_comb begin
@@ -648,6 +654,12 @@ module amb_root
       res_active_r     <= lane_active;
       res_capped_odd_r <= lane_capped_odd;
       res_root_r       <= lane_root;
+      for (int lane = 0; lane < LANES; lane++) begin
+        res_joined_r[lane] <= '{
+            inactive: lane_joined_inactive[lane],
+            active: lane_joined_active[lane]
+        };
+      end
     end else if (query_take) begin
       res_lane_r       <= query_res_lane;
       res_query_r      <= query_res_lane;
@@ -658,6 +670,7 @@ module amb_root
       res_active_r     <= query_res_active;
       res_capped_odd_r <= query_res_capped_odd;
       res_root_r       <= query_res_root;
+      res_joined_r     <= '0;
     end
   end
 
@@ -671,6 +684,7 @@ module amb_root
   assign o_res_active = res_active_r;
   assign o_res_capped_odd = res_capped_odd_r;
   assign o_res_root = res_root_r;
+  assign o_res_joined = res_joined_r;
 
   // Scrub pipeline: read, capture, rewrite if stale
   // A word scrubbed for an earlier window is rewritten whatever its tag, because a tag equal to

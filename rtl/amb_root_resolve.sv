@@ -26,6 +26,8 @@ module amb_root_resolve #(
     output logic [ LANES-1:0]             o_active,
     output logic [ LANES-1:0]             o_capped_odd,
     output logic [ LANES-1:0][ADDR_W-1:0] o_root,
+    output logic [ LANES-1:0]             o_joined_active,
+    output logic [ LANES-1:0]             o_joined_inactive,
     // Root entries to write, parent equal to the address for a winner
     output logic [WRITES-1:0]             o_write_valid,
     output logic [WRITES-1:0][ADDR_W-1:0] o_write_addr,
@@ -83,7 +85,20 @@ module amb_root_resolve #(
     logic              active;
     logic              capped_odd;
     logic [ADDR_W-1:0] root;
+    logic              joined_active;
+    logic              joined_inactive;
   } lane_result_t;
+
+  function automatic logic root_active(root_t root);
+    return root.parity && !root.capped && root.addr != BOUNDARY;
+  endfunction
+
+  // An inactive cluster that an activity query can have seen: not B, and not a lone node without a
+  // defect, which joins its first cluster only through a union
+  function automatic logic root_inactive(root_t root);
+    return root.addr != BOUNDARY && !root_active(root) &&
+        !(root.size == ADDR_W'(1) && !root.parity && !root.capped);
+  endfunction
 
   // Apply one request: a query reads the activity, a union merges two clusters
   function automatic lane_result_t resolve_lane(logic used, logic query, root_t root_u,
@@ -113,14 +128,16 @@ module amb_root_resolve #(
         loser_size        = root_v.size;
         loser_parity      = root_v.parity;
       end
-      merged_size        = {1'b0, winner.size} + {1'b0, loser_size};
-      winner.size        = merged_size[ADDR_W] ? '1 : merged_size[ADDR_W-1:0];
-      winner.parity      = winner.parity ^ loser_parity;
-      winner.capped      = (winner.addr != BOUNDARY) && (winner.size > cap);
-      result.link.valid  = 1'b1;
-      result.link.winner = winner;
-      result.root        = winner.addr;
-      result.tree        = 1'b1;
+      merged_size            = {1'b0, winner.size} + {1'b0, loser_size};
+      winner.size            = merged_size[ADDR_W] ? '1 : merged_size[ADDR_W-1:0];
+      winner.parity          = winner.parity ^ loser_parity;
+      winner.capped          = (winner.addr != BOUNDARY) && (winner.size > cap);
+      result.link.valid      = 1'b1;
+      result.link.winner     = winner;
+      result.root            = winner.addr;
+      result.tree            = 1'b1;
+      result.joined_active   = root_active(root_u) || root_active(root_v);
+      result.joined_inactive = root_inactive(root_u) || root_inactive(root_v);
     end
     return result;
   endfunction
@@ -255,15 +272,19 @@ module amb_root_resolve #(
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (lane < HALF) begin
-        o_tree[lane]       = half_result_r[lane].tree;
-        o_active[lane]     = half_result_r[lane].active;
-        o_capped_odd[lane] = half_result_r[lane].capped_odd;
-        o_root[lane]       = half_result_r[lane].root;
+        o_tree[lane]            = half_result_r[lane].tree;
+        o_active[lane]          = half_result_r[lane].active;
+        o_capped_odd[lane]      = half_result_r[lane].capped_odd;
+        o_root[lane]            = half_result_r[lane].root;
+        o_joined_active[lane]   = half_result_r[lane].joined_active;
+        o_joined_inactive[lane] = half_result_r[lane].joined_inactive;
       end else begin
-        o_tree[lane]       = second_result[lane].tree;
-        o_active[lane]     = second_result[lane].active;
-        o_capped_odd[lane] = second_result[lane].capped_odd;
-        o_root[lane]       = second_result[lane].root;
+        o_tree[lane]            = second_result[lane].tree;
+        o_active[lane]          = second_result[lane].active;
+        o_capped_odd[lane]      = second_result[lane].capped_odd;
+        o_root[lane]            = second_result[lane].root;
+        o_joined_active[lane]   = second_result[lane].joined_active;
+        o_joined_inactive[lane] = second_result[lane].joined_inactive;
       end
     end
   end

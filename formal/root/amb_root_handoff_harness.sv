@@ -112,6 +112,7 @@ module amb_root_handoff_harness
       .o_res_active    (res_active),
       .o_res_capped_odd(res_capped_odd),
       .o_res_root      (res_root),
+      .o_res_joined    (),
       .o_idle          (idle)
   );
 

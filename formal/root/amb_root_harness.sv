@@ -1,7 +1,7 @@
 // Root table check against a lane-order reference
 
 module amb_root_harness
-  import amb_pkg::EPOCH_W, amb_pkg::SLOT_W;
+  import amb_pkg::EPOCH_W, amb_pkg::SLOT_W, amb_pkg::joined_t;
 #(
     parameter  int unsigned              LANES      = 2,
     parameter  int unsigned              NODES      = 16,
@@ -49,6 +49,8 @@ module amb_root_harness
     logic [LANES-1:0]             capped_odd;
     logic [LANES-1:0][ADDR_W-1:0] root;
     logic [LANES-1:0][ADDR_W-1:0] node;
+    logic [LANES-1:0]             joined_active;
+    logic [LANES-1:0]             joined_inactive;
   } expect_t;
 
   // Union group between its request and its resolve, as the reference saw it
@@ -83,6 +85,7 @@ module amb_root_harness
   logic    [          LANES-1:0]                 res_capped_odd;
   logic    [          LANES-1:0][    ADDR_W-1:0] res_root;
   logic    [          LANES-1:0][    ADDR_W-1:0] res_other;
+  joined_t [          LANES-1:0]                 res_joined;
   logic                                          idle;
 
   // Start state read from the table
@@ -199,6 +202,7 @@ module amb_root_harness
       .o_res_active    (res_active),
       .o_res_capped_odd(res_capped_odd),
       .o_res_root      (res_root),
+      .o_res_joined    (res_joined),
       .o_idle          (idle)
   );
 
@@ -299,6 +303,19 @@ module amb_root_harness
         want.active[lane]     = parity_nxt[root_u] && !capped_nxt[root_u] && root_u != BOUNDARY;
         want.capped_odd[lane] = parity_nxt[root_u] && capped_nxt[root_u] && root_u != BOUNDARY;
       end else if (i_req_lane[lane] && root_u != root_v) begin
+        for (int side = 0; side < 2; side++) begin
+          logic [ADDR_W-1:0] joined;
+          logic              joined_active;
+          joined        = (side == 0) ? root_u : root_v;
+          joined_active = parity_nxt[joined] && !capped_nxt[joined] && joined != BOUNDARY;
+          if (joined_active) begin
+            want.joined_active[lane] = 1'b1;
+          end
+          if (joined != BOUNDARY && !joined_active && !(size_nxt[joined] == ADDR_W'(1)
+              && !parity_nxt[joined] && !capped_nxt[joined])) begin
+            want.joined_inactive[lane] = 1'b1;
+          end
+        end
         if (root_v == BOUNDARY || (root_u != BOUNDARY && (size_nxt[root_v] > size_nxt[root_u]
             || (size_nxt[root_v] == size_nxt[root_u] && root_v < root_u)))) begin
           winner = root_v;
@@ -493,7 +510,9 @@ module amb_root_harness
       if (queue_r[0].lane[lane] && (res_tree[lane] != queue_r[0].tree[lane]
           || res_node[lane] != queue_r[0].node[lane] || res_root[lane] != queue_r[0].root[lane]
           || res_active[lane] != queue_r[0].active[lane]
-          || res_capped_odd[lane] != queue_r[0].capped_odd[lane])) begin
+          || res_capped_odd[lane] != queue_r[0].capped_odd[lane]
+          || res_joined[lane].active != queue_r[0].joined_active[lane]
+          || res_joined[lane].inactive != queue_r[0].joined_inactive[lane])) begin
         match = 1'b0;
       end
     end

@@ -49,6 +49,8 @@ module amb_root_resolve_harness #(
     logic [LANES-1:0]             active;
     logic [LANES-1:0]             capped_odd;
     logic [LANES-1:0][ADDR_W-1:0] root;
+    logic [LANES-1:0]             joined_active;
+    logic [LANES-1:0]             joined_inactive;
     logic [LANES-1:0][ADDR_W-1:0] winner;
     logic [LANES-1:0][ADDR_W-1:0] loser;
     root_t [LANES-1:0]            joined;
@@ -60,6 +62,16 @@ module amb_root_resolve_harness #(
   function automatic logic same_root(root_t a, root_t b);
     return a.addr == b.addr && (a.addr == BOUNDARY
         || (a.size == b.size && a.parity == b.parity && a.capped == b.capped));
+  endfunction
+
+  // Classes of a cluster that a union joins: active, or inactive and possibly seen by a query
+  function automatic logic root_active(root_t root);
+    return root.parity && !root.capped && root.addr != BOUNDARY;
+  endfunction
+
+  function automatic logic root_inactive(root_t root);
+    return root.addr != BOUNDARY && !root_active(root) &&
+        !(root.size == ADDR_W'(1) && !root.parity && !root.capped);
   endfunction
 
   function automatic logic end_used(logic [LANES-1:0] lane, logic [LANES-1:0] query, int e);
@@ -91,6 +103,8 @@ module amb_root_resolve_harness #(
         result.active[lane]     = root_u.parity && !root_u.capped && root_u.addr != BOUNDARY;
         result.capped_odd[lane] = root_u.parity && root_u.capped && root_u.addr != BOUNDARY;
       end else if (group.lane[lane] && root_u.addr != root_v.addr) begin
+        result.joined_active[lane]   = root_active(root_u) || root_active(root_v);
+        result.joined_inactive[lane] = root_inactive(root_u) || root_inactive(root_v);
         if (root_v.addr == BOUNDARY || (root_u.addr != BOUNDARY && (root_v.size > root_u.size
             || (root_v.size == root_u.size && root_v.addr < root_u.addr)))) begin
           winner = root_v;
@@ -129,6 +143,8 @@ module amb_root_resolve_harness #(
   logic     [ LANES-1:0]             res_active;
   logic     [ LANES-1:0]             res_capped_odd;
   logic     [ LANES-1:0][ADDR_W-1:0] res_root;
+  logic     [ LANES-1:0]             res_joined_active;
+  logic     [ LANES-1:0]             res_joined_inactive;
   logic     [WRITES-1:0]             write_valid;
   logic     [WRITES-1:0][ADDR_W-1:0] write_addr;
   logic     [WRITES-1:0][ADDR_W-1:0] write_parent;
@@ -333,28 +349,30 @@ module amb_root_resolve_harness #(
       .ADDR_W  (ADDR_W),
       .BOUNDARY(BOUNDARY)
   ) u_resolve (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_flush       (i_flush),
-      .i_cluster_cap (i_cluster_cap),
-      .i_first       (i_first),
-      .i_fire        (i_fire),
-      .i_lane        (i_lane),
-      .i_query       (i_query),
-      .i_root_addr   (i_found_addr),
-      .i_root_size   (i_found_size),
-      .i_root_parity (i_found_parity),
-      .i_root_capped (i_found_capped),
-      .o_tree        (res_tree),
-      .o_active      (res_active),
-      .o_capped_odd  (res_capped_odd),
-      .o_root        (res_root),
-      .o_write_valid (write_valid),
-      .o_write_addr  (write_addr),
-      .o_write_parent(write_parent),
-      .o_write_size  (write_size),
-      .o_write_parity(write_parity),
-      .o_write_capped(write_capped)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush),
+      .i_cluster_cap    (i_cluster_cap),
+      .i_first          (i_first),
+      .i_fire           (i_fire),
+      .i_lane           (i_lane),
+      .i_query          (i_query),
+      .i_root_addr      (i_found_addr),
+      .i_root_size      (i_found_size),
+      .i_root_parity    (i_found_parity),
+      .i_root_capped    (i_found_capped),
+      .o_tree           (res_tree),
+      .o_active         (res_active),
+      .o_capped_odd     (res_capped_odd),
+      .o_root           (res_root),
+      .o_joined_active  (res_joined_active),
+      .o_joined_inactive(res_joined_inactive),
+      .o_write_valid    (write_valid),
+      .o_write_addr     (write_addr),
+      .o_write_parent   (write_parent),
+      .o_write_size     (write_size),
+      .o_write_parity   (write_parity),
+      .o_write_capped   (write_capped)
   );
 
   // Lane results of a fired group
@@ -363,7 +381,9 @@ module amb_root_resolve_harness #(
     for (int lane = 0; lane < LANES; lane++) begin
       if (group_r.lane[lane] && (res_tree[lane] != want.tree[lane]
           || res_root[lane] != want.root[lane] || res_active[lane] != want.active[lane]
-          || res_capped_odd[lane] != want.capped_odd[lane])) begin
+          || res_capped_odd[lane] != want.capped_odd[lane]
+          || res_joined_active[lane] != want.joined_active[lane]
+          || res_joined_inactive[lane] != want.joined_inactive[lane])) begin
         results_match = 1'b0;
       end
     end
@@ -458,7 +478,9 @@ module amb_root_resolve_harness #(
       if (group_r.lane[lane] && (u_resolve.half_result_r[lane].tree != want.tree[lane]
           || u_resolve.half_result_r[lane].root != want.root[lane]
           || u_resolve.half_result_r[lane].active != want.active[lane]
-          || u_resolve.half_result_r[lane].capped_odd != want.capped_odd[lane])) begin
+          || u_resolve.half_result_r[lane].capped_odd != want.capped_odd[lane]
+          || u_resolve.half_result_r[lane].joined_active != want.joined_active[lane]
+          || u_resolve.half_result_r[lane].joined_inactive != want.joined_inactive[lane])) begin
         half_match = 1'b0;
       end
     end

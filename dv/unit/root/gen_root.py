@@ -28,10 +28,21 @@ class UnionFind:
             n = self.parent[n]
         return n
 
+    def classes(self, r):
+        """Whether a cluster is active, and whether it is inactive but not B or a lone node."""
+        if r == BOUNDARY:
+            return False, False
+        active = self.parity[r] == 1 and not self.capped[r]
+        lone = self.size[r] == 1 and self.parity[r] == 0 and not self.capped[r]
+        return active, not active and not lone
+
     def union(self, u, v):
+        """Join the clusters of u and v; return whether they differed and the classes joined."""
         ru, rv = self.find(u), self.find(v)
         if ru == rv:
-            return False
+            return False, False, False
+        active_u, inactive_u = self.classes(ru)
+        active_v, inactive_v = self.classes(rv)
         if rv == BOUNDARY:
             ru, rv = rv, ru
         elif ru != BOUNDARY:
@@ -41,7 +52,7 @@ class UnionFind:
         self.size[ru] += self.size[rv]
         self.parity[ru] ^= self.parity[rv]
         self.capped[ru] = ru != BOUNDARY and self.size[ru] > self.cap
-        return True
+        return True, active_u or active_v, inactive_u or inactive_v
 
     def query(self, n):
         r = self.find(n)
@@ -108,16 +119,17 @@ def main():
             for lane in group:
                 if lane is None:
                     fields.append("0 0 0 0 0")
-                    expected.append("0 0 0 0 0")
+                    expected.append("0 0 0 0 0 0 0")
                     continue
                 query, u, v, slot = lane
                 fields.append(f"1 {query} {u} {v} {slot}")
                 if query:
                     active, capped_odd, root = uf.query(u)
-                    expected.append(f"1 0 {active} {capped_odd} {root}")
+                    expected.append(f"1 0 {active} {capped_odd} {root} 0 0")
                 else:
-                    tree = uf.union(u, v)
-                    expected.append(f"1 {int(tree)} 0 0 {uf.find(u)}")
+                    tree, joined_active, joined_inactive = uf.union(u, v)
+                    expected.append(f"1 {int(tree)} 0 0 {uf.find(u)} {int(joined_active)} "
+                                    f"{int(joined_inactive)}")
             lines.append("R " + " ".join(fields))
             lines.append("E " + " ".join(expected))
             total += 1

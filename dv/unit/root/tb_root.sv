@@ -30,6 +30,8 @@ module tb_root;
     logic [LANES-1:0]             active;
     logic [LANES-1:0]             capped_odd;
     logic [LANES-1:0][NODE_W-1:0] root;
+    logic [LANES-1:0]             joined_active;
+    logic [LANES-1:0]             joined_inactive;
   } expect_t;
 
   logic                                      clk;
@@ -56,6 +58,7 @@ module tb_root;
   logic        [      LANES-1:0]             res_active;
   logic        [      LANES-1:0]             res_capped_odd;
   logic        [      LANES-1:0][NODE_W-1:0] res_root;
+  joined_t     [      LANES-1:0]             res_joined;
   logic                                      idle;
 
   request_t                                  sent_q         [$];
@@ -99,6 +102,7 @@ module tb_root;
       .o_res_active    (res_active),
       .o_res_capped_odd(res_capped_odd),
       .o_res_root      (res_root),
+      .o_res_joined    (res_joined),
       .o_idle          (idle)
   );
 
@@ -132,14 +136,18 @@ module tb_root;
               || (want.lane[lane] && (res_query[lane] !== sent.query[lane]
                   || res_node[lane] !== sent.u[lane] || res_slot[lane] !== sent.slot[lane]
                   || res_tree[lane] !== want.tree[lane] || res_root[lane] !== want.root[lane]
+                  || res_joined[lane].active !== want.joined_active[lane]
+                  || res_joined[lane].inactive !== want.joined_inactive[lane]
                   || (sent.query[lane] && (res_active[lane] !== want.active[lane]
                       || res_capped_odd[lane] !== want.capped_odd[lane]))))) begin
             if (errors < 20) begin
-              $error({"group %0d lane %0d: %s u %0d v %0d: tree %b active %b capped %b root %0d,",
-                      " expected %b %b %b %0d"}, checked, lane,
+              $error({"group %0d lane %0d: %s u %0d v %0d: tree %b active %b capped %b root %0d",
+                      " joined %b%b, expected %b %b %b %0d joined %b%b"}, checked, lane,
                        sent.query[lane] ? "query" : "union", sent.u[lane], sent.v[lane],
                        res_tree[lane], res_active[lane], res_capped_odd[lane], res_root[lane],
-                       want.tree[lane], want.active[lane], want.capped_odd[lane], want.root[lane]);
+                       res_joined[lane].active, res_joined[lane].inactive, want.tree[lane],
+                       want.active[lane], want.capped_odd[lane], want.root[lane],
+                       want.joined_active[lane], want.joined_inactive[lane]);
             end
             errors++;
           end
@@ -185,6 +193,8 @@ module tb_root;
     int       tree;
     int       active;
     int       capped_odd;
+    int       joined_active;
+    int       joined_inactive;
     int       root;
     int       defect_count;
     request_t next;
@@ -266,12 +276,24 @@ module tb_root;
         end
         code = $fscanf(fd, "%s", tag);
         for (int lane = 0; lane < LANES; lane++) begin
-          code = $fscanf(fd, "%d %d %d %d %d", lane_valid, tree, active, capped_odd, root);
+          code = $fscanf(
+              fd,
+              "%d %d %d %d %d %d %d",
+              lane_valid,
+              tree,
+              active,
+              capped_odd,
+              root,
+              joined_active,
+              joined_inactive
+          );
           want.lane[lane] = lane_valid[0];
           want.tree[lane] = tree[0];
           want.active[lane] = active[0];
           want.capped_odd[lane] = capped_odd[0];
           want.root[lane] = NODE_W'(root);
+          want.joined_active[lane] = joined_active[0];
+          want.joined_inactive[lane] = joined_inactive[0];
         end
 
         // Leave random gaps between groups

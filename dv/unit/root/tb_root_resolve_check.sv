@@ -46,6 +46,8 @@ module tb_root_resolve_check #(
     logic [LANES-1:0][ADDR_W-1:0] root;
     logic [LANES-1:0][ADDR_W-1:0] winner;
     logic [LANES-1:0][ADDR_W-1:0] loser;
+    logic [LANES-1:0]             joined_active;
+    logic [LANES-1:0]             joined_inactive;
   } applied_t;
 
   // Apply a group one lane at a time, as the decode order defines it
@@ -67,6 +69,22 @@ module tb_root_resolve_check #(
         result.capped_odd[lane] = result.after.parity[root_u] && result.after.capped[root_u]
             && root_u != BOUNDARY;
       end else if (group.lane[lane] && root_u != root_v) begin
+        // Classes of the two clusters before the union
+        for (int side = 0; side < 2; side++) begin
+          logic [ADDR_W-1:0] joined;
+          logic              odd;
+          logic              lone;
+          joined = (side == 0) ? root_u : root_v;
+          odd = result.after.parity[joined] && !result.after.capped[joined];
+          lone   = result.after.size[joined] == ADDR_W'(1) && !result.after.parity[joined]
+              && !result.after.capped[joined];
+          if (joined != BOUNDARY && odd) begin
+            result.joined_active[lane] = 1'b1;
+          end
+          if (joined != BOUNDARY && !odd && !lone) begin
+            result.joined_inactive[lane] = 1'b1;
+          end
+        end
         if (root_v == BOUNDARY || (root_u != BOUNDARY
             && (result.after.size[root_v] > result.after.size[root_u]
                 || (result.after.size[root_v] == result.after.size[root_u]
@@ -123,6 +141,8 @@ module tb_root_resolve_check #(
   logic      [ LANES-1:0]             res_active;
   logic      [ LANES-1:0]             res_capped_odd;
   logic      [ LANES-1:0][ADDR_W-1:0] res_root;
+  logic      [ LANES-1:0]             res_joined_active;
+  logic      [ LANES-1:0]             res_joined_inactive;
   logic      [WRITES-1:0]             write_valid;
   logic      [WRITES-1:0][ADDR_W-1:0] write_addr;
   logic      [WRITES-1:0][ADDR_W-1:0] write_parent;
@@ -236,28 +256,30 @@ module tb_root_resolve_check #(
       .ADDR_W  (ADDR_W),
       .BOUNDARY(BOUNDARY)
   ) u_resolve (
-      .i_clk         (i_clk),
-      .i_rst_n       (rst_n),
-      .i_flush       (1'b0),
-      .i_cluster_cap (cap_first_r),
-      .i_first       (first),
-      .i_fire        (fire),
-      .i_lane        (group_r.lane),
-      .i_query       (group_r.query),
-      .i_root_addr   (root_addr),
-      .i_root_size   (root_size),
-      .i_root_parity (root_parity),
-      .i_root_capped (root_capped),
-      .o_tree        (res_tree),
-      .o_active      (res_active),
-      .o_capped_odd  (res_capped_odd),
-      .o_root        (res_root),
-      .o_write_valid (write_valid),
-      .o_write_addr  (write_addr),
-      .o_write_parent(write_parent),
-      .o_write_size  (write_size),
-      .o_write_parity(write_parity),
-      .o_write_capped(write_capped)
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_flush          (1'b0),
+      .i_cluster_cap    (cap_first_r),
+      .i_first          (first),
+      .i_fire           (fire),
+      .i_lane           (group_r.lane),
+      .i_query          (group_r.query),
+      .i_root_addr      (root_addr),
+      .i_root_size      (root_size),
+      .i_root_parity    (root_parity),
+      .i_root_capped    (root_capped),
+      .o_tree           (res_tree),
+      .o_active         (res_active),
+      .o_capped_odd     (res_capped_odd),
+      .o_root           (res_root),
+      .o_joined_active  (res_joined_active),
+      .o_joined_inactive(res_joined_inactive),
+      .o_write_valid    (write_valid),
+      .o_write_addr     (write_addr),
+      .o_write_parent   (write_parent),
+      .o_write_size     (write_size),
+      .o_write_parity   (write_parity),
+      .o_write_capped   (write_capped)
   );
 
   // Lane results against the reference
@@ -266,7 +288,9 @@ module tb_root_resolve_check #(
     for (int lane = 0; lane < LANES; lane++) begin
       if (group_r.lane[lane] && (res_tree[lane] != want.tree[lane]
           || res_root[lane] != want.root[lane] || res_active[lane] != want.active[lane]
-          || res_capped_odd[lane] != want.capped_odd[lane])) begin
+          || res_capped_odd[lane] != want.capped_odd[lane]
+          || res_joined_active[lane] != want.joined_active[lane]
+          || res_joined_inactive[lane] != want.joined_inactive[lane])) begin
         results_match = 1'b0;
       end
     end
