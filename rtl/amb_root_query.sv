@@ -113,6 +113,13 @@ module amb_root_query
   logic        [         FINDS-1:0]                          find_hit_active;
   logic        [         FINDS-1:0]                          find_hit_capped_odd;
   logic        [         FINDS-1:0][ ADDR_W-1:0]             read_addr;
+  logic        [         FINDS-1:0][ ADDR_W-1:0]             found_root;
+  logic        [         FINDS-1:0]                          found_active;
+  logic        [         FINDS-1:0]                          found_capped_odd;
+  logic        [         FINDS-1:0]                          find_done;
+  logic        [         FINDS-1:0][ ADDR_W-1:0]             done_root;
+  logic        [         FINDS-1:0]                          done_active;
+  logic        [         FINDS-1:0]                          done_capped_odd;
   logic        [         FINDS-1:0][ BANK_W-1:0]             read_bank;
   logic        [         FINDS-1:0][        1:0]             read_rank;
   logic        [         FINDS-1:0]                          read_grant;
@@ -160,6 +167,24 @@ module amb_root_query
           || (find_state_r[f] == FIND_CHECK && !find_found[f]);
       read_addr[f] = (find_state_r[f] == FIND_READ) ? find_ptr_r[f] : find_parent[f];
       read_bank[f] = read_addr[f][BANK_W-1:0];
+
+      // Root and activity where the find ends: at the node itself, at B, or at a cached root
+      found_root[f] = find_parent[f];
+      found_active[f] = find_hit_active[f];
+      found_capped_odd[f] = find_hit_capped_odd[f];
+      if (find_parent[f] == find_ptr_r[f]) begin
+        found_active[f]     = find_parity[f] && !find_capped[f];
+        found_capped_odd[f] = find_parity[f] && find_capped[f];
+      end else if (find_parent[f] == BOUNDARY) begin
+        found_active[f]     = 1'b0;
+        found_capped_odd[f] = 1'b0;
+      end
+
+      // Pass a root found in this cycle straight to the result, which saves a cycle of latency
+      find_done[f]       = (find_state_r[f] == FIND_DONE) || find_found[f];
+      done_root[f]       = find_found[f] ? found_root[f] : find_root_r[f];
+      done_active[f]     = find_found[f] ? found_active[f] : find_active_r[f];
+      done_capped_odd[f] = find_found[f] ? found_capped_odd[f] : find_capped_odd_r[f];
     end
   end
 
@@ -231,18 +256,10 @@ module amb_root_query
         if (find_state_r[f] == FIND_CHECK && !find_found[f]) begin
           find_ptr_r[f] <= find_parent[f];
         end
-        if (find_found[f] && find_parent[f] == find_ptr_r[f]) begin
-          find_root_r[f]       <= find_ptr_r[f];
-          find_active_r[f]     <= find_parity[f] && !find_capped[f];
-          find_capped_odd_r[f] <= find_parity[f] && find_capped[f];
-        end else if (find_found[f] && find_parent[f] == BOUNDARY) begin
-          find_root_r[f]       <= BOUNDARY;
-          find_active_r[f]     <= 1'b0;
-          find_capped_odd_r[f] <= 1'b0;
-        end else if (find_found[f]) begin
-          find_root_r[f]       <= find_parent[f];
-          find_active_r[f]     <= find_hit_active[f];
-          find_capped_odd_r[f] <= find_hit_capped_odd[f];
+        if (find_found[f]) begin
+          find_root_r[f]       <= found_root[f];
+          find_active_r[f]     <= found_active[f];
+          find_capped_odd_r[f] <= found_capped_odd[f];
         end
       end
       if (read_grant[f]) begin
@@ -324,12 +341,12 @@ module amb_root_query
   always_comb begin
     o_res_valid = group_valid_r[head_r];
     for (int lane = 0; lane < LANES; lane++) begin
-      if (find_state_r[int'(head_r)*LANES+lane] != FIND_DONE) begin
+      if (!find_done[int'(head_r)*LANES+lane]) begin
         o_res_valid = 1'b0;
       end
-      o_res_root[lane]       = find_root_r[int'(head_r)*LANES+lane];
-      o_res_active[lane]     = find_active_r[int'(head_r)*LANES+lane];
-      o_res_capped_odd[lane] = find_capped_odd_r[int'(head_r)*LANES+lane];
+      o_res_root[lane]       = done_root[int'(head_r)*LANES+lane];
+      o_res_active[lane]     = done_active[int'(head_r)*LANES+lane];
+      o_res_capped_odd[lane] = done_capped_odd[int'(head_r)*LANES+lane];
     end
     o_res_lane  = group_lane_r[head_r];
     o_res_node  = group_node_r[head_r];
