@@ -107,6 +107,7 @@ module amb_decoder
   logic grow_busy;
   logic [amb_pkg::MAX_LAYERS-1:0][amb_pkg::ANC_SLOTS-1:0] anchor;
   logic [LANES-1:0][NODE_W-1:0] res_root;
+  amb_pkg::joined_t [LANES-1:0] res_joined;
 
   // Peeling engine
   logic tree_ready;
@@ -180,6 +181,7 @@ module amb_decoder
       .i_res_active    (res_active),
       .i_res_capped_odd(res_capped_odd),
       .i_res_root      (res_root),
+      .i_res_joined    (res_joined),
       .o_anchor        (anchor),
       .o_done          (grow_done),
       .o_capped        (grow_capped),
@@ -220,6 +222,7 @@ module amb_decoder
       .o_res_active    (res_active),
       .o_res_capped_odd(res_capped_odd),
       .o_res_root      (res_root),
+      .o_res_joined    (res_joined),
       .o_idle          (root_idle)
   );
 

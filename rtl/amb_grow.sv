@@ -6,6 +6,7 @@ module amb_grow
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t, amb_pkg::geom_shape_t;
   import amb_pkg::node_entry_t, amb_pkg::NODE_ENTRY_W, amb_pkg::cal_row_t, amb_pkg::cal_rows_t;
+  import amb_pkg::joined_t;
 #(
     parameter  stab_type_e  TYPE        = TYPE_X,
     parameter  int unsigned LANES       = amb_pkg::LANES,
@@ -50,6 +51,7 @@ module amb_grow
     input  logic          [     LANES-1:0]                                 i_res_active,
     input  logic          [     LANES-1:0]                                 i_res_capped_odd,
     input  logic          [     LANES-1:0][   NODE_W-1:0]                  i_res_root,
+    input  joined_t       [     LANES-1:0]                                 i_res_joined,
     output logic          [MAX_LAYERS-1:0][ANC_SLOTS-1:0]                  o_anchor,
     // Status
     output logic                                                           o_done,
@@ -168,6 +170,7 @@ module amb_grow
       .i_res_active       (i_res_active),
       .i_res_capped_odd   (i_res_capped_odd),
       .i_res_root         (i_res_root),
+      .i_res_joined       (i_res_joined),
       .o_anchor           (o_anchor),
       .o_geom             (geom_shape),
       .o_first_layer      (first_layer),

@@ -6,6 +6,7 @@ module amb_grow_ctrl
   import amb_pkg::WEIGHT_W;
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::BOUNDARY_NODE;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t, amb_pkg::geom_shape_t;
+  import amb_pkg::joined_t;
 #(
     parameter  stab_type_e  TYPE     = TYPE_X,
     parameter  int unsigned LANES    = amb_pkg::LANES,
@@ -39,6 +40,7 @@ module amb_grow_ctrl
     input  logic          [     LANES-1:0]                             i_res_active,
     input  logic          [     LANES-1:0]                             i_res_capped_odd,
     input  logic          [     LANES-1:0][     NODE_W-1:0]            i_res_root,
+    input  joined_t       [     LANES-1:0]                             i_res_joined,
     output logic          [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_anchor,
     // Scan state to the pipeline
     output geom_shape_t                                                o_geom,
@@ -97,6 +99,12 @@ module amb_grow_ctrl
     PHASE_LIMIT = 3'd5
   } phase_e;
 
+  typedef enum logic [1:0] {
+    SCAN_ZERO  = 2'd0,
+    SCAN_QUERY = 2'd1,
+    SCAN_GROW  = 2'd2
+  } scan_e;
+
   // Phase and shape
   phase_e                                           phase_r;
   phase_e                                           phase_nxt;
@@ -107,8 +115,29 @@ module amb_grow_ctrl
   logic          [GROUP_COUNT_W-1:0]                queries_sent_r;
   logic          [GROUP_COUNT_W-1:0]                queries_back_r;
   logic                                             scan_start;
+  scan_e                                            scan_kind;
+  scan_e                                            scan_kind_r;
   logic                                             grow_start;
   logic          [       PASS_W-1:0]                passes_r;
+
+  // Unions of the pass and the nodes they make queried again
+  logic          [GROUP_COUNT_W-1:0]                unions_sent_r;
+  logic          [GROUP_COUNT_W-1:0]                unions_back_r;
+  logic                                             union_result;
+  logic                                             query_result;
+  logic                                             joined_active_r;
+  logic                                             joined_inactive_r;
+  logic                                             joined_active_now;
+  logic                                             joined_inactive_now;
+  logic                                             settle;
+  logic                                             query_started_r;
+  logic                                             growth_scan_r;
+  logic                                             front_final;
+  logic                                             any_fresh;
+  logic                                             any_front;
+  logic                                             any_back;
+  logic                                             requery_none;
+  logic                                             front_any;
 
   // Step of the pass
   logic          [     WEIGHT_W-1:0]                step_r;
@@ -123,6 +152,8 @@ module amb_grow_ctrl
   logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] cand_r;
   logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] front_r;
   logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] last_front_r;
+  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] fresh_r;
+  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] requery_rows;
   logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] anchor_r;
   logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] scan_rows;
   logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] slot_rows;
@@ -181,10 +212,12 @@ module amb_grow_ctrl
     end
     for (int r = 0; r < MAX_LAYERS; r++) begin
       logic [ANC_SLOTS-1:0] row;
-      case (phase_r)
-        PHASE_ZERO:  row = zero_r[r];
-        PHASE_QUERY: row = cand_r[r];
-        default:     row = front_r[r];
+      requery_rows[r] = cand_r[r] & (fresh_r[r] | ({ANC_SLOTS{joined_active_r}} & last_front_r[r])
+          | ({ANC_SLOTS{joined_inactive_r}} & ~last_front_r[r]));
+      case (scan_kind_r)
+        SCAN_ZERO:  row = zero_r[r];
+        SCAN_QUERY: row = requery_rows[r];
+        default:    row = front_r[r];
       endcase
       scan_rows[r] = (LAYER_W'(r) >= first_layer && LAYER_W'(r) < shape_r.layers) ? (row & anc_mask)
           : '0;
@@ -280,7 +313,8 @@ module amb_grow_ctrl
   assign o_group_grow = grow_r;
   assign o_group_first = first_pass_r;
 
-  assign scan_take = (phase_r == PHASE_QUERY) ? scan_valid && i_req_ready : i_group_take && !group_limit;
+  assign scan_take = (scan_kind_r == SCAN_QUERY) ? scan_valid && i_req_ready
+      : i_group_take && !group_limit;
   assign limit_take = i_group_take && group_limit;
 
   // Scan state of the pipeline
@@ -302,7 +336,7 @@ module amb_grow_ctrl
   assign o_bottom_open = shape_r.bottom_open;
   assign o_top_open    = shape_r.top_open;
   assign o_front       = slot_rows;
-  assign o_scan_start  = scan_start;
+  assign o_scan_start  = (scan_start && scan_kind == SCAN_ZERO) || grow_start;
   assign o_step        = step_r;
 
   // Step limits of a retired group, merged into the running limit a cycle later
@@ -359,7 +393,7 @@ module amb_grow_ctrl
 
   always_comb begin
     if (phase_r == PHASE_QUERY) begin
-      o_req_valid = scan_valid;
+      o_req_valid = scan_valid && scan_kind_r == SCAN_QUERY;
       o_req_lane  = scan_lane;
       o_req_query = scan_lane;
       o_req_v     = '0;
@@ -378,48 +412,118 @@ module amb_grow_ctrl
   end
 
   assign pipe_empty = i_pipe_idle && !limit_stage_valid_r;
-  assign query_done = !scan_busy && queries_sent_r == queries_back_r;
+  assign query_done = query_started_r && !(scan_kind_r == SCAN_QUERY && scan_busy)
+      && queries_sent_r == queries_back_r;
+
+  // Classes of the clusters that the unions of the pass joined, with the result of this cycle
+  assign union_result = i_res_fire && (i_res_query & i_res_lane) == '0;
+  assign query_result = i_res_fire && (i_res_query & i_res_lane) != '0;
+  always_comb begin
+    joined_active_now   = joined_active_r;
+    joined_inactive_now = joined_inactive_r;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (union_result && i_res_lane[lane] && i_res_joined[lane].active) begin
+        joined_active_now = 1'b1;
+      end
+      if (union_result && i_res_lane[lane] && i_res_joined[lane].inactive) begin
+        joined_inactive_now = 1'b1;
+      end
+    end
+  end
+
+  // Settle once every union of the pass has its result, which the queries must follow
+  assign settle = phase_r == PHASE_QUERY && !query_started_r
+      && unions_sent_r == unions_back_r + GROUP_COUNT_W'(union_result);
+
+  // The last activity result is in, so the frontier of the next pass is known
+  assign front_final = query_started_r && !(scan_kind_r == SCAN_QUERY && scan_busy)
+      && queries_sent_r == queries_back_r + GROUP_COUNT_W'(query_result);
+
+  // Find whether any candidate needs a query: a new one, or one in a class of clusters that a union
+  // joined. A union joins only clusters of its own class, so the others keep their activity.
+  always_comb begin
+    logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] fresh;
+    logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] front;
+    logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] back;
+    for (int r = 0; r < MAX_LAYERS; r++) begin
+      fresh[r] = cand_r[r] & fresh_r[r];
+      front[r] = cand_r[r] & last_front_r[r];
+      back[r]  = cand_r[r] & ~last_front_r[r];
+    end
+    any_fresh = (fresh != '0);
+    any_front = (front != '0);
+    any_back  = (back != '0);
+  end
+
+  assign requery_none = !any_fresh && !(joined_active_now && any_front)
+      && !(joined_inactive_now && any_back);
+
+  // Frontier of the next pass, with the activity results of this cycle
+  assign front_any = (front_r != '0) || (query_result && (i_res_active & i_res_lane) != '0);
 
   // Skip the limit scan once an edge limits the step to one
-  assign limit_on   = (phase_r == PHASE_QUERY || phase_r == PHASE_LIMIT) && !limit_r[0];
+  assign limit_on = (phase_r == PHASE_QUERY || phase_r == PHASE_LIMIT) && !limit_r[0];
 
   // Phase sequence: zero-weight fusion, then activity, step limit and growth in turn
   always_comb begin
     phase_nxt  = phase_r;
     scan_start = 1'b0;
+    scan_kind  = scan_kind_r;
     grow_start = 1'b0;
     case (phase_r)
       PHASE_IDLE: begin
         if (i_launch) begin
           phase_nxt  = PHASE_ZERO;
           scan_start = 1'b1;
+          scan_kind  = SCAN_ZERO;
         end
       end
       PHASE_ZERO, PHASE_GROW: begin
         if (!scan_busy && pipe_empty) begin
-          phase_nxt  = PHASE_QUERY;
-          scan_start = 1'b1;
+          phase_nxt = PHASE_QUERY;
         end
       end
-      // Wait for the limit scan of the rows already final, then finish it over the rest
+      // Query the nodes that need it once the unions have settled, or grow again at once
       PHASE_QUERY: begin
-        if (query_done && limit_idle && pipe_empty) begin
-          if (front_r == '0) begin
+        if (settle && requery_none) begin
+          if (!any_front) begin
+            phase_nxt = PHASE_DONE;
+          end else begin
+            phase_nxt  = PHASE_GROW;
+            scan_start = 1'b1;
+            scan_kind  = SCAN_GROW;
+            grow_start = 1'b1;
+          end
+        end else if (settle) begin
+          scan_start = 1'b1;
+          scan_kind  = SCAN_QUERY;
+        end else if (front_final && limit_idle && pipe_empty) begin
+          // Wait for the limit scan of the rows already final, then finish it over the rest
+          if (!front_any) begin
             phase_nxt = PHASE_DONE;
           end else if (limit_on) begin
             phase_nxt = PHASE_LIMIT;
           end else begin
             phase_nxt  = PHASE_GROW;
-            scan_start = 1'b1;
+            scan_start = !growth_scan_r;
+            scan_kind  = SCAN_GROW;
             grow_start = 1'b1;
           end
+        end else if (front_final && !growth_scan_r) begin
+          scan_start = 1'b1;
+          scan_kind  = SCAN_GROW;
         end
       end
+      // Start the growth scan behind the limit scan, so that its first group waits ready
       PHASE_LIMIT: begin
         if (limit_idle && pipe_empty && (limit_next_r == (LAYER_W + 1)'(MAX_LAYERS) || !limit_on)) begin
           phase_nxt  = PHASE_GROW;
-          scan_start = 1'b1;
+          scan_start = !growth_scan_r;
+          scan_kind  = SCAN_GROW;
           grow_start = 1'b1;
+        end else if (!growth_scan_r) begin
+          scan_start = 1'b1;
+          scan_kind  = SCAN_GROW;
         end
       end
       default: phase_nxt = PHASE_IDLE;
@@ -428,22 +532,64 @@ module amb_grow_ctrl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      phase_r        <= PHASE_IDLE;
-      capped_r       <= 1'b0;
-      queries_sent_r <= '0;
-      queries_back_r <= '0;
+      phase_r           <= PHASE_IDLE;
+      scan_kind_r       <= SCAN_ZERO;
+      capped_r          <= 1'b0;
+      queries_sent_r    <= '0;
+      queries_back_r    <= '0;
+      unions_sent_r     <= '0;
+      unions_back_r     <= '0;
+      joined_active_r   <= 1'b0;
+      joined_inactive_r <= 1'b0;
+      query_started_r   <= 1'b0;
+      growth_scan_r     <= 1'b0;
     end else begin
       phase_r <= phase_nxt;
-      if (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY) begin
+      if (scan_start) begin
+        scan_kind_r <= scan_kind;
+      end
+
+      // Capped odd clusters are inactive, so they are all queried again when a union joins one
+      if (i_launch && phase_r == PHASE_IDLE) begin
         capped_r <= 1'b0;
-      end else if (i_res_fire && phase_r == PHASE_QUERY && (i_res_capped_odd & i_res_lane) != '0) begin
+      end else if (settle && joined_inactive_now) begin
+        capped_r <= 1'b0;
+      end else if (query_result && (i_res_capped_odd & i_res_lane) != '0) begin
         capped_r <= 1'b1;
       end
+
       if (phase_r == PHASE_QUERY && o_req_valid && i_req_ready) begin
         queries_sent_r <= queries_sent_r + 1'b1;
       end
-      if (i_res_fire && (i_res_query & i_res_lane) != '0) begin
+      if (query_result) begin
         queries_back_r <= queries_back_r + 1'b1;
+      end
+      if (i_union_valid && o_union_ready) begin
+        unions_sent_r <= unions_sent_r + 1'b1;
+      end
+      if (union_result) begin
+        unions_back_r <= unions_back_r + 1'b1;
+      end
+
+      // Collect the classes joined from the start of the growth scan to the next settle
+      if ((i_launch && phase_r == PHASE_IDLE) || grow_start) begin
+        joined_active_r   <= 1'b0;
+        joined_inactive_r <= 1'b0;
+      end else begin
+        joined_active_r   <= joined_active_now;
+        joined_inactive_r <= joined_inactive_now;
+      end
+
+      if (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY) begin
+        query_started_r <= 1'b0;
+        growth_scan_r   <= 1'b0;
+      end else begin
+        if (settle) begin
+          query_started_r <= 1'b1;
+        end
+        if (scan_start && scan_kind == SCAN_GROW) begin
+          growth_scan_r <= 1'b1;
+        end
       end
     end
   end
@@ -527,6 +673,7 @@ module amb_grow_ctrl
     if (!i_rst_n || i_flush) begin
       zero_r       <= '0;
       cand_r       <= '0;
+      fresh_r      <= '0;
       front_r      <= '0;
       last_front_r <= '0;
       anchor_r     <= '0;
@@ -536,10 +683,22 @@ module amb_grow_ctrl
           zero_r[i_node_addr[b][NODE_W-1:ANC_W]][i_node_addr[b][ANC_W-1:0]] <= 1'b1;
         end
       end
+      if (i_launch && phase_r == PHASE_IDLE) begin
+        anchor_r <= '0;
+      end
       if (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY) begin
-        front_r      <= '0;
         last_front_r <= front_r;
-        anchor_r     <= '0;
+      end
+
+      // Keep the activity of every candidate that no joined class covers. A node joined in this
+      // pass is fresh, and an active node that a union may have changed is queried again.
+      if (settle) begin
+        for (int r = 0; r < MAX_LAYERS; r++) begin
+          front_r[r] <= joined_active_now ? '0 : (front_r[r] & cand_r[r] & ~fresh_r[r]);
+        end
+        if (joined_inactive_now) begin
+          anchor_r <= '0;
+        end
       end
       if (i_res_fire && phase_r == PHASE_QUERY) begin
         for (int lane = 0; lane < LANES; lane++) begin
@@ -551,14 +710,17 @@ module amb_grow_ctrl
           end
         end
       end
-      // Update the candidates row by row
+      // Update the candidates row by row, and mark those that join as fresh
       for (int r = 0; r < MAX_LAYERS; r++) begin
         logic [ANC_SLOTS-1:0] row;
-        row = cand_r[r];
+        logic [ANC_SLOTS-1:0] fresh;
+        row   = cand_r[r];
+        fresh = fresh_r[r];
         for (int b = 0; b < BANKS; b++) begin
           if (i_node_valid[b] && i_node_defect[b]
               && i_node_addr[b][NODE_W-1:ANC_W] == LAYER_W'(r)) begin
-            row[i_node_addr[b][ANC_W-1:0]] = 1'b1;
+            row[i_node_addr[b][ANC_W-1:0]]   = 1'b1;
+            fresh[i_node_addr[b][ANC_W-1:0]] = 1'b1;
           end
         end
         // A node in the cluster of B never grows again
@@ -571,15 +733,22 @@ module amb_grow_ctrl
           end
         end
         if (i_retire_valid && int'(i_retire_row) == r) begin
-          row = (row | cand_set_same) & ~cand_clear_same;
+          row   = (row | cand_set_same) & ~cand_clear_same;
+          fresh = fresh | cand_set_same;
         end
         if (i_retire_valid && int'(i_retire_row) == r + 1) begin
-          row = row | cand_set_down;
+          row   = row | cand_set_down;
+          fresh = fresh | cand_set_down;
         end
         if (i_retire_valid && int'(i_retire_row) + 1 == r) begin
-          row = row | cand_set_up;
+          row   = row | cand_set_up;
+          fresh = fresh | cand_set_up;
         end
-        cand_r[r] <= row;
+        if (phase_r == PHASE_QUERY && phase_nxt != PHASE_QUERY) begin
+          fresh = '0;
+        end
+        cand_r[r]  <= row;
+        fresh_r[r] <= fresh;
       end
     end
   end
