@@ -89,14 +89,14 @@ module amb_root_resolve #(
     logic              joined_inactive;
   } lane_result_t;
 
-  function automatic logic root_active(root_t root);
-    return root.parity && !root.capped && root.addr != BOUNDARY;
+  function automatic logic root_active(logic [ADDR_W-1:0] addr, logic parity, logic capped);
+    return parity && !capped && addr != BOUNDARY;
   endfunction
 
   // An inactive cluster that an activity query can have seen: not B, and not a lone node without a
   // defect, which joins its first cluster only through a union
   function automatic logic root_inactive(root_t root);
-    return root.addr != BOUNDARY && !root_active(root) &&
+    return root.addr != BOUNDARY && !root_active(root.addr, root.parity, root.capped) &&
         !(root.size == ADDR_W'(1) && !root.parity && !root.capped);
   endfunction
 
@@ -128,15 +128,16 @@ module amb_root_resolve #(
         loser_size        = root_v.size;
         loser_parity      = root_v.parity;
       end
-      merged_size            = {1'b0, winner.size} + {1'b0, loser_size};
-      winner.size            = merged_size[ADDR_W] ? '1 : merged_size[ADDR_W-1:0];
-      winner.parity          = winner.parity ^ loser_parity;
-      winner.capped          = (winner.addr != BOUNDARY) && (winner.size > cap);
-      result.link.valid      = 1'b1;
-      result.link.winner     = winner;
-      result.root            = winner.addr;
-      result.tree            = 1'b1;
-      result.joined_active   = root_active(root_u) || root_active(root_v);
+      merged_size = {1'b0, winner.size} + {1'b0, loser_size};
+      winner.size = merged_size[ADDR_W] ? '1 : merged_size[ADDR_W-1:0];
+      winner.parity = winner.parity ^ loser_parity;
+      winner.capped = (winner.addr != BOUNDARY) && (winner.size > cap);
+      result.link.valid = 1'b1;
+      result.link.winner = winner;
+      result.root = winner.addr;
+      result.tree = 1'b1;
+      result.joined_active = root_active(root_u.addr, root_u.parity, root_u.capped) ||
+          root_active(root_v.addr, root_v.parity, root_v.capped);
       result.joined_inactive = root_inactive(root_u) || root_inactive(root_v);
     end
     return result;
