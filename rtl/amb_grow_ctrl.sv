@@ -169,6 +169,7 @@ module amb_grow_ctrl
   logic          [      LAYER_W-1:0]                scan_row;
   logic          [        LANES-1:0]                scan_lane;
   logic          [        LANES-1:0][    ANC_W-1:0] scan_anc;
+  logic          [        LANES-1:0][  LAYER_W-1:0] scan_lane_row;
   logic                                             scan_take;
   logic                                             scan_busy;
 
@@ -212,8 +213,8 @@ module amb_grow_ctrl
     end
     for (int r = 0; r < MAX_LAYERS; r++) begin
       logic [ANC_SLOTS-1:0] row;
-      requery_rows[r] = cand_r[r] & (fresh_r[r] | ({ANC_SLOTS{joined_active_r}} & last_front_r[r])
-          | ({ANC_SLOTS{joined_inactive_r}} & ~last_front_r[r]));
+      requery_rows[r] = cand_r[r] & (fresh_r[r] | ({ANC_SLOTS{joined_active_now}} & last_front_r[r])
+          | ({ANC_SLOTS{joined_inactive_now}} & ~last_front_r[r]));
       case (scan_kind_r)
         SCAN_ZERO:  row = zero_r[r];
         SCAN_QUERY: row = requery_rows[r];
@@ -231,17 +232,20 @@ module amb_grow_ctrl
   amb_grow_iter #(
       .LANES(LANES)
   ) u_iter (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(scan_start),
-      .i_stop (i_flush),
-      .i_rows (scan_rows),
-      .i_take (scan_take),
-      .o_valid(scan_valid),
-      .o_row  (scan_row),
-      .o_lane (scan_lane),
-      .o_anc  (scan_anc),
-      .o_busy (scan_busy)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (scan_start),
+      .i_stop    (i_flush),
+      .i_span    (scan_kind_r == SCAN_QUERY),
+      .i_hold    (scan_kind_r == SCAN_QUERY && !query_started_r && !settle),
+      .i_rows    (scan_rows),
+      .i_take    (scan_take),
+      .o_valid   (scan_valid),
+      .o_row     (scan_row),
+      .o_lane    (scan_lane),
+      .o_anc     (scan_anc),
+      .o_lane_row(scan_lane_row),
+      .o_busy    (scan_busy)
   );
 
   // Rows below the latest activity result are final, because results come back in request order.
@@ -255,8 +259,11 @@ module amb_grow_ctrl
     end
   end
 
-  assign limit_idle  = !limit_running_r && !limit_busy;
-  assign limit_start = limit_on && limit_idle && limit_ready > limit_next_r;
+  assign limit_idle = !limit_running_r && !limit_busy;
+  // The rows left when the last activity result is in belong to the limit phase, which can follow
+  // in the same cycle
+  assign limit_start = limit_on && limit_idle && limit_ready > limit_next_r
+      && !(phase_r == PHASE_QUERY && front_final);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -275,8 +282,13 @@ module amb_grow_ctrl
         limit_running_r <= 1'b0;
         limit_next_r    <= limit_end_r;
       end
+      // A query group can span two rows, and the rows below its last lane's are final
       if (i_res_fire && phase_r == PHASE_QUERY && (i_res_query & i_res_lane) != '0) begin
-        result_row_r <= {1'b0, i_res_node[0][NODE_W-1:ANC_W]};
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (i_res_lane[lane]) begin
+            result_row_r <= {1'b0, i_res_node[lane][NODE_W-1:ANC_W]};
+          end
+        end
       end
     end
   end
@@ -284,17 +296,20 @@ module amb_grow_ctrl
   amb_grow_iter #(
       .LANES(LANES)
   ) u_limit_iter (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(limit_start),
-      .i_stop (i_flush),
-      .i_rows (limit_rows),
-      .i_take (limit_take),
-      .o_valid(limit_valid),
-      .o_row  (limit_row),
-      .o_lane (limit_lane),
-      .o_anc  (limit_anc),
-      .o_busy (limit_busy)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (limit_start),
+      .i_stop    (i_flush),
+      .i_span    (1'b0),
+      .i_hold    (1'b0),
+      .i_rows    (limit_rows),
+      .i_take    (limit_take),
+      .o_valid   (limit_valid),
+      .o_row     (limit_row),
+      .o_lane    (limit_lane),
+      .o_anc     (limit_anc),
+      .o_lane_row(),
+      .o_busy    (limit_busy)
   );
 
   // Offer the limit scan's groups to the read stage during and after the activity queries
@@ -399,7 +414,7 @@ module amb_grow_ctrl
       o_req_v     = '0;
       o_req_slot  = '0;
       for (int lane = 0; lane < LANES; lane++) begin
-        o_req_u[lane] = {scan_row, scan_anc[lane]};
+        o_req_u[lane] = {scan_lane_row[lane], scan_anc[lane]};
       end
     end else begin
       o_req_valid = i_union_valid;
@@ -478,9 +493,12 @@ module amb_grow_ctrl
           scan_kind  = SCAN_ZERO;
         end
       end
+      // Start the query scan at once, and hold it before its first row until the unions settle
       PHASE_ZERO, PHASE_GROW: begin
         if (!scan_busy && pipe_empty) begin
-          phase_nxt = PHASE_QUERY;
+          phase_nxt  = PHASE_QUERY;
+          scan_start = 1'b1;
+          scan_kind  = SCAN_QUERY;
         end
       end
       // Query the nodes that need it once the unions have settled, or grow again at once
@@ -494,9 +512,6 @@ module amb_grow_ctrl
             scan_kind  = SCAN_GROW;
             grow_start = 1'b1;
           end
-        end else if (settle) begin
-          scan_start = 1'b1;
-          scan_kind  = SCAN_QUERY;
         end else if (front_final && limit_idle && pipe_empty) begin
           // Wait for the limit scan of the rows already final, then finish it over the rest
           if (!front_any) begin
@@ -789,6 +804,33 @@ module amb_grow_ctrl
   a_step_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PHASE_GROW |-> step_r != '0)
   else $error("growth pass with a step of zero");
+
+  // A query follows every union of the pass, and asks only for a node that may have changed
+  a_query_after_settle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) query_result |-> query_started_r)
+  else $error("activity result before the unions of the pass settled");
+
+  a_union_before_queries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      union_result |-> phase_r != PHASE_LIMIT && !(phase_r == PHASE_QUERY && query_started_r))
+  else $error("union result after the activity queries started");
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_assertions
+    a_requeried_only :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        query_result && i_res_lane[lane] |->
+        requery_rows[i_res_node[lane][NODE_W-1:ANC_W]][i_res_node[lane][ANC_W-1:0]])
+    else
+      $error(
+          "activity query for node %0d, whose activity no union of the pass changed",
+          i_res_node[lane]
+      );
+  end
+
+  a_limit_scan_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r == PHASE_GROW || phase_r == PHASE_DONE |-> limit_idle)
+  else $error("limit scan still running in the growth phase");
 
   a_take_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_group_take |-> group_valid)
