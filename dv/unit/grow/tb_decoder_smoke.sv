@@ -80,6 +80,31 @@ module tb_decoder_smoke;
       .i_root_union_idle  (u_dut.u_root.union_idle)
   );
 
+`ifndef AMB_RAM_MACROS
+  // Check each frontier against the root table's words
+  logic [3:0][NODE_COUNT/4-1:0][EPOCH_W+2*NODE_W+1:0] root_table;
+
+  for (genvar bank = 0; bank < 4; bank++) begin : g_root_bank
+    for (genvar word = 0; word < NODE_COUNT / 4; word++) begin : g_root_word
+      assign root_table[bank][word] = u_dut.u_root.u_banks.g_bank[bank].u_ram.g_array.memory_r[word];
+    end
+  end
+
+  tb_front_check u_front_check (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_flush(u_dut.flush),
+      .i_check(u_dut.u_grow.u_ctrl.grow_start || u_dut.u_grow.u_ctrl.o_done),
+      .i_cand(u_dut.u_grow.u_ctrl.cand_r),
+      .i_front(u_dut.u_grow.u_ctrl.front_r),
+      .i_anchor(u_dut.u_grow.u_ctrl.anchor_r),
+      .i_epoch(u_dut.u_root.epoch_r),
+      .i_table_busy(u_dut.u_root.find_valid_r || u_dut.u_root.resolve_valid_r
+                    || !u_dut.u_root.write_empty),
+      .i_table(root_table)
+  );
+`endif
+
   amb_decoder #(
       .TYPE (TYPE),
       .LANES(LANES)
@@ -354,6 +379,9 @@ module tb_decoder_smoke;
     end
     $fclose(fd);
 
+`ifndef AMB_RAM_MACROS
+    u_front_check.report("tb_decoder_smoke");
+`endif
     u_grow_rate.report("tb_decoder_smoke", TYPE == TYPE_X ? "x" : "z", growth_ok);
     if (!growth_ok) begin
       $error("growth figures could not be measured");
