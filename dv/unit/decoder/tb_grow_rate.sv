@@ -1,24 +1,35 @@
 // Growth rate and pass profile monitor
 
-module tb_grow_rate #(
+module tb_grow_rate
+  import amb_pkg::NODE_W, amb_pkg::NODE_COUNT;
+#(
     parameter int unsigned LANES      = 4,
     parameter int unsigned ROUNDS_MAX = 24
 ) (
-    input logic             i_clk,
-    input logic             i_rst_n,
-    input logic             i_growing,
-    input logic [      2:0] i_phase,
-    input logic             i_take,
-    input logic [LANES-1:0] i_lane,
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input logic                           i_growing,
+    input logic [        2:0]             i_phase,
+    input logic                           i_take,
+    input logic [  LANES-1:0]             i_lane,
     // Growth engine state for the profile
-    input logic             i_scan_valid,
-    input logic             i_query_done,
-    input logic             i_limit_idle,
-    input logic             i_pipe_idle,
-    input logic             i_limit_stage_valid,
-    input logic             i_req_valid,
-    input logic             i_req_ready,
-    input logic             i_root_union_idle
+    input logic                           i_scan_valid,
+    input logic                           i_query_done,
+    input logic                           i_limit_idle,
+    input logic                           i_pipe_idle,
+    input logic                           i_limit_stage_valid,
+    input logic                           i_req_valid,
+    input logic                           i_req_ready,
+    input logic                           i_root_union_idle,
+    // Activity results and the roots that each union wrote
+    input logic                           i_res_fire,
+    input logic [  LANES-1:0]             i_res_lane,
+    input logic [  LANES-1:0]             i_res_query,
+    input logic [  LANES-1:0][NODE_W-1:0] i_res_node,
+    input logic [  LANES-1:0][NODE_W-1:0] i_res_root,
+    input logic                           i_union_fire,
+    input logic [2*LANES-1:0]             i_union_write,
+    input logic [2*LANES-1:0][NODE_W-1:0] i_union_addr
 );
 
   // Growth engine phase codes
@@ -39,29 +50,35 @@ module tb_grow_rate #(
     CLASS_CHANGE = 5,
     CLASS_DRAIN  = 6,
     COUNT_GROUPS = 7,
-    COUNT_NODES  = 8
+    COUNT_NODES  = 8,
+    COUNT_KEPT   = 9
   } class_e;
-  localparam int unsigned CLASSES = 9;
+  localparam int unsigned CLASSES = 10;
   localparam int unsigned BUSY_CLASSES = 7;
 
-  logic   [2:0] phase_seen;
-  int           round;
-  longint       round_windows [ROUNDS_MAX];
-  longint       round_cycles  [ROUNDS_MAX];
-  longint       round_nodes   [ROUNDS_MAX];
+  logic   [       2:0] phase_seen;
+  int                  round;
+  longint              round_windows [  ROUNDS_MAX];
+  longint              round_cycles  [  ROUNDS_MAX];
+  longint              round_nodes   [  ROUNDS_MAX];
 
   // Profile by pass, with the activity queries that end the window kept apart
-  int           pass;
-  bit           pass_grew;
-  bit           query_started;
-  longint       pass_now      [   CLASSES];
-  longint       profile_cycles[ROUNDS_MAX] [CLASSES];
-  longint       end_windows;
-  longint       end_cycles    [   CLASSES];
-  longint       zero_windows;
-  longint       zero_cycles;
-  longint       pass_cycles;
-  longint       passes;
+  int                  pass;
+  bit                  pass_grew;
+  bit                  query_started;
+  longint              pass_now      [     CLASSES];
+  longint              profile_cycles[  ROUNDS_MAX] [CLASSES];
+  longint              end_windows;
+  longint              end_cycles    [     CLASSES];
+  longint              zero_windows;
+  longint              zero_cycles;
+
+  // Root that each node's last query returned, and the roots that a union wrote since
+  logic   [NODE_W-1:0] last_root     [  NODE_COUNT];
+  bit                  last_known    [  NODE_COUNT];
+  bit                  root_touched  [NODE_COUNT+1];
+  longint              pass_cycles;
+  longint              passes;
 
   initial begin
     phase_seen    = '0;
@@ -149,6 +166,7 @@ module tb_grow_rate #(
         pass_cycles++;
       end
       if (i_phase == PHASE_ZERO && phase_seen != PHASE_ZERO) begin
+        foreach (last_known[n]) last_known[n] = 1'b0;
         round = 0;
         pass  = 0;
         for (int c = 0; c < CLASSES; c++) begin
@@ -159,6 +177,7 @@ module tb_grow_rate #(
       end
       if (i_phase == PHASE_GROW) begin
         if (phase_seen != PHASE_GROW) begin
+          foreach (root_touched[n]) root_touched[n] = 1'b0;
           round = (round < ROUNDS_MAX - 1) ? round + 1 : round;
           round_windows[round]++;
         end
@@ -182,6 +201,26 @@ module tb_grow_rate #(
       end else if (i_phase != PHASE_IDLE) begin
         pass_now[classify()]++;
       end
+      // Count the queries that no union made necessary: the node's root since its last query
+      // took part in no union
+      if (i_union_fire) begin
+        for (int w = 0; w < 2 * LANES; w++) begin
+          if (i_union_write[w]) begin
+            root_touched[i_union_addr[w]] = 1'b1;
+          end
+        end
+      end
+      if (i_res_fire) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (i_res_lane[lane] && i_res_query[lane] && i_res_node[lane] < NODE_COUNT) begin
+            if (last_known[i_res_node[lane]] && !root_touched[last_root[i_res_node[lane]]]) begin
+              pass_now[COUNT_KEPT]++;
+            end
+            last_root[i_res_node[lane]]  = i_res_root[lane];
+            last_known[i_res_node[lane]] = 1'b1;
+          end
+        end
+      end
       if (i_phase == PHASE_QUERY && i_req_valid && i_req_ready) begin
         query_started = 1'b1;
         pass_now[COUNT_GROUPS]++;
@@ -200,9 +239,10 @@ module tb_grow_rate #(
       total += cycles[c];
     end
     return $sformatf(
-        "%0.1f query groups of %0.1f nodes, queries %0.1f, limit scan %0.1f, growth scan %0.1f, union stalls %0.1f, phase changes %0.1f (union drain %0.1f), total %0.1f cycles",
+        "%0.1f query groups of %0.1f nodes (%0.1f of them in clusters that no union changed), queries %0.1f, limit scan %0.1f, growth scan %0.1f, union stalls %0.1f, phase changes %0.1f (union drain %0.1f), total %0.1f cycles",
         real'(cycles[COUNT_GROUPS]) / count,
         real'(cycles[COUNT_NODES]) / count,
+        real'(cycles[COUNT_KEPT]) / count,
         real'(cycles[CLASS_QUERY]) / count,
         real'(cycles[CLASS_LIMIT]) / count,
         real'(cycles[CLASS_GROW]) / count,

@@ -77,7 +77,15 @@ module tb_decoder_smoke;
       .i_limit_stage_valid(u_dut.u_grow.u_ctrl.limit_stage_valid_r),
       .i_req_valid        (u_dut.u_grow.u_ctrl.o_req_valid),
       .i_req_ready        (u_dut.u_grow.u_ctrl.i_req_ready),
-      .i_root_union_idle  (u_dut.u_root.union_idle)
+      .i_root_union_idle  (u_dut.u_root.union_idle),
+      .i_res_fire         (u_dut.u_grow.u_ctrl.i_res_fire),
+      .i_res_lane         (u_dut.u_grow.u_ctrl.i_res_lane),
+      .i_res_query        (u_dut.u_grow.u_ctrl.i_res_query),
+      .i_res_node         (u_dut.u_grow.u_ctrl.i_res_node),
+      .i_res_root         (u_dut.u_grow.u_ctrl.i_res_root),
+      .i_union_fire       (u_dut.u_root.resolve_fire),
+      .i_union_write      (u_dut.u_root.new_write_valid),
+      .i_union_addr       (u_dut.u_root.new_write_addr)
   );
 
 `ifndef AMB_RAM_MACROS
