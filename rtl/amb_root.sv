@@ -8,6 +8,7 @@ module amb_root
     parameter  int unsigned ADDR_W         = NODE_W,
     parameter  int unsigned NODES          = NODE_COUNT,
     parameter  int unsigned BOUNDARY_INDEX = int'(BOUNDARY_NODE),
+    parameter  int unsigned QUERY_GROUPS   = 8,
     localparam int unsigned BANKS          = 4,
     localparam int unsigned BANK_W         = 2,
     localparam int unsigned BANK_WORDS     = NODES / BANKS,
@@ -503,7 +504,8 @@ module amb_root
       .LANES      (LANES),
       .ADDR_W     (ADDR_W),
       .BOUNDARY   (BOUNDARY),
-      .BANK_ADDR_W(BANK_ADDR_W)
+      .BANK_ADDR_W(BANK_ADDR_W),
+      .GROUPS     (QUERY_GROUPS)
   ) u_query (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),

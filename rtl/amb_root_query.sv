@@ -7,7 +7,7 @@ module amb_root_query
     parameter  int unsigned              ADDR_W      = amb_pkg::NODE_W,
     parameter  logic        [ADDR_W-1:0] BOUNDARY    = ADDR_W'(amb_pkg::BOUNDARY_NODE),
     parameter  int unsigned              BANK_ADDR_W = 9,
-    parameter  int unsigned              GROUPS      = 4,
+    parameter  int unsigned              GROUPS      = 8,
     parameter  int unsigned              CACHED      = 4,
     localparam int unsigned              BANKS       = 4,
     localparam int unsigned              BANK_W      = 2,

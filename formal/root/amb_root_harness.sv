@@ -3,13 +3,14 @@
 module amb_root_harness
   import amb_pkg::EPOCH_W, amb_pkg::SLOT_W, amb_pkg::joined_t;
 #(
-    parameter  int unsigned              LANES      = 2,
-    parameter  int unsigned              NODES      = 16,
-    parameter  bit                       FIND_CHECK = 1'b1,
-    localparam int unsigned              ADDR_W     = $clog2(NODES) + 1,
-    localparam int unsigned              BANKS      = 4,
-    localparam int unsigned              BANK_WORDS = NODES / BANKS,
-    localparam logic        [ADDR_W-1:0] BOUNDARY   = ADDR_W'(NODES)
+    parameter  int unsigned              LANES        = 2,
+    parameter  int unsigned              NODES        = 16,
+    parameter  bit                       FIND_CHECK   = 1'b1,
+    parameter  int unsigned              QUERY_GROUPS = 8,
+    localparam int unsigned              ADDR_W       = $clog2(NODES) + 1,
+    localparam int unsigned              BANKS        = 4,
+    localparam int unsigned              BANK_WORDS   = NODES / BANKS,
+    localparam logic        [ADDR_W-1:0] BOUNDARY     = ADDR_W'(NODES)
 ) (
     input logic                           i_clk,
     input logic                           i_start_n,
@@ -26,7 +27,7 @@ module amb_root_harness
 
   localparam int unsigned ENTRIES = NODES + 1;
   localparam int unsigned ENDS = 2 * LANES;
-  localparam int unsigned QUEUE = 8;
+  localparam int unsigned QUEUE = QUERY_GROUPS + 4;
   localparam int unsigned AGE_W = 6;
   localparam int unsigned PATIENCE = 24;
 
@@ -170,7 +171,8 @@ module amb_root_harness
       .LANES         (LANES),
       .ADDR_W        (ADDR_W),
       .NODES         (NODES),
-      .BOUNDARY_INDEX(NODES)
+      .BOUNDARY_INDEX(NODES),
+      .QUERY_GROUPS  (QUERY_GROUPS)
   ) u_root (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),

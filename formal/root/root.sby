@@ -2,13 +2,14 @@
 # Bounded at depth 8. The harness checks are registered, so they cover the reset cycle and 6
 # cycles of requests. Depth 9 did not finish within 5 minutes of solver time. The find stage's
 # conditions of the resolve proof (FIND_CHECK) are left out, because with them depth 8 did not
-# finish within 4 minutes with any of the three solvers.
+# finish within 4 minutes with any of the three solvers. Bitwuzla takes about 3 minutes, where yices
+# took 6.5 and boolector 5.
 [options]
 mode bmc
 depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL -G FIND_CHECK=0 amb_pkg.sv amb_ram_2p.sv amb_root_query.sv amb_root_resolve.sv amb_root_banks.sv amb_root.sv amb_root_found_check.sv amb_root_harness.sv --top amb_root_harness
