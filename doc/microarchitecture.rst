@@ -725,17 +725,33 @@ Counting the nodes of front(k-1) as growing can only shorten a step. It lets
 the limits of those nodes be formed in pass k-1, right after their own
 growth, when the activity of their far ends in pass k is not yet known.
 
-A pass starts with the activity queries. Every candidate node goes to the
-root table, and the active ones form front(k), while front(k-1) is kept in a
-second bitmap. While the results come back, a limit scan reads the nodes of
-front(k) that were not in front(k-1) and forms the limits of their unfused
-edges. Results return in request order, so a row is scanned as soon as the row
-above it has all its results, and only the last rows of the scan run after the
-queries. The growth scan of pass k-1 has already formed the limits of every
-edge of front(k-1) from the counts after its own step. A limit is kept as a
-15-bit thermometer mask, and Δ_k is the lowest set bit of the OR of all masks,
-or 1 when no edge sets one. The limit scan stops early once an edge limits the
-step to 1. In the first pass no far end is read, because no edge has grown.
+A pass starts with the activity queries. A node's activity changes only when
+a union joins its cluster to another, so the queries of pass k ask only for
+the candidates that a union of pass k-1 may have changed, and every other
+candidate keeps its bit of front(k-1) (see `Activity kept across passes`_).
+The active ones form front(k), while front(k-1) is kept in a second bitmap.
+The queries must follow the last union of pass k-1, because a union reported
+late in the pass by a node of a higher row can change the cluster of a node in
+a lower row. The query scan is therefore started when the phase begins and
+held before its first row until the result of every union of the pass is
+back. A query group takes the lowest candidates of a row and, when the row
+runs out, fills its other lanes from the next row that has candidates, so one
+group can span two rows.
+
+While the results come back, a limit scan reads the nodes of front(k) that
+were not in front(k-1) and forms the limits of their unfused edges. Results
+return in request order, so a row is scanned as soon as the row above it has
+all its results, and only the last rows of the scan run after the queries. The
+growth scan of pass k-1 has already formed the limits of every edge of
+front(k-1) from the counts after its own step. A limit is kept as a 15-bit
+thermometer mask, and Δ_k is the lowest set bit of the OR of all masks, or 1
+when no edge sets one. The limit scan stops early once an edge limits the step
+to 1. In the first pass no far end is read, because no edge has grown.
+
+The growth scan of pass k starts in the cycle of the last activity result,
+behind any limit scan that is still running, so its first group waits at the
+scan output when Δ_k is known. When no candidate needs a query, the engine
+goes from the last union result straight to the growth scan.
 
 In the growth scan each lane adds Δ_k to every unfused count of its node. The
 lower end of an edge that grows from both ends decides the fusion and reports
@@ -749,15 +765,50 @@ and the expanded row of its ancilla, registered with the group. The lanes, the
 frontier scan and the merge of the lane reports keep the canonical order of
 version 1.0.
 
-A pass costs about 15 cycles of activity queries plus one cycle per candidate
-group and the root table's latency, a few cycles of limit-scan tail, and a
-growth scan of about 8 cycles plus 3 cycles per group of up to four nodes in
-one layer, plus the stalls of the union path.
-
 ``o_passes`` counts the passes of the window in progress and holds the count
 of the last window from ``o_done`` until the next launch. The reference model
 counts passes with the same rule, so the decoder's pass count of every window
 must equal the model's.
+
+Activity kept across passes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The root table reports with every union that joins two clusters whether one
+of them was active and whether one was inactive, where B and a lone node
+without a defect count as neither (``o_res_joined``, of type ``joined_t``).
+The growth engine collects both flags over the unions of a pass, from the
+start of its growth scan until the last union result is back, and marks a node
+as fresh when its candidate bit is set in the pass. Pass k then queries a
+candidate again when one of these holds:
+
+* it is fresh,
+* it is in front(k-1) and a union of pass k-1 joined an active cluster,
+* it is not in front(k-1) and a union of pass k-1 joined an inactive cluster.
+
+Every other candidate keeps its bit of front(k-1), which is the activity that
+a query would return. Take a candidate n that is not fresh. It was queried in
+an earlier pass, so its bit of front(k-1) is the activity of its cluster C at
+the start of pass k-1 (by induction over the passes). If no union of pass k-1
+joined C, the activity is unchanged. Otherwise take the first union that
+joined C. No union had changed C before it, so C entered it with the activity
+that front(k-1) holds for n, and that union set the flag of n's class, so n is
+queried again. A lone node without a defect is never a candidate that has been
+queried, because a node becomes a candidate through its defect or through a
+fusion, and the union of that fusion joins it to another cluster before any
+query. B holds no candidate, because a query that finds B clears the node's
+candidate bit.
+
+An odd capped cluster is inactive. The anchors and the capped flag are
+therefore rebuilt from the results only when a union of the pass joined an
+inactive cluster, and are kept otherwise. A pass in which no union joined two
+clusters queries nothing.
+
+The engine asserts that an activity result comes only after every union of
+the pass, and only for a node that the rules above query. The decoder and
+growth testbenches also check every frontier against the root table's words:
+when a growth scan starts and when growth ends, each candidate's bit must equal
+the activity of its cluster, and the anchors must equal the roots of the odd
+capped clusters.
 
 Pass profile
 ^^^^^^^^^^^^
@@ -790,64 +841,128 @@ a window find no active cluster and start no pass, so the profile gives them
 apart and also shares them over the passes of the run. The nodes a cycle are
 the nodes grown over the cycles of the growth phase.
 
-The table gives version 1.1's pass at d = 11, with the last activity queries
-shared over the passes. The 1% calibrated run uses a table of scale 2 from
-error rates spread over a decade (weights 8 to 13). The runs are
-``make test TESTS=decoder_budget_calibrated_1pct``, ``decoder_budget_1pct``
-and ``decoder_budget_10pct``, each a run of the growth testbench with four
-lanes.
+The table gives the pass at d = 11 as version 1.1 had it and as it is now,
+with the last activity queries shared over the passes. The 1% calibrated run
+uses a table of scale 2 from error rates spread over a decade (weights 8 to
+13). The runs are ``make test TESTS=decoder_budget_calibrated_1pct``,
+``decoder_budget_1pct`` and ``decoder_budget_10pct``, each a run of the growth
+testbench with four lanes on the same windows for both versions, so the passes
+a window (9.95, 2.90 and 4.67) and the zero-weight fusion (2.0 cycles a
+window) are the same. The profile also counts the queried nodes whose cluster
+no union changed since their last query.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - 1% calibrated, 1.1
      - 1% calibrated
-     - 1% reset table
-     - 10% reset table
-   * - Windows, passes a window
-     - 20, 9.95
-     - 20, 2.90
-     - 6, 4.67
-   * - Query groups and nodes a pass
-     - 14.3, 30.6
-     - 17.1, 36.1
-     - 72.9, 249.8
+     - 1% reset, 1.1
+     - 1% reset
+     - 10% reset, 1.1
+     - 10% reset
+   * - Query groups a pass
+     - 14.3
+     - 6.4
+     - 17.1
+     - 10.8
+     - 72.9
+     - 56.8
+   * - Queried nodes a pass (in a cluster that no union changed)
+     - 30.6
+     - 16.5 (3.5)
+     - 36.1
+     - 26.4 (3.1)
+     - 249.8
+     - 223.9 (70.7)
    * - Activity queries, cycles a pass
      - 28.7
+     - 14.4
      - 33.4
+     - 20.0
      - 135.0
+     - 79.7
    * - Limit scan
      - 4.2
+     - 4.6
      - 8.7
+     - 11.2
      - 0.2
+     - 0.1
    * - Growth scan
      - 33.0
+     - 33.0
      - 29.4
+     - 29.4
+     - 119.5
      - 119.5
    * - Union stalls
      - 1.0
+     - 1.0
      - 26.4
+     - 26.4
+     - 173.0
      - 173.0
    * - Phase changes (of which union drain)
      - 8.8 (3.1)
+     - 7.8 (3.1)
      - 11.2 (5.1)
+     - 10.2 (5.1)
      - 11.0 (5.9)
+     - 10.9 (5.9)
    * - Total, cycles a pass
      - 75.6
+     - 60.8
      - 109.1
+     - 97.0
      - 438.7
-   * - Zero-weight fusion, cycles a window
-     - 2.0
-     - 2.0
-     - 2.0
+     - 383.1
    * - Nodes a cycle in the growth scans
      - 0.35
+     - 0.36
      - 0.20
+     - 0.21
      - 0.24
-   * - Mean decode, cycles a window
+     - 0.24
+   * - Mean decode, cycles a window (the longest)
      - 808
+     - 661
      - 379
-     - 2,455 (3,196 the longest)
+     - 345
+     - 2,455 (3,196)
+     - 2,197 (2,825)
+
+The activity queries are the largest fixed cost of version 1.1's pass, and
+three changes act on them. The class rule of `Activity kept across passes`_
+halves the queried nodes at 1% with the calibrated table, and a query group
+that spans two rows takes 2.6 nodes where it took 2.1. The root table holds
+eight query groups in flight where it held four, which matters at 10%, where
+the groups queued for a free slot, and a query of a root leaves a cycle
+sooner.
+The phase changes lose the start of the growth scan, which now runs behind the
+last activity result and the limit scan, and a part of the start of the query
+scan, which waits at its first row for the unions to settle.
+
+Three steps toward a cheaper pass were weighed and left out, or kept as they
+were, by the figures above:
+
+* Queries only for the nodes whose cluster a union changed, from a root kept
+  for every candidate. The class rule already queries only 3.5 more nodes a
+  pass than this exact rule at 1% with the calibrated table, about one query
+  group, or 1.5 of 60.8 cycles. The exact rule needs the root of each of
+  1,408 nodes (11 bits, 15,488 bits a type) and a read of that root for every
+  candidate, at one group a cycle like the query that it saves. At 10% it
+  would drop 70.7 of 223.9 nodes, but the queries there take 79.7 of 383.1
+  cycles a pass, behind the union stalls and the growth scan.
+* A limit scan that no longer waits for the activity of the row above. It
+  already overlaps the queries row by row, as in version 1.1. What runs after
+  the last result (4.6 cycles a pass at 1% calibrated) is mostly the first
+  pass (33.0 cycles of its window), where every defect is new and the limit
+  scan is held to one group in three cycles by the read stage, not by the
+  queries.
+* A query that enters the root table before the last union of the pass. The
+  union drain (3.1 cycles a pass at 1% calibrated) remains, because a query
+  must see every union of the pass.
 
 Growth engine modules
 ~~~~~~~~~~~~~~~~~~~~~
@@ -918,7 +1033,8 @@ take order.
      - Δ of the pass, constant while a growth group is in flight
    * - ``scan_start``
      - 1
-     - pulse at the start of every scan
+     - pulse at the start of the zero-weight scan and of every growth
+       phase, before the phase offers its first group
    * - ``union_ready``
      - 1
      - the root table takes the union request, never in the query phase
@@ -986,7 +1102,7 @@ four modules.
    * - amb_root_resolve
      - applies a group's unions in lane order
    * - amb_root_query
-     - activity queries, up to four groups in flight, and a cache of the
+     - activity queries, up to eight groups in flight, and a cache of the
        roots found since the last union
 
 A union group passes through three stages. The find stage walks both ends of
@@ -1024,7 +1140,19 @@ one cycle give the result of the first lane's union followed by the second.
 
 Groups that only ask for activity bypass the find stage. amb_root_query takes
 them only while no union is in flight, because activity is fixed between
-unions, and every union or load write empties its cache.
+unions, and every union or load write empties its cache. A query whose root
+is found in the cycle that checks the read entry goes to the result register
+in that cycle, so a query of a root takes four cycles from the request to the
+result.
+
+With every union that joins two clusters, the resolve also reports the
+classes of the two clusters as they were before it (``o_res_joined``). The
+flag ``active`` is set when one of them was active, and ``inactive`` when one
+of them was inactive and is neither B nor a lone node without a defect. Both
+are formed from the roots that the lane's union met, after the unions of the
+lanes before it, so they are exactly those of the union applied in lane
+order. The growth engine uses them to keep the activity of the candidates
+that no union can have changed (`Activity kept across passes`_).
 
 The resolve's first half chains the size compare and add of two lanes in one
 cycle, which is the worst path with ideal clocks. Laid out alone
@@ -1057,10 +1185,10 @@ The resolve proof checks amb_root_resolve against a reference that applies the
 requests of each group one at a time in lane order: union by size, a tie to
 the lower root address, B always wins, and the capped rule. The reference keeps
 only the roots of the group's ends, so it needs no table. Every lane result
-(tree edge, root, activity, capped and odd), every table write and the unions
-that the resolve keeps for the next group must match it, from any roots that
-the find stage can hand over under the conditions below. The cluster cap can
-change at any time. The lanes of the first half see the cap of the first cycle
+(tree edge, root, activity, capped and odd, the classes joined), every table
+write and the unions that the resolve keeps for the next group must match it,
+from any roots that the find stage can hand over under the conditions below.
+The cluster cap can change at any time. The lanes of the first half see the cap of the first cycle
 and the others the cap of the fire cycle, as if the register write landed
 between two unions. The cover task reaches a found root that the last group
 changed, two lanes that merge into one root, B winning such a merge, and a
@@ -1121,11 +1249,12 @@ sequence of its length from any such table, not only from a cleared one.
      - Rule
    * - Lane order
      - every result presented matches the reference (lanes, roots, tree edges,
-       activity, capped clusters)
+       activity, capped clusters, the classes that each union joined)
    * - No extra result
      - no result is presented without an accepted group behind it
    * - Bounded flight
-     - at most seven groups are accepted and not yet answered
+     - at most three groups more than the query groups in flight are accepted
+       and not yet answered
    * - Progress
      - a result follows within 24 cycles while ``i_res_ready`` is held
 
