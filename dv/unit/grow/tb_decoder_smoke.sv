@@ -64,13 +64,54 @@ module tb_decoder_smoke;
   tb_grow_rate #(
       .LANES(LANES)
   ) u_grow_rate (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_growing(u_dut.state_r == 3'd3),
-      .i_phase  (u_dut.u_grow.u_ctrl.phase_r),
-      .i_take   (u_dut.u_grow.u_ctrl.scan_take),
-      .i_lane   (u_dut.u_grow.u_ctrl.scan_lane)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_growing          (u_dut.state_r == 3'd3),
+      .i_phase            (u_dut.u_grow.u_ctrl.phase_r),
+      .i_take             (u_dut.u_grow.u_ctrl.scan_take),
+      .i_lane             (u_dut.u_grow.u_ctrl.scan_lane),
+      .i_scan_valid       (u_dut.u_grow.u_ctrl.scan_valid),
+      .i_query_done       (u_dut.u_grow.u_ctrl.query_done),
+      .i_limit_idle       (u_dut.u_grow.u_ctrl.limit_idle),
+      .i_pipe_idle        (u_dut.u_grow.u_ctrl.i_pipe_idle),
+      .i_limit_stage_valid(u_dut.u_grow.u_ctrl.limit_stage_valid_r),
+      .i_req_valid        (u_dut.u_grow.u_ctrl.o_req_valid),
+      .i_req_ready        (u_dut.u_grow.u_ctrl.i_req_ready),
+      .i_root_union_idle  (u_dut.u_root.union_idle),
+      .i_res_fire         (u_dut.u_grow.u_ctrl.i_res_fire),
+      .i_res_lane         (u_dut.u_grow.u_ctrl.i_res_lane),
+      .i_res_query        (u_dut.u_grow.u_ctrl.i_res_query),
+      .i_res_node         (u_dut.u_grow.u_ctrl.i_res_node),
+      .i_res_root         (u_dut.u_grow.u_ctrl.i_res_root),
+      .i_union_fire       (u_dut.u_root.resolve_fire),
+      .i_union_write      (u_dut.u_root.new_write_valid),
+      .i_union_addr       (u_dut.u_root.new_write_addr)
   );
+
+`ifndef AMB_RAM_MACROS
+  // Check each frontier against the root table's words
+  logic [3:0][NODE_COUNT/4-1:0][EPOCH_W+2*NODE_W+1:0] root_table;
+
+  for (genvar bank = 0; bank < 4; bank++) begin : g_root_bank
+    for (genvar word = 0; word < NODE_COUNT / 4; word++) begin : g_root_word
+      assign root_table[bank][word] = u_dut.u_root.u_banks.g_bank[bank].u_ram.g_array.memory_r[word];
+    end
+  end
+
+  tb_front_check u_front_check (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_flush(u_dut.flush),
+      .i_check(u_dut.u_grow.u_ctrl.grow_start || u_dut.u_grow.u_ctrl.o_done),
+      .i_cand(u_dut.u_grow.u_ctrl.cand_r),
+      .i_front(u_dut.u_grow.u_ctrl.front_r),
+      .i_anchor(u_dut.u_grow.u_ctrl.anchor_r),
+      .i_epoch(u_dut.u_root.epoch_r),
+      .i_table_busy(u_dut.u_root.find_valid_r || u_dut.u_root.resolve_valid_r
+                    || !u_dut.u_root.write_empty),
+      .i_table(root_table)
+  );
+`endif
 
   amb_decoder #(
       .TYPE (TYPE),
@@ -359,6 +400,9 @@ module tb_decoder_smoke;
     end
     $fclose(fd);
 
+`ifndef AMB_RAM_MACROS
+    u_front_check.report("tb_decoder_smoke");
+`endif
     u_grow_rate.report("tb_decoder_smoke", TYPE == TYPE_X ? "x" : "z", growth_ok);
     if (!growth_ok) begin
       $error("growth figures could not be measured");
