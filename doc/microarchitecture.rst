@@ -928,6 +928,14 @@ lanes.
 From take to compute a group needs at least three cycles, so four entries let
 the ring take a group every cycle when the ports allow.
 
+With the root table of version 1.1 the union path bounds the growth scan, not
+the node store. The root table resolves one request of up to four fused edges
+at a time, each after finds that take several cycles, while a 10% window
+reports about two fused edges for every node it grows. The report queue then
+fills and holds the ring back. The growth scans reach 0.25 nodes a cycle in
+1% windows and 0.29 in 10% windows
+(``make test TESTS='decoder_budget_1pct,decoder_budget_10pct'``).
+
 Hazards
 ^^^^^^^
 
