@@ -893,7 +893,9 @@ the slot that points back.
 
 The oldest entry moves to the write stage once all its reads and forwards are
 in and the write stage is free. Groups therefore compute, write and retire in
-take order, which is the scan order. The write stage writes the grown entries
+take order, which is the scan order. The retire record is registered, so a
+group retires into the control part one cycle after it computes, and
+``pipe_idle`` stays low until then. The write stage writes the grown entries
 back and moves the group's fused edges, in (node, slot) order, into a report
 queue of 4 × LANES entries. Up to LANES reports from the head of the queue go
 to the root table in one request, so the reports of several groups can share a
@@ -954,10 +956,10 @@ cycle sees them in the node store.
 A forwarded read is taken from the write stage's registers in a cycle in which
 the write stage holds the writer. Because groups compute in order, the writer
 always reaches the write stage before the reader computes and stays there for
-at least one cycle. The write stage names
-its group by ring index. An index can be taken again while its old group is
-still in the write stage only when the ring is full, and no group is then
-taken until that group has left, so a forward never meets the wrong group.
+at least one cycle. The write stage names its group by ring index. An index
+can be taken again while its old group is still in the write stage only when
+the ring is full, and no group is then taken until that group has left, so a
+forward never meets the wrong group.
 
 .. list-table:: Source of each node the lanes read
    :header-rows: 1
