@@ -139,6 +139,9 @@ module tb_env
   int            sweep_shift = 0;
   int            sweep_nudge = 0;
   longint        sweep_offset = 0;
+  int            sweep_low = 0;
+  int            sweep_high = 0;
+  int            sweep_limit = 0;
   bit            sweep_hit                 [int];
   int            sweep_tries               [int];
   logic          disable_watch = 1'b0;
@@ -1542,56 +1545,64 @@ module tb_env
         last < 0 ? -1 : last - origin - sweep_shift);
   endtask
 
-  // Run the first experiment once to time its window, then once per disable cycle
-  task automatic trace_disable_sweep();
-    int    low;
-    int    high;
-    int    limit;
-    int    missing;
-    string text;
+  // Disable sweep. Experiment 0 runs once to time its window, then once per disable offset.
+
+  // Start with the timing pass
+  function automatic void sweep_start();
     sweep_hit.delete();
     sweep_pass      = 0;
     sweep_shift     = 0;
     sweep_calibrate = 1'b1;
-    run_experiment(0);
-    sweep_calibrate = 1'b0;
-    if (sweep_first < 0) return;
-    low   = -int'(setting("sweep_before", 12));
-    high  = int'(sweep_end - sweep_first) + int'(setting("sweep_after", 2));
-    limit = 3 * (high - low + 1) + 10;
-    $display(
-        "[%s] window trace from cycle %0d to %0d after the enable; disable from offset %0d to %0d, at most %0d passes",
-        name, sweep_first, sweep_end, low, high, limit);
-    sweep_tries.delete();
-    for (sweep_pass = 1; sweep_pass <= limit; sweep_pass++) begin
-      int tries;
-      sweep_target = low;
-      while (sweep_target <= high && sweep_hit.exists(sweep_target)) sweep_target++;
-      if (sweep_target > high) break;
+  endfunction
 
-      // Delay the frames of a missed target by a few core cycles. The APB clock admits
-      // the write on its own edges, which fall on about one core cycle in three.
-      tries                     = sweep_tries.exists(sweep_target) ? sweep_tries[sweep_target] : 0;
-      sweep_tries[sweep_target] = tries + 1;
-      sweep_shift               = tries % 16;
-      run_experiment(0);
-
+  // Choose the next pass after one has run, or report the sweep and return 0
+  function automatic logic sweep_next();
+    int    tries;
+    int    missing;
+    string text;
+    if (sweep_calibrate) begin
+      sweep_calibrate = 1'b0;
+      if (sweep_first < 0) return 1'b0;
+      sweep_low   = -int'(setting("sweep_before", 12));
+      sweep_high  = int'(sweep_end - sweep_first) + int'(setting("sweep_after", 2));
+      sweep_limit = 3 * (sweep_high - sweep_low + 1) + 10;
+      $display(
+          "[%s] window trace from cycle %0d to %0d after the enable; disable from offset %0d to %0d, at most %0d passes",
+          name, sweep_first, sweep_end, sweep_low, sweep_high, sweep_limit);
+      sweep_tries.delete();
+    end else begin
       // Move the disable by the last miss, since the write's latency depends on the APB phase
       if (sweep_offset < sweep_target) sweep_nudge++;
       else if (sweep_offset > sweep_target) sweep_nudge--;
     end
+
+    sweep_pass++;
+    if (sweep_pass <= sweep_limit) begin
+      sweep_target = sweep_low;
+      while (sweep_target <= sweep_high && sweep_hit.exists(sweep_target)) sweep_target++;
+      if (sweep_target <= sweep_high) begin
+        // Delay the frames of a missed target by a few core cycles. The APB clock admits
+        // the write on its own edges, which fall on about one core cycle in three.
+        tries = sweep_tries.exists(sweep_target) ? sweep_tries[sweep_target] : 0;
+        sweep_tries[sweep_target] = tries + 1;
+        sweep_shift = tries % 16;
+        return 1'b1;
+      end
+    end
+
     missing = 0;
     text    = "";
-    for (int offset = low; offset <= high; offset++) begin
+    for (int offset = sweep_low; offset <= sweep_high; offset++) begin
       if (!sweep_hit.exists(offset)) begin
         missing++;
         text = {text, $sformatf(" %0d", offset)};
       end
     end
     $display("[%s] disable sweep: %0d passes, %0d of %0d offsets reached", name, sweep_pass - 1,
-             high - low + 1 - missing, high - low + 1);
+             sweep_high - sweep_low + 1 - missing, sweep_high - sweep_low + 1);
     if (missing != 0) error(name, $sformatf("disable offsets never reached:%s", text));
-  endtask
+    return 1'b0;
+  endfunction
 
   // One experiment
 
@@ -1888,6 +1899,8 @@ module tb_env
   // Test flow
 
   initial begin
+    logic sweeping;
+    int   experiment;
     read_test({PREFIX, "test.cfg"});
     read_tables({PREFIX, "tables"});
     $display("[%s] scenario %s, %0d experiments", name, scenario, experiments);
@@ -1901,11 +1914,15 @@ module tb_env
     check_reset_registers();
     disabled_phase = 1'b1;
 
-    if (scenario == "trace_disable") begin
-      trace_disable_sweep();
-      for (int n = 1; n < experiments; n++) run_experiment(n);
-    end else begin
-      for (int n = 0; n < experiments; n++) run_experiment(n);
+    // Run every experiment from this one call. Verilator inlines a task at each call, and
+    // each copy of run_experiment adds minutes to the C++ compile of the coverage builds.
+    sweeping       = scenario == "trace_disable";
+    if (sweeping) sweep_start();
+    experiment = sweeping ? 1 : 0;
+    while (sweeping || experiment < experiments) begin
+      run_experiment(sweeping ? 0 : experiment);
+      if (sweeping) sweeping = sweep_next();
+      else experiment++;
     end
     if (experiments == 0) error(name, "no experiment to run");
     finished = 1'b1;
