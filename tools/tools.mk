@@ -42,9 +42,14 @@ EQUIV_VERSION    := eqcheck --version
 VERILATOR        ?= verilator
 VERILATOR_COV    ?= verilator_coverage
 VLT_LINT_FLAGS   := --lint-only -Wall --quiet-stats --timescale 1ns/1ps
+
+# Compile every generated file on its own. By default Verilator joins them into
+# one file per job, and the one that holds the testbench environment then
+# compiles for minutes after the others are done.
 VLT_BUILD        := $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user \
                     --x-assign unique --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint \
-                    -Wno-style -j {jobs} --top-module {top} -Mdir {dir} -MAKEFLAGS OPT_FAST=-O1
+                    -Wno-style -j {jobs} --output-groups 0 --top-module {top} -Mdir {dir} \
+                    -MAKEFLAGS OPT_FAST=-O1
 VLT_FILELIST     := -F {file}
 VLT_DEFINE       := -D{define}
 VLT_BINARY       := {dir}/V{top}
