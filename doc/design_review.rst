@@ -242,3 +242,78 @@ microarchitecture.
        TABLE_STATUS.PENDING shows the pending copy.
      - ``top.cal_pending``, ``regs.table_slow_pclk``,
        ``regs.table_fast_pclk``
+
+Growth rate and correlated Y decoding
+-------------------------------------
+
+The plan for the growth rate and for correlated Y decoding was reviewed in the
+same way. Only the growth rate is built so far. The correlated decoding is in
+the reference model, and its rows name the model's tests until the instance
+has the feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Y1
+     - Two calibrated passes at the pass cost of version 1.1 give about 600
+       cycles mean and 1,000 at the 99th percentile, so a growth rate that
+       only meets the one-pass figures overruns the window period once
+       correlation is on.
+     - high
+     - The growth-rate work is measured against the two-pass budget of about
+       320 cycles a pass at the 99th percentile. Several groups are in
+       flight in the growth scan, and a pass queries again only the
+       candidates that a union may have changed.
+     - ``top.rate_cal`` (223.8 cycles mean decode, 370 cycles feed-forward
+       at the 99th percentile, one pass), ``decoder_budget_calibrated_1pct``
+       (48.3 cycles a pass). The two-pass run with correlation on waits for
+       the feature.
+   * - Y2
+     - A serial mark phase and a barrier across both types put a 10% window
+       at 2,950 to 3,050 cycles, a burst peak of 188 to 196 rounds.
+     - high
+     - Marks are written as the other type's pass-1 peel emits them, and each
+       type starts pass 2 when its own pass 1 has ended and its marks have
+       landed.
+     - Not built yet. ``decoder_budget_10pct_worst`` and
+       ``top.burst_cal_worst`` show the one-pass ceiling met (2,641 and
+       1,881 cycles).
+   * - Y3
+     - d = 11, Y faults on data qubits 24 and 25 in one layer. Both marks touch
+       Z ancilla 7, and a second read-modify-write issued before the first
+       write loses one mark.
+     - medium
+     - Forward in-flight writes into a mark update, or merge a node's marks
+       before the write.
+     - The rule in the reference model: ``model.test_correlate``
+       (``test_marks_on_one_node``). The instance's test waits for the
+       feature.
+   * - Y4
+     - A query for node (2,5) issued after the unions up to its row returns
+       active, and a later union of the same pass, reported by (3,5), makes
+       its cluster even.
+     - low
+     - The queries of a pass follow its last union. A candidate keeps its
+       activity only when no union of the pass can have changed it.
+     - ``decoder.late_union_x_lanes1``, ``decoder.late_union_x_lanes4``,
+       ``decoder.late_union_z_lanes1``, ``decoder.late_union_z_lanes4`` (16
+       cases of this kind against the model), ``decoder_hazards_*``, and the
+       growth engine's assertion that an activity result follows every union
+       of its pass
+   * - Y5
+     - X ancilla (1,1) has boundary qubits 0 and 11 at weights 14 and 4. A
+       correction on its boundary slot marks qubit 0, while the error lies on
+       qubit 11.
+     - low
+     - The mark goes to the qubit whose weight after its flags set the slot's
+       weight, the canonical one on a tie. The committed correction stays on
+       the canonical qubit.
+     - The rule in the reference model: ``model.test_correlate``
+       (``test_boundary_slot_marks``, both weight orders). The instance's
+       test waits for the feature.
