@@ -84,9 +84,9 @@ Architecture review
      - Growth is planned at about one node a cycle in the fuse phase, the
        forest is banked four ways, and a 10% window is budgeted at 1,500
        cycles by phase.
-     - ``decoder_budget_1pct`` (339 cycles of decode) and
-       ``decoder_budget_10pct`` (2,349 cycles with reload); the lanes grow
-       0.25 and 0.29 nodes a cycle there
+     - ``decoder_budget_1pct`` (303 cycles of decode) and
+       ``decoder_budget_10pct`` (2,090 cycles with reload); the lanes grow
+       0.26 and 0.29 nodes a cycle there
    * - R8
      - Six back-to-back windows of 3,000 cycles from a depth of 2d peak at
        exactly 192 rounds, not about 150 as planned.
