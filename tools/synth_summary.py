@@ -9,7 +9,7 @@ import sys
 
 FLOW_040 = re.compile(
     r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); the clock of ([\d.]+) ns "
-    r"is (?:met with ([\d.]+) ns to spare|missed by ([\d.]+) ns), by an estimate of the layout"
+    r"is (?:met with ([\d.]+) ns to spare|missed by ([\d.]+) ns)(?:, at (?:\S+))?, by an estimate of the layout"
 )
 FLOW_046 = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[;,]")
 WORST_SLACK = re.compile(r"^worst slack (-?[\d.]+)\s*$", re.MULTILINE)
