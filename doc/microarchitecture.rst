@@ -807,8 +807,8 @@ The engine asserts that an activity result comes only after every union of
 the pass, and only for a node that the rules above query. The decoder and
 growth testbenches also check every frontier against the root table's words:
 when a growth scan starts and when growth ends, each candidate's bit must equal
-the activity of its cluster, and the anchors must equal the roots of the odd
-capped clusters.
+the activity of its cluster, no candidate may be a lone node without a
+defect, and the anchors must equal the roots of the odd capped clusters.
 
 Pass profile
 ^^^^^^^^^^^^

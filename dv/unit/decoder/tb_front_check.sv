@@ -106,6 +106,12 @@ module tb_front_check
           errors++;
           $error("front check: candidate %0d is in the cluster of B", node);
         end
+
+        // A node becomes a candidate through its defect or a fusion, never alone without a defect
+        if (root == node && entry.size == NODE_W'(1) && !entry.parity) begin
+          errors++;
+          $error("front check: candidate %0d is a lone node without a defect", node);
+        end
         if (front_r[r][a] != active) begin
           errors++;
           $error("front check: node %0d has frontier bit %b, its cluster at root %0d is %s", node,
