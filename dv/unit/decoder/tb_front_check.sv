@@ -128,6 +128,11 @@ module tb_front_check
     end
     checked++;
     failures += (errors > 0) ? 1 : 0;
+
+    // Stop at the first failed frontier, because every later window inherits its clusters
+    if (errors > 0) begin
+      $fatal(1, "front check failed at frontier %0d", checked);
+    end
   endtask
 
   // Take the bitmaps a cycle after the pulse, when the results of the pulse's cycle are in them,
