@@ -55,6 +55,7 @@ module amb_decoder
   state_e state_r;
   logic [EPOCH_W-1:0] epoch_r;
   logic flush;
+  logic bitmap_clear_r;
   logic [BANK_ADDR_W-1:0] clear_word_r;
   logic clear_valid;
   logic [BANK_ADDR_W-1:0] scrub_word_r;
@@ -118,6 +119,13 @@ module amb_decoder
   assign flush     = i_open || !i_run;
   assign set_valid = node_valid & node_defect;
 
+  // Clear the wide bitmaps a cycle after a flush or reset
+  // The ports reach only this register, not the thousands of bitmap bits behind it. Nothing writes
+  // or reads a bitmap in that cycle, which the units under the decoder assert.
+  always_ff @(posedge i_clk) begin
+    bitmap_clear_r <= !i_rst_n || flush;
+  end
+
   amb_graph #(
       .TYPE(TYPE)
   ) u_graph (
@@ -155,6 +163,7 @@ module amb_decoder
       .i_rst_n         (i_rst_n),
       .i_distance      (i_distance),
       .i_flush         (flush),
+      .i_bitmap_clear  (bitmap_clear_r),
       .i_launch        (launch),
       .i_shape         (shape_r),
       .i_node_valid    (node_valid),
@@ -373,6 +382,13 @@ module amb_decoder
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_open |-> state_r == STATE_IDLE && !o_busy)
   else $error("decoder window opened while busy");
+
+  // The bitmaps cleared late are idle in the cycle of their clear
+  a_bitmap_clear_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bitmap_clear_r |-> (state_r == STATE_IDLE || state_r == STATE_CLEAR) && !launch && !peel_start
+      && !o_corr_valid)
+  else $error("decoder busy in the cycle of the late bitmap clear");
 
   a_done_with_peel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !o_corr_valid)

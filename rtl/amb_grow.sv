@@ -21,6 +21,7 @@ module amb_grow
     input  logic                                                           i_rst_n,
     input  logic          [    DIST_W-1:0]                                 i_distance,
     input  logic                                                           i_flush,
+    input  logic                                                           i_bitmap_clear,
     input  logic                                                           i_launch,
     input  window_shape_t                                                  i_shape,
     // Nodes written by the load
@@ -166,6 +167,7 @@ module amb_grow
       .i_rst_n            (i_rst_n),
       .i_distance         (i_distance),
       .i_flush            (i_flush),
+      .i_bitmap_clear     (i_bitmap_clear),
       .i_launch           (i_launch),
       .i_shape            (i_shape),
       .i_node_valid       (i_node_valid),

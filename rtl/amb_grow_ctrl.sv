@@ -18,6 +18,7 @@ module amb_grow_ctrl
     input  logic                                                       i_rst_n,
     input  logic          [    DIST_W-1:0]                             i_distance,
     input  logic                                                       i_flush,
+    input  logic                                                       i_bitmap_clear,
     input  logic                                                       i_launch,
     input  window_shape_t                                              i_shape,
     // Nodes written by the load
@@ -684,8 +685,10 @@ module amb_grow_ctrl
   end
 
   // Bitmaps
+  // They take the clear a cycle after the flush or reset, which is safe because nothing writes
+  // or reads them in that cycle (a_bitmap_clear_quiet).
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
+    if (i_bitmap_clear) begin
       zero_r       <= '0;
       cand_r       <= '0;
       fresh_r      <= '0;
@@ -780,6 +783,17 @@ module amb_grow_ctrl
   a_launch_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_launch |-> phase_r == PHASE_IDLE)
   else $error("growth engine launched while busy");
+
+  // No bitmap is written or read while the late clear is pending
+  a_bitmap_clear_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bitmap_clear |-> phase_r == PHASE_IDLE && !i_launch && i_node_valid == '0 && !i_res_fire
+      && !i_retire_valid && !i_union_valid && i_pipe_idle && !scan_busy && !limit_busy)
+  else $error("growth engine bitmap written or read in the cycle of its clear");
+
+  a_bitmap_clear_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> i_bitmap_clear)
+  else $error("growth engine bitmaps not cleared after a flush");
 
   a_result_query_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
