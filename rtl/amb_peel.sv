@@ -23,6 +23,7 @@ module amb_peel
     input  logic          [     DIST_W-1:0]                i_distance,
     input  logic          [    EPOCH_W-1:0]                i_epoch,
     input  logic                                           i_flush,
+    input  logic                                           i_bitmap_clear,
     input  logic                                           i_launch,
     input  window_shape_t                                  i_shape,
     // Maintenance, only while idle
@@ -223,24 +224,25 @@ module amb_peel
   amb_peel_build #(
       .LANES(LANES)
   ) u_build (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_epoch     (i_epoch),
-      .i_enable    (phase_r == PEEL_BUILD && !maintain),
-      .i_tree_valid(i_tree_valid),
-      .o_tree_ready(o_tree_ready),
-      .i_tree_lane (i_tree_lane),
-      .i_tree_node (i_tree_node),
-      .i_tree_slot (i_tree_slot),
-      .i_tree_other(i_tree_other),
-      .o_ram_en    (build_en),
-      .o_ram_we    (build_we),
-      .o_ram_addr  (build_addr),
-      .o_ram_wdata (build_wdata),
-      .i_ram_rdata (ram_rdata),
-      .o_leaves    (leaf_map),
-      .o_idle      (build_idle)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_bitmap_clear(i_bitmap_clear),
+      .i_epoch       (i_epoch),
+      .i_enable      (phase_r == PEEL_BUILD && !maintain),
+      .i_tree_valid  (i_tree_valid),
+      .o_tree_ready  (o_tree_ready),
+      .i_tree_lane   (i_tree_lane),
+      .i_tree_node   (i_tree_node),
+      .i_tree_slot   (i_tree_slot),
+      .i_tree_other  (i_tree_other),
+      .o_ram_en      (build_en),
+      .o_ram_we      (build_we),
+      .o_ram_addr    (build_addr),
+      .o_ram_wdata   (build_wdata),
+      .i_ram_rdata   (ram_rdata),
+      .o_leaves      (leaf_map),
+      .o_idle        (build_idle)
   );
 
   amb_peel_corr #(
@@ -412,7 +414,7 @@ module amb_peel
 
   // Track the peeled nodes
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
+    if (i_bitmap_clear) begin
       peeled_r <= '0;
     end else begin
       for (int lane = 0; lane < BANKS; lane++) begin
@@ -539,6 +541,12 @@ module amb_peel
 
   // Assertions
 `ifndef SYNTHESIS
+  // No node is peeled, and no peeled flag is read, while the late clear is pending
+  a_bitmap_clear_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bitmap_clear |-> phase_r == PEEL_IDLE && !i_start && req_valid == '0 && modify_valid_r == '0)
+  else $error("peeled flags written or read in the cycle of their clear");
+
   a_start_when_built :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |-> phase_r == PEEL_BUILD && o_build_idle)

@@ -16,6 +16,7 @@ module amb_peel_build
     input  logic                                                 i_clk,
     input  logic                                                 i_rst_n,
     input  logic                                                 i_flush,
+    input  logic                                                 i_bitmap_clear,
     input  logic      [EPOCH_W-1:0]                              i_epoch,
     // Read the next tree edge
     input  logic                                                 i_enable,
@@ -235,7 +236,7 @@ module amb_peel_build
 
   // Track the nodes of degree one
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
+    if (i_bitmap_clear) begin
       leaf_map_r <= '0;
     end else begin
       for (int k = 0; k < 2; k++) begin
@@ -252,6 +253,11 @@ module amb_peel_build
 
   // Assertions
 `ifndef SYNTHESIS
+  a_bitmap_clear_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bitmap_clear |-> !modify_r && !i_tree_valid)
+  else $error("leaf map written in the cycle of its clear");
+
   a_write_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write[0].valid |-> !$isunknown(
       write[0].data
