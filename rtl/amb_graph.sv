@@ -116,9 +116,14 @@ module amb_graph
   logic        [    MAX_ANC-1:0][     CODE_W-1:0]                  time_code_r;
   logic        [    MAX_ANC-1:0][     CODE_W-1:0]                  down_code_r;
   logic        [   MAX_DATA-1:0][     CODE_W-1:0]                  space_code_r;
+  logic                                                            layer_first_r;
+  logic                                                            below_valid_r;
+  logic        [    MAX_ANC-1:0][     CODE_W-1:0]                  below_code;
+  logic        [     GROUPS-1:0]                                   table_zero_r;
   logic        [     GROUPS-1:0]                                   pending_r;
   logic        [     GROUPS-1:0]                                   pending_nxt;
-  logic        [     GROUPS-1:0]                                   pending_load;
+  logic        [     GROUPS-1:0]                                   pending_first;
+  logic        [     GROUPS-1:0]                                   pending;
   logic                                                            space_flagged;
   logic        [    GROUP_W-1:0]                                   group;
   logic                                                            group_valid;
@@ -280,38 +285,46 @@ module amb_graph
     end
   end
 
-  // Groups of four ancillas that can hold a non-default node
+  // Time codes of the layer below, none at the bottom of a window
+  assign below_code = below_valid_r ? time_code_r : {MAX_ANC{CODE_NORMAL}};
+
+  // Find the groups of four ancillas that can hold a non-default node
+  // The layer is taken into registers first and the groups are found from them in the first cycle
+  // of its scan. The load port then reaches only the capture registers, because the hold repair
+  // of the port paths leaves no time for logic behind them.
   always_comb begin
     space_flagged = 1'b0;
     for (int q = 0; q < MAX_DATA; q++) begin
-      if (i_load.space_code[q] != CODE_NORMAL) begin
+      if (space_code_r[q] != CODE_NORMAL) begin
         space_flagged = 1'b1;
       end
     end
     for (int g = 0; g < GROUPS; g++) begin
-      pending_load[g] = space_flagged || table_zero_group[g];
+      pending_first[g] = space_flagged || table_zero_r[g];
       for (int b = 0; b < BANKS; b++) begin
         if (g * BANKS + b < MAX_ANC) begin
-          if (i_load.events[g*BANKS+b] || i_load.time_code[g*BANKS+b] != CODE_NORMAL
-              || time_code_r[g*BANKS+b] != CODE_NORMAL) begin
-            pending_load[g] = 1'b1;
+          if (events_r[g*BANKS+b] || time_code_r[g*BANKS+b] != CODE_NORMAL
+              || down_code_r[g*BANKS+b] != CODE_NORMAL) begin
+            pending_first[g] = 1'b1;
           end
         end
       end
     end
   end
 
+  assign pending = layer_first_r ? pending_first : pending_r;
+
   // Pick the lowest pending group
   always_comb begin
     group       = '0;
     group_valid = 1'b0;
     for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (pending_r[g]) begin
+      if (pending[g]) begin
         group       = GROUP_W'(g);
         group_valid = 1'b1;
       end
     end
-    pending_nxt = pending_r;
+    pending_nxt = pending;
     if (group_valid) begin
       pending_nxt[group] = 1'b0;
     end
@@ -326,27 +339,31 @@ module amb_graph
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       layer_valid_r <= 1'b0;
+      layer_first_r <= 1'b0;
+      below_valid_r <= 1'b0;
       pending_r     <= '0;
-      time_code_r   <= {MAX_ANC{CODE_NORMAL}};
     end else if (layer_accept) begin
       layer_valid_r <= 1'b1;
-      pending_r     <= pending_load;
-      time_code_r   <= i_load.time_code;
+      layer_first_r <= 1'b1;
+      below_valid_r <= 1'b1;
     end else begin
-      pending_r <= pending_nxt;
+      layer_first_r <= 1'b0;
+      pending_r     <= pending_nxt;
       if (pending_nxt == '0) begin
         layer_valid_r <= 1'b0;
       end
     end
   end
 
-  // The DOWN weight of a layer is the time weight of the layer below
+  // Capture the layer. The DOWN weight of a layer is the time weight of the layer below.
   always_ff @(posedge i_clk) begin
     if (layer_accept) begin
       layer_r      <= i_load.layer;
       events_r     <= i_load.events;
-      down_code_r  <= time_code_r;
+      time_code_r  <= i_load.time_code;
+      down_code_r  <= below_code;
       space_code_r <= i_load.space_code;
+      table_zero_r <= table_zero_group;
     end
   end
 
@@ -516,6 +533,37 @@ module amb_graph
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (|i_acc_en) |-> !(i_clear_valid || i_scrub_valid || scrub_check_r || write_valid_r))
   else $error("graph store access while loading or scrubbing");
+
+  // The groups found from the captured layer are those that the load names
+  logic [GROUPS-1:0] pending_load;
+  always_comb begin
+    logic any_space;
+    any_space = 1'b0;
+    for (int q = 0; q < MAX_DATA; q++) begin
+      any_space = any_space || i_load.space_code[q] != CODE_NORMAL;
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      pending_load[g] = any_space || table_zero_group[g];
+      for (int b = 0; b < BANKS; b++) begin
+        if (g * BANKS + b < MAX_ANC && (i_load.events[g*BANKS+b]
+            || i_load.time_code[g*BANKS+b] != CODE_NORMAL || below_code[g*BANKS+b] != CODE_NORMAL))
+        begin
+          pending_load[g] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_pending_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      layer_accept && !i_flush |=> layer_first_r && pending_first == $past(
+      pending_load
+  ))
+  else $error("graph store groups of the captured layer differ from those of the load");
+
+  a_first_in_layer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) layer_first_r |-> layer_valid_r)
+  else $error("graph store first scan cycle outside a layer");
 
   a_load_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load_valid |-> !$isunknown(i_load))
