@@ -187,6 +187,10 @@ module amb_grow_ctrl
   logic                                             limit_running_r;
   logic          [        LAYER_W:0]                limit_next_r;
   logic          [        LAYER_W:0]                limit_end_r;
+  logic          [   MAX_LAYERS-1:0]                limit_span_r;
+  logic          [   MAX_LAYERS-1:0]                limit_span_start;
+  logic          [   MAX_LAYERS-1:0]                limit_span_entry;
+  logic                                             query_entry;
   logic          [        LAYER_W:0]                limit_ready;
   logic          [        LAYER_W:0]                result_row_r;
   logic                                             limit_idle;
@@ -223,8 +227,7 @@ module amb_grow_ctrl
       endcase
       scan_rows[r] = (LAYER_W'(r) >= first_layer && LAYER_W'(r) < shape_r.layers) ? (row & anc_mask)
           : '0;
-      limit_rows[r] = (LAYER_W'(r) >= first_layer && LAYER_W'(r) < shape_r.layers
-          && (LAYER_W + 1)'(r) >= limit_next_r && (LAYER_W + 1)'(r) < limit_end_r)
+      limit_rows[r] = (LAYER_W'(r) >= first_layer && LAYER_W'(r) < shape_r.layers && limit_span_r[r])
           ? (front_r[r] & ~last_front_r[r] & anc_mask) : '0;
       slot_rows[r] = group_limit ? (front_r[r] | last_front_r[r]) : front_r[r];
     end
@@ -266,22 +269,38 @@ module amb_grow_ctrl
   assign limit_start = limit_on && limit_idle && limit_ready > limit_next_r
       && !(phase_r == PHASE_QUERY && front_final);
 
+  assign query_entry = (phase_r == PHASE_ZERO || phase_r == PHASE_GROW) && !scan_busy && pipe_empty;
+
+  // Find the rows of the limit scan ahead of the update of its bounds
+  // Each choice of the bounds is compared from registers in parallel, so that the row range
+  // reaches the limit scan from a flop rather than through two comparators.
+  always_comb begin
+    for (int r = 0; r < MAX_LAYERS; r++) begin
+      limit_span_entry[r] = (LAYER_W + 1)'(r) < limit_end_r;
+      limit_span_start[r] = (LAYER_W + 1)'(r) >= limit_next_r && (LAYER_W + 1)'(r) < limit_ready;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       limit_running_r <= 1'b0;
       limit_next_r    <= '0;
       limit_end_r     <= '0;
+      limit_span_r    <= '0;
       result_row_r    <= '0;
     end else begin
-      if (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY) begin
+      if (query_entry) begin
         limit_next_r <= '0;
+        limit_span_r <= limit_span_entry;
         result_row_r <= '0;
       end else if (limit_start) begin
         limit_running_r <= 1'b1;
         limit_end_r     <= limit_ready;
+        limit_span_r    <= limit_span_start;
       end else if (limit_running_r && !limit_busy) begin
         limit_running_r <= 1'b0;
         limit_next_r    <= limit_end_r;
+        limit_span_r    <= '0;
       end
       // A query group can span two rows, and the rows below its last lane's are final
       if (i_res_fire && phase_r == PHASE_QUERY && (i_res_query & i_res_lane) != '0) begin
@@ -790,6 +809,18 @@ module amb_grow_ctrl
       i_bitmap_clear |-> phase_r == PHASE_IDLE && !i_launch && i_node_valid == '0 && !i_res_fire
       && !i_retire_valid && !i_union_valid && i_pipe_idle && !scan_busy && !limit_busy)
   else $error("growth engine bitmap written or read in the cycle of its clear");
+
+  a_query_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      query_entry == (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY))
+  else $error("query phase entry decoded apart from the phase sequence");
+
+  for (genvar r = 0; r < MAX_LAYERS; r++) begin : g_span_assertions
+    a_limit_span :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        limit_span_r[r] == ((LAYER_W + 1)'(r) >= limit_next_r && (LAYER_W + 1)'(r) < limit_end_r))
+    else $error("limit scan row range out of step with its bounds at row %0d", r);
+  end
 
   a_bitmap_clear_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> i_bitmap_clear)
