@@ -539,6 +539,15 @@ among the lanes with amb_grow_ports.
 amb_root applies them in lane order, and sends each tree edge (node and slot)
 to amb_peel.
 
+A flush (``i_open`` high or ``i_run`` low) returns the control state of every
+unit at once. The wide flop maps are cleared one cycle later from one register
+of the decoder: the zero, candidate, fresh, frontier and anchor bitmaps of
+amb_grow_ctrl, the peeled map of amb_peel and the leaf map of amb_peel_build.
+``i_open``, ``i_run`` and ``i_rst_n`` then drive that register instead of
+thousands of map bits. Every unit is idle in the cycle after a flush or a reset,
+and no map is written or read in it, which each unit asserts. The maps have no
+reset of their own, because the clear register is held high during a reset.
+
 amb_root is described under Root table below.
 
 amb_peel keeps the forest in four banks, split like the other per-node RAMs.
@@ -675,6 +684,12 @@ from the table, and the decoder fuses those edges at load in ascending (node
 address, slot) order. A table weight of 0 gives a zero slot with every code
 normal, so the check covers every node of a layer, not only the nodes that
 the load writes.
+
+An accepted layer is captured whole, and the groups of four ancillas that need
+a write are found from the captured registers in the first cycle of the
+layer's scan. The load port therefore reaches registers through their load
+enable alone. The time codes of the layer below are marked absent by a flush
+rather than cleared.
 
 Growth passes
 ~~~~~~~~~~~~~
