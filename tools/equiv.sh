@@ -17,6 +17,18 @@ done
 shift
 libs=("$@")
 
+# Read the reset as pin=value pairs
+read -ra reset_pairs <<< "${EQUIV_RESET:-}"
+reset_pins=()
+for pair in "${reset_pairs[@]}"; do
+  if [[ ! $pair =~ ^[A-Za-z_][A-Za-z0-9_]*=[01]$ ]]; then
+    echo "equiv: FAIL, EQUIV_RESET entry '$pair' is not pin=0 or pin=1"
+    exit 4
+  fi
+  reset_pins+=("${pair%=*}: ${pair#*=}")
+done
+reset_cycles=${EQUIV_RESET_CYCLES:-2}
+
 # Lay out the inputs one folder below the real work folder
 mkdir -p "$work"
 work=$(realpath "$work")
@@ -74,11 +86,32 @@ lib_list=$(printf "'%s', " "${libs[@]}")
   if [[ -n ${EQUIV_RSS_GB:-} ]]; then
     echo "budget_rss_gb: $EQUIV_RSS_GB"
   fi
-  if [[ -n ${EQUIV_RESET:-} ]]; then
-    echo "reset: {${EQUIV_RESET%=*}: ${EQUIV_RESET#*=}}"
-    echo "reset_cycles: ${EQUIV_RESET_CYCLES:-2}"
+  if [[ ${#reset_pins[@]} -gt 0 ]]; then
+    reset_map=$(printf '%s, ' "${reset_pins[@]}")
+    echo "reset: {${reset_map%, }}"
+    echo "reset_cycles: $reset_cycles"
   fi
 } > "$work/job.yaml"
+
+# List the registers that the reset sets in the reference and the netlist
+if [[ ${#reset_pins[@]} -gt 0 ]]; then
+  echo "equiv: reset ${reset_pairs[*]}, held for $reset_cycles cycles"
+  for design in 1 2; do
+    name=netlist
+    if [[ $design == 1 ]]; then
+      name=reference
+    fi
+    status=0
+    (cd "$work" && eqcheck resets --config job.yaml --design "$design") > "$work/resets_$name.txt" 2>&1 \
+      || status=$?
+    if [[ $status -ne 0 ]]; then
+      echo "equiv: FAIL, the reset is refused (exit $status):"
+      head -n 5 "$work/resets_$name.txt" | sed 's/^/equiv:   /'
+      exit "$status"
+    fi
+    echo "equiv: $name under reset: $(head -n 1 "$work/resets_$name.txt")"
+  done
+fi
 
 # Prove
 echo "equiv: proving $netlist"
@@ -86,8 +119,8 @@ cd "$work"
 status=0
 eqcheck --config job.yaml || status=$?
 from_reset=
-if [[ -n ${EQUIV_RESET:-} ]]; then
-  from_reset=" from reset ($EQUIV_RESET for ${EQUIV_RESET_CYCLES:-2} cycles)"
+if [[ ${#reset_pins[@]} -gt 0 ]]; then
+  from_reset=" from reset (${reset_pairs[*]} for $reset_cycles cycles)"
 fi
 case $status in
   0) echo "equiv: PASS, $top netlist equals its RTL$from_reset" ;;
