@@ -67,10 +67,22 @@ read_rtl -top $top -ignore_assertions {*}$options $files
 # Keep register polarity so that the equivalence check can pair registers
 set_design_rules -same_polarity -no_loops
 
-# Group the cells by module for the per-unit figures
-# Logic is still optimised across module borders, and the netlist for layout
-# is written flat as before.
-set_keep_hierarchy -all -across
+# Group the cells by module, or build flat
+# Logic is still optimised across module borders. In a large design a kept
+# module that is repeated, such as the root table of both decoders, is built
+# once, and FLOW-040 then gives the timing of the whole under ideal clocks
+# instead of the layout estimate. make synth therefore takes its verdict from a
+# flat build and counts the units in a second, grouped build.
+set grouping modules
+if {[info exists ::env(SYNTH_GROUPING)] && $::env(SYNTH_GROUPING) ne ""} {
+  set grouping $::env(SYNTH_GROUPING)
+}
+switch -- $grouping {
+  modules { set_keep_hierarchy -all -across }
+  flat    {}
+  default { error "SYNTH_GROUPING must be modules or flat, not $grouping" }
+}
+puts "synth: grouping $grouping"
 
 link_design $top
 read_sdc $::env(SYNTH_SDC)
@@ -90,5 +102,9 @@ report_checks -path_count 20 > $out_dir/timing.txt
 report_worst_slack -max > $out_dir/worst_slack.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 write_netlist -flat $out_dir/$top.v
-write_netlist $out_dir/units.v
-puts "synth: netlist $out_dir/$top.v, grouped by module in $out_dir/units.v"
+if {$grouping eq "modules"} {
+  write_netlist $out_dir/units.v
+  puts "synth: netlist $out_dir/$top.v, grouped by module in $out_dir/units.v"
+} else {
+  puts "synth: netlist $out_dir/$top.v"
+}

@@ -12,6 +12,7 @@ FLOW_040 = re.compile(
     r"is (?:met with ([\d.]+) ns to spare|missed by ([\d.]+) ns)(?:, at (?:\S+))?, by an estimate of the layout"
 )
 FLOW_046 = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)[;,]")
+WHOLE_TIMING = "by a timing of the whole"
 WORST_SLACK = re.compile(r"^worst slack (-?[\d.]+)\s*$", re.MULTILINE)
 RESULT_LINE = re.compile(r"^(cells|registers|area) ([\d.]+)\s*$", re.MULTILINE)
 STARTPOINT = re.compile(r"^Startpoint (\S+),", re.MULTILINE)
@@ -111,6 +112,22 @@ def read_netlist(path, cells):
     return modules
 
 
+# Cell kinds of a flat netlist
+def read_instances(path):
+    kinds = []
+    try:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            for line in handle:
+                match = INSTANCE.match(line)
+                if match and match.group(1) not in DECLARATION_WORDS:
+                    kinds.append(match.group(1))
+    except OSError as error:
+        raise SummaryError(f"cannot read {path}: {error.strerror}") from error
+    if not kinds:
+        raise SummaryError(f"no cell in {path}")
+    return kinds
+
+
 def instance_tree(modules, top):
     if top not in modules:
         raise SummaryError(f"the grouped netlist has no module {top}")
@@ -146,29 +163,44 @@ def slack_text(value, digits=2):
     return f"{value:+.{digits}f} ns ({'met' if value >= 0 else 'missed'})"
 
 
-def summarize(options):
-    lines = []
-    folder = options.dir
+# Result note of one run and its run record
+def read_run(folder):
     log = read(os.path.join(folder, "synth.log"))
-
-    # Layout estimate
     for line in log.splitlines():
         if "[FLOW-040]" in line and not FLOW_040.search(line):
-            raise SummaryError(f"unparsed FLOW-040 note: {line.strip()}")
-    cells, registers, area, period, spare, missed = one(FLOW_040, log, "FLOW-040 note in synth.log")
-    estimate_slack = float(spare) if spare else -float(missed)
-    estimate_digits = len((spare or missed).partition(".")[2])
-    start, end = one(FLOW_046, log, "FLOW-046 note in synth.log")
-    cells, registers, area = int(cells), int(registers), float(area)
-
-    # Run record
+            raise SummaryError(f"unparsed FLOW-040 note in {folder}: {line.strip()}")
+    cells, registers, area, period, spare, missed = one(FLOW_040, log, f"FLOW-040 note in {folder}/synth.log")
+    run = {
+        "cells": int(cells),
+        "registers": int(registers),
+        "area": float(area),
+        "period": float(period),
+        "slack": float(spare) if spare else -float(missed),
+        "digits": len((spare or missed).partition(".")[2]),
+        "log": log,
+    }
     record_path = os.path.join(folder, "run.json")
     try:
         record = json.loads(read(record_path))
     except json.JSONDecodeError as error:
         raise SummaryError(f"{record_path} is not a run record: {error}") from error
     if record.get("exit_code") != 0 or record.get("end") != "pass":
-        raise SummaryError(f"the run ended {record.get('end')} with exit code {record.get('exit_code')}")
+        raise SummaryError(f"the run in {folder} ended {record.get('end')} with exit code "
+                           f"{record.get('exit_code')}")
+    return run
+
+
+def summarize(options):
+    lines = []
+    folder = options.dir
+
+    # Layout estimate
+    run = read_run(folder)
+    cells, registers, area, period = run["cells"], run["registers"], run["area"], run["period"]
+    estimate_slack, estimate_digits = run["slack"], run["digits"]
+    start, end = one(FLOW_046, run["log"], "FLOW-046 note in synth.log")
+    notes = [line for line in run["log"].splitlines() if "[FLOW-046]" in line]
+    whole_timing = WHOLE_TIMING in notes[0]
 
     # Ideal clocks
     worst = float(one(WORST_SLACK, read(os.path.join(folder, "worst_slack.txt")), "worst slack"))
@@ -184,29 +216,51 @@ def summarize(options):
         if key not in results or int(float(results[key])) != value:
             raise SummaryError(f"results.txt gives {key} {results.get(key)}, FLOW-040 gives {value}")
 
-    # Units
+    # Flat netlist against the result note
     libraries = read_libraries(options.lib)
-    modules = read_netlist(os.path.join(folder, "units.v"), libraries)
-    totals, owners = instance_tree(modules, options.top)
-    whole = totals[""]
-    if whole["cells"] != cells or whole["registers"] != registers:
-        raise SummaryError(f"the grouped netlist holds {whole['cells']} cells and {whole['registers']} "
-                           f"registers, FLOW-040 gives {cells} and {registers}")
-    if abs(whole["area"] - area) > max(1.0, 1e-6 * area):
-        raise SummaryError(f"the grouped netlist has area {whole['area']:.1f}, FLOW-040 gives {area}")
-    missing = [unit for unit in options.units if unit not in totals]
-    if missing:
-        raise SummaryError("no instance " + ", ".join(missing) + " in the grouped netlist")
+    kinds = [kind for kind in read_instances(os.path.join(folder, f"{options.top}.v")) if kind in libraries]
+    macros = sum(libraries[kind]["macro"] for kind in kinds)
+    flat_area = sum(libraries[kind]["area"] for kind in kinds)
+    if len(kinds) != cells:
+        raise SummaryError(f"the netlist holds {len(kinds)} cells, FLOW-040 gives {cells}")
+    if abs(flat_area - area) > max(1.0, 1e-6 * area):
+        raise SummaryError(f"the netlist has area {flat_area:.1f}, FLOW-040 gives {area}")
 
     # Report
-    lines.append(f"{options.top}, clock period {float(period):.2f} ns, slow corner")
-    lines.append(f"layout estimate slack  {slack_text(estimate_slack, estimate_digits)}, latest path "
+    # Where a module was built apart, FLOW-040 gives the timing of the whole under ideal clocks if
+    # that is lower, so the figure is not called the layout estimate then.
+    verdict = "whole design, ideal clocks (FLOW-040 with a module built apart)" if whole_timing \
+        else "layout estimate slack"
+    lines.append(f"{options.top}, clock period {period:.2f} ns, slow corner")
+    lines.append(f"{verdict}  {slack_text(estimate_slack, estimate_digits)}, latest path "
                  f"{plain_name(start)} to {plain_name(end)}")
     lines.append(f"ideal clocks, before repair  worst slack {slack_text(worst)}, "
                  f"{plain_name(starts[0])} to {plain_name(ends[0][0])}")
     lines.append(f"cells {cells}, registers {registers}, area {area / 1e6:.3f} mm2 with "
-                 f"{whole['macros']} SRAM macros")
+                 f"{macros} SRAM macros")
+    if not options.units:
+        return lines
+
+    # Units, from the grouped build
+    grouped = read_run(options.units_dir)
+    modules = read_netlist(os.path.join(options.units_dir, "units.v"), libraries)
+    totals, owners = instance_tree(modules, options.top)
+    whole = totals[""]
+    if whole["cells"] != grouped["cells"] or whole["registers"] != grouped["registers"]:
+        raise SummaryError(f"the grouped netlist holds {whole['cells']} cells and {whole['registers']} "
+                           f"registers, its FLOW-040 gives {grouped['cells']} and {grouped['registers']}")
+    if abs(whole["area"] - grouped["area"]) > max(1.0, 1e-6 * grouped["area"]):
+        raise SummaryError(f"the grouped netlist has area {whole['area']:.1f}, its FLOW-040 gives "
+                           f"{grouped['area']}")
+    if whole["macros"] != macros:
+        raise SummaryError(f"the grouped netlist holds {whole['macros']} SRAM macros, the flat one {macros}")
+    missing = [unit for unit in options.units if unit not in totals]
+    if missing:
+        raise SummaryError("no instance " + ", ".join(missing) + " in the grouped netlist")
+
     lines.append("")
+    lines.append(f"units from the grouped build: cells {whole['cells']}, registers {whole['registers']}, "
+                 f"area {whole['area'] / 1e6:.3f} mm2")
     lines.append(f"{'unit':<16} {'instance':<24} {'cells':>8} {'registers':>10} {'macros':>7} "
                  f"{'area mm2':>9}")
 
@@ -245,9 +299,11 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--lib", action="append", default=[])
     parser.add_argument("--units", default="")
+    parser.add_argument("--units-dir", default=None)
     parser.add_argument("--out", required=True)
     options = parser.parse_args()
     options.units = options.units.split()
+    options.units_dir = options.units_dir or options.dir
     options.lib = [path for item in options.lib for path in item.split()]
     if os.path.exists(options.out):
         os.remove(options.out)

@@ -25,9 +25,10 @@ SYNTH            := gatesyn
 SYNTH_SCRIPT     := tools/synth.tcl
 SYNTH_THREADS    ?= $(JOBS)
 SYNTH_CMD         = $(SYNTH) --run-record $(SYNTH_DIR)/run.json $(SYNTH_SCRIPT)
+SYNTH_UNITS_CMD   = $(SYNTH) --run-record $(SYNTH_UNITS_DIR)/run.json $(SYNTH_SCRIPT)
 SYNTH_VERSION    := gatesyn --version
-SYNTH_SUMMARY_CMD = $(PYTHON) tools/synth_summary.py --dir $(SYNTH_DIR) --top $(TOP) \
-                    --lib '$(SYNTH_LIBS)' --units '$(SYNTH_UNITS)' --out $(SYNTH_SUMMARY)
+SYNTH_SUMMARY_CMD = $(PYTHON) tools/synth_summary.py --dir $(SYNTH_DIR) --units-dir $(SYNTH_UNITS_DIR) \
+                    --top $(TOP) --lib '$(SYNTH_LIBS)' --units '$(SYNTH_UNITS)' --out $(SYNTH_SUMMARY)
 
 # Router
 PNR_EXE           = $(shell command -v laypnr)
