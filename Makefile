@@ -76,6 +76,7 @@ PNR_PERIODS    ?= core_clk=12.5 apb_clk=40
 EQUIV_CLOCKS   ?= i_clk i_pclk
 NETLIST         = $(SYNTH_DIR)/$(TOP).v
 SYNTH_SUMMARY   = $(SYNTH_DIR)/summary.txt
+SYNTH_UNITS_DIR = $(SYNTH_DIR)/units
 SYNTH_UNITS    ?= u_ingest u_detect_x u_detect_z u_synq u_window \
                   u_decoder_x u_decoder_x.u_graph u_decoder_x.u_grow u_decoder_x.u_root u_decoder_x.u_peel \
                   u_decoder_z u_decoder_z.u_graph u_decoder_z.u_grow u_decoder_z.u_root u_decoder_z.u_peel \
@@ -264,6 +265,8 @@ mutants:
 check-kit:
 	@test -n "$(PDK_ROOT)" -a -d "$(SG13G2)" || { echo "PDK_ROOT must name the folder that holds ihp-sg13g2"; exit 1; }
 
+# Take the netlist and the timing verdict from a flat build, and count the
+# units in a second build that keeps the modules as groups of cells
 synth: check-kit
 	@test -f $(TOP_FILELIST) || { echo "synth: $(TOP_FILELIST) is missing"; exit 1; }
 	@test -f $(SYNTH_SDC) || { echo "synth: $(SYNTH_SDC) is missing"; exit 1; }
@@ -271,7 +274,15 @@ synth: check-kit
 	@rm -f $(SYNTH_SUMMARY)
 	SYNTH_TOP=$(TOP) SYNTH_FILELIST=$(TOP_FILELIST) SYNTH_DIR=$(SYNTH_DIR) SYNTH_THREADS=$(SYNTH_THREADS) \
 	SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEF=$(TECH_LEF) SYNTH_CELL_LEFS='$(CELL_LEFS)' SYNTH_SDC=$(SYNTH_SDC) \
-	  $(SYNTH_CMD) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	SYNTH_GROUPING=flat $(SYNTH_CMD) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	@if [ -n "$(strip $(SYNTH_UNITS))" ]; then \
+	  rm -rf $(SYNTH_UNITS_DIR); mkdir -p $(SYNTH_UNITS_DIR); \
+	  echo "synth: grouped build for the unit figures, log in $(SYNTH_UNITS_DIR)/synth.log"; \
+	  SYNTH_TOP=$(TOP) SYNTH_FILELIST=$(TOP_FILELIST) SYNTH_DIR=$(SYNTH_UNITS_DIR) SYNTH_THREADS=$(SYNTH_THREADS) \
+	  SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEF=$(TECH_LEF) SYNTH_CELL_LEFS='$(CELL_LEFS)' SYNTH_SDC=$(SYNTH_SDC) \
+	  SYNTH_GROUPING=modules $(SYNTH_UNITS_CMD) > $(SYNTH_UNITS_DIR)/synth.log 2>&1 \
+	    || { echo "synth: FAIL, the grouped build failed"; exit 1; }; \
+	fi
 	@$(SYNTH_SUMMARY_CMD)
 
 # Synthesize again only when the netlist is older than its sources
