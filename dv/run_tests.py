@@ -24,6 +24,7 @@ import traceback
 
 MANIFEST_NAME = "tests.toml"
 RECORD_NAME = "durations.json"
+CPU_RECORD_NAME = "cpu.json"
 MODEL_TEST_GLOB = "test_*.py"
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
 VERDICT_PATTERN = re.compile(r"^\s*(PASS|FAIL)\b", re.MULTILINE)
@@ -33,6 +34,7 @@ DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 3600
 KILL_GRACE = 5
 HEARTBEAT = 60
+POLL = 0.2
 UNKNOWN = float("inf")
 
 STRING_KEYS = {"top", "generator", "checker", "random_state_module", "description"}
@@ -86,6 +88,7 @@ class Result:
     reason: str
     elapsed: float
     log: str
+    cpu: float = 0.0
 
 
 # Tool command templates
@@ -223,7 +226,7 @@ def load_known_failures(path):
 # Process control
 
 
-def run_step(command, cwd, log, timeout, env, title):
+def run_step(command, cwd, log, timeout, env, title, meter=None):
     log.write(f"== {title}\n$ {shlex.join(command)}\n")
     log.flush()
     start = time.monotonic()
@@ -241,27 +244,48 @@ def run_step(command, cwd, log, timeout, env, title):
         log.write(f"cannot start: {error}\n")
         return None, f"{title} could not start ({error.strerror})"
     try:
-        code = process.wait(timeout=max(timeout, 1))
+        code, cpu = wait_counted(process, max(timeout, 1))
     except subprocess.TimeoutExpired:
-        stop_group(process)
-        log.write(f"\n== {title} killed after {timeout:.0f} s\n")
+        cpu = stop_group(process)
+        if meter is not None:
+            meter.append(cpu)
+        log.write(f"\n== {title} killed after {timeout:.0f} s, CPU {cpu:.1f} s\n")
         return None, f"{title} timed out after {time.monotonic() - start:.0f} s"
-    log.write(f"== {title} exit {code}\n")
+    if meter is not None:
+        meter.append(cpu)
+    log.write(f"== {title} exit {code}, CPU {cpu:.1f} s\n")
     log.flush()
     return code, ""
 
 
+def wait_counted(process, timeout):
+    """Wait for a process; return its exit code and the CPU seconds of it and its children."""
+    # Reap the process here rather than through Popen, because only wait4 gives its usage
+    deadline = time.monotonic() + timeout
+    delay = 0.01
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            raise subprocess.TimeoutExpired(process.args, timeout)
+        time.sleep(delay)
+        delay = min(2 * delay, POLL)
+
+
 def stop_group(process):
+    """Kill the process group; return the CPU seconds of its leader."""
     for sig in (signal.SIGTERM, signal.SIGKILL):
         try:
             os.killpg(process.pid, sig)
         except ProcessLookupError:
-            return
+            pass
         try:
-            process.wait(timeout=KILL_GRACE)
-            return
+            return wait_counted(process, KILL_GRACE)[1]
         except subprocess.TimeoutExpired:
             continue
+    return 0.0
 
 
 def tail(path, count=LOG_TAIL_LINES):
@@ -359,6 +383,28 @@ def save_durations(build, path, registered, covered):
             handle.write(f"{name:<{width}} {cell(test, name)} {cell(coverage, name)}\n")
     print(f"durations: {len(names)} tests written to {path}")
     return 0
+
+
+def build_groups(tests, root):
+    groups = {}
+    for test in tests:
+        groups.setdefault(build_key(test, root), []).append(test)
+    return groups
+
+
+def build_weight(jobs):
+    return max(1, jobs // 2)
+
+
+def test_priority(expected, test):
+    return (expected(test.name), 0)
+
+
+def build_priority(expected, key, group):
+    """Rank a build by its own time and its longest test, then by the size of its sources."""
+    longest = max(expected(test.name) for test in group)
+    own = expected(f"build:{key}")
+    return (longest + (0.0 if own == UNKNOWN else own), source_size(group[0]))
 
 
 def run_ordered(slots, items):
@@ -473,9 +519,10 @@ class Runner:
         shutil.rmtree(test_dir, ignore_errors=True)
         os.makedirs(test_dir)
         log_path = os.path.join(test_dir, "run.log")
+        meter = []
         with open(log_path, "w", encoding="utf-8") as log:
             try:
-                passed, reason = self.run_steps(test, test_dir, log, start, binary)
+                passed, reason = self.run_steps(test, test_dir, log, start, binary, meter)
             except SetupError as error:
                 passed, reason = False, str(error)
             except Exception:
@@ -483,7 +530,7 @@ class Runner:
                 passed, reason = False, "runner error, see log"
         with self.lock:
             del self.running[test.name]
-        return Result(test, passed, reason, time.monotonic() - start, log_path)
+        return Result(test, passed, reason, time.monotonic() - start, log_path, sum(meter))
 
     def heartbeat(self, mode, stop):
         while not stop.wait(HEARTBEAT):
@@ -494,11 +541,11 @@ class Runner:
                 more = f" and {len(running) - 6} more" if len(running) > 6 else ""
                 print(f"{mode}: {self.done}/{self.total} done, running {names}{more}", flush=True)
 
-    def run_steps(self, test, test_dir, log, start, binary):
+    def run_steps(self, test, test_dir, log, start, binary, meter):
         if test.error:
             return False, test.error
         if test.kind == "model":
-            return self.run_model_test(test, test_dir, log)
+            return self.run_model_test(test, test_dir, log, meter)
 
         missing = self.missing_inputs(test)
         if missing:
@@ -517,6 +564,7 @@ class Runner:
                 deadline - time.monotonic(),
                 env,
                 "generator",
+                meter,
             )
             if problem:
                 return False, problem
@@ -533,7 +581,7 @@ class Runner:
         sim_log = os.path.join(test_dir, "sim.log")
         with open(sim_log, "w", encoding="utf-8") as handle:
             code, problem = run_step(
-                command, test_dir, handle, deadline - time.monotonic(), env, "simulation"
+                command, test_dir, handle, deadline - time.monotonic(), env, "simulation", meter
             )
         with open(sim_log, encoding="utf-8", errors="replace") as handle:
             text = handle.read()
@@ -561,6 +609,7 @@ class Runner:
                 deadline - time.monotonic(),
                 env,
                 "checker",
+                meter,
             )
             if problem:
                 return False, problem
@@ -568,13 +617,13 @@ class Runner:
                 return False, f"checker exit {code}"
         return True, ""
 
-    def run_model_test(self, test, test_dir, log):
+    def run_model_test(self, test, test_dir, log, meter):
         env = self.environment(test, test_dir)
         if self.pytest:
             command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", test.top]
         else:
             command = [sys.executable, os.path.abspath(__file__), "--plain-test", test.top]
-        code, problem = run_step(command, test_dir, log, test.timeout, env, "model test")
+        code, problem = run_step(command, test_dir, log, test.timeout, env, "model test", meter)
         if problem:
             return False, problem
         log.flush()
@@ -586,9 +635,6 @@ class Runner:
         return True, ""
 
     # Coverage builds
-
-    def build_key(self, test):
-        return build_key(test, self.root)
 
     def build_verilator(self, test, key, jobs):
         start = time.monotonic()
@@ -602,21 +648,24 @@ class Runner:
         waivers = os.environ.get("VLT_COVERAGE_WAIVERS", "")
         command += shlex.split(waivers) + test.sources
         log_path = os.path.join(build_dir, "build.log")
+        meter = []
         with open(log_path, "w", encoding="utf-8") as log:
             code, problem = run_step(
-                command, self.root, log, BUILD_TIMEOUT, dict(os.environ), "verilator build"
+                command, self.root, log, BUILD_TIMEOUT, dict(os.environ), "verilator build", meter
             )
         binary = expand("VLT_BINARY", dir=build_dir, top=test.top)[0]
         elapsed = time.monotonic() - start
+        cpu = sum(meter)
         with self.lock:
             if problem or code != 0 or not os.path.exists(binary):
                 print(f"coverage: build of {key} FAILED ({elapsed:.0f} s)")
                 for line in tail(log_path):
                     print(f"    | {line}")
                 sys.stdout.flush()
-                return None, problem or f"build failed, see {os.path.relpath(log_path, self.root)}"
-            print(f"coverage: built {key} ({elapsed:.0f} s)", flush=True)
-        return binary, ""
+                problem = problem or f"build failed, see {os.path.relpath(log_path, self.root)}"
+                return None, problem, cpu
+            print(f"coverage: built {key} ({elapsed:.0f} s, CPU {cpu:.0f} s)", flush=True)
+        return binary, "", cpu
 
     # Reporting
 
@@ -636,7 +685,7 @@ class Runner:
             width = len(str(self.total))
             print(
                 f"[{self.done:>{width}}/{self.total}] {label:<13} {name} "
-                f"({result.elapsed:.1f} s){detail}",
+                f"({result.elapsed:.1f} s, CPU {result.cpu:.1f} s){detail}",
                 flush=True,
             )
             if label == "FAIL":
@@ -802,6 +851,9 @@ def main():
     area = os.path.join(options.build, "coverage" if options.coverage else "tests")
     record_path = os.path.join(area, RECORD_NAME)
     record = read_record(record_path)
+    cpu_path = os.path.join(area, CPU_RECORD_NAME)
+    cpu_record = read_record(cpu_path)
+    cpu_total = []
     try:
         declared = read_durations(os.path.join(options.root, options.durations), mode)
     except SetupError as error:
@@ -818,19 +870,19 @@ def main():
             result = runner.run_test(test, binary)
             runner.report(result, known)
             results.append(result)
+            cpu_total.append(result.cpu)
             if not test.error:
                 record[test.name] = round(result.elapsed, 1)
+                cpu_record[test.name] = round(result.cpu, 1)
 
-        return ((expected(test.name), 0), 1, run)
+        return (test_priority(expected, test), 1, run)
 
     if options.coverage:
         # Give each build a compile job per worker but count it as half the workers, so that
         # two builds share the machine, and start a build's tests when it ends
-        groups = {}
-        for test in tests:
-            groups.setdefault(runner.build_key(test), []).append(test)
-        build_weight = max(1, jobs // 2)
-        print(f"coverage: {len(groups)} Verilator builds, {jobs // build_weight} at a time with "
+        groups = build_groups(tests, options.root)
+        weight = build_weight(jobs)
+        print(f"coverage: {len(groups)} Verilator builds, {jobs // weight} at a time with "
               f"{jobs} compile jobs each", flush=True)
         os.makedirs(os.path.join(options.build, "coverage", "dat"), exist_ok=True)
 
@@ -840,21 +892,20 @@ def main():
                 with runner.lock:
                     runner.running[f"build {key}"] = start
                 try:
-                    binary, problem = runner.build_verilator(group[0], key, jobs)
+                    binary, problem, cpu = runner.build_verilator(group[0], key, jobs)
                 except Exception as error:
-                    binary, problem = None, f"runner error in the build: {error}"
+                    binary, problem, cpu = None, f"runner error in the build: {error}", 0.0
                 with runner.lock:
                     del runner.running[f"build {key}"]
                 record[f"build:{key}"] = round(time.monotonic() - start, 1)
+                cpu_record[f"build:{key}"] = round(cpu, 1)
+                cpu_total.append(cpu)
                 for test in group:
                     if binary is None:
                         test.error = problem
                 return [test_item(test, binary or "none") for test in group]
 
-            longest = max(expected(test.name) for test in group)
-            own = record.get(f"build:{key}", declared.get(f"build:{key}", 0.0))
-            priority = (longest + own, source_size(group[0]))
-            return (priority, build_weight, build)
+            return (build_priority(expected, key, group), weight, build)
 
         items = [build_item(key, group) for key, group in groups.items()]
     else:
@@ -867,6 +918,10 @@ def main():
     os.makedirs(area, exist_ok=True)
     with open(record_path, "w", encoding="utf-8") as handle:
         json.dump(record, handle, indent=0, sort_keys=True)
+    with open(cpu_path, "w", encoding="utf-8") as handle:
+        json.dump(cpu_record, handle, indent=0, sort_keys=True)
+    print(f"{mode}: CPU {sum(cpu_total) / 60:.1f} min, recorded in "
+          f"{os.path.relpath(cpu_path, options.root)}", flush=True)
 
     # Summary
     results.sort(key=lambda result: result.test.name)

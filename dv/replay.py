@@ -1,0 +1,261 @@
+#!/usr/bin/env python3
+# Schedule replay
+
+import argparse
+import heapq
+import itertools
+import json
+import os
+import re
+import sys
+
+import run_tests
+
+REPORT_CPU = re.compile(r"- Verilator: Walltime .*; cpu ([0-9.]+) s on")
+
+
+class Task:
+    def __init__(self, name, phases, weight=1, after=None, level=0):
+        self.name = name
+        self.phases = [list(phase) for phase in phases if phase[0] > 0] or [[0.0, 1]]
+        self.cpu = sum(phase[0] for phase in self.phases)
+        self.weight = weight
+        self.after = after or (lambda: [])
+        self.level = level
+        self.start = None
+        self.end = None
+
+
+class Queue:
+    """Ready work of one runner, started as run_ordered starts it."""
+
+    def __init__(self, items, slots):
+        self.ready = []
+        self.order = itertools.count()
+        self.slots = slots
+        self.free = slots
+        for priority, task in items:
+            self.push(priority, task)
+
+    def push(self, priority, task):
+        heapq.heappush(self.ready, (tuple(-value for value in priority), next(self.order), task))
+
+    def start(self, now):
+        started = []
+        while self.ready and min(self.ready[0][2].weight, self.slots) <= self.free:
+            _, _, task = heapq.heappop(self.ready)
+            task.weight = min(task.weight, self.slots)
+            task.queue = self
+            task.start = now
+            self.free -= task.weight
+            started.append(task)
+        return started
+
+
+def share(tasks, cores):
+    """Split the cores over the running tasks, level by level, none above the width of its
+    phase. A niced task (level 1) gets what the others leave."""
+    rates = {}
+    left = float(cores)
+    for level in sorted({task.level for task in tasks}):
+        pending = sorted((task for task in tasks if task.level == level),
+                         key=lambda task: task.phases[0][1])
+        while pending and left > 1e-9:
+            fair = left / len(pending)
+            width = pending[0].phases[0][1]
+            if width <= fair:
+                rates[pending.pop(0)] = width
+                left -= width
+            else:
+                for task in pending:
+                    rates[task] = fair
+                left = 0.0
+                pending = []
+        for task in pending:
+            rates[task] = 0.0
+    return rates
+
+
+def replay(queues, cores):
+    """Run the queues side by side on shared cores; return every finished task."""
+    running = []
+    finished = []
+    now = 0.0
+    while any(queue.ready for queue in queues) or running:
+        for queue in queues:
+            running += queue.start(now)
+        if not running:
+            raise RuntimeError("replay stalled with work that never fits")
+
+        # Advance to the end of the first phase to finish
+        rates = share(running, cores)
+        step = min(task.phases[0][0] / rates[task] for task in running if rates[task] > 0)
+        now += step
+        for task in list(running):
+            task.phases[0][0] -= step * rates[task]
+            if task.phases[0][0] > 1e-6:
+                continue
+            task.phases.pop(0)
+            if task.phases:
+                continue
+            running.remove(task)
+            task.end = now
+            finished.append(task)
+            task.queue.free += task.weight
+            for priority, follower in task.after():
+                task.queue.push(priority, follower)
+    return finished
+
+
+def read_json(path):
+    try:
+        with open(path, encoding="utf-8") as handle:
+            return json.load(handle)
+    except (OSError, ValueError):
+        return {}
+
+
+def verilator_cpu(build, key):
+    """CPU seconds of Verilator itself in a coverage build, from its report."""
+    path = os.path.join(build, "coverage", "obj", key, "build.log")
+    try:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            found = REPORT_CPU.findall(handle.read())
+    except OSError:
+        return None
+    return float(found[-1]) if found else None
+
+
+def plan(options, mode):
+    """Tasks of make test or make coverage with the runner's priorities."""
+    runner_options = argparse.Namespace(
+        root=options.root,
+        build=options.build,
+        roots=["dv"],
+        model_tests=os.path.join("dv", "model", "tests"),
+        coverage=mode == "coverage",
+        filter=[],
+        replace_filelist=[],
+        timeout=None,
+    )
+    tests, errors = run_tests.collect(runner_options)
+    if errors:
+        raise run_tests.SetupError("; ".join(errors))
+    area = os.path.join(options.build, "tests" if mode == "test" else "coverage")
+    cpu = read_json(os.path.join(area, run_tests.CPU_RECORD_NAME))
+    record = read_json(os.path.join(area, run_tests.RECORD_NAME)) if options.use_record else {}
+    declared = run_tests.read_durations(os.path.join(options.root, options.durations), mode)
+
+    def expected(name):
+        return record.get(name, declared.get(name, run_tests.UNKNOWN))
+
+    missing = []
+
+    def cost(name):
+        if name not in cpu:
+            missing.append(name)
+            return 0.0
+        return cpu[name] * options.scale
+
+    def test_item(test):
+        return (run_tests.test_priority(expected, test), Task(test.name, [(cost(test.name), 1)]))
+
+    jobs = options.jobs
+    if mode == "test":
+        items = [test_item(test) for test in tests]
+    else:
+        items = []
+        for key, group in run_tests.build_groups(tests, options.root).items():
+            total = cost(f"build:{key}")
+            serial = verilator_cpu(options.build, key)
+            if serial is None:
+                missing.append(f"the Verilator report of {key}")
+                serial = 0.0
+            serial = min(serial * options.scale, total)
+            followers = [test_item(test) for test in group]
+            task = Task(f"build:{key}", [(serial, 1), (total - serial, jobs)],
+                        run_tests.build_weight(jobs), after=lambda followers=followers: followers)
+            items.append((run_tests.build_priority(expected, key, group), task))
+    if missing:
+        names = ", ".join(sorted(missing)[:5]) + (f" and {len(missing) - 5} more" if len(missing) > 5 else "")
+        raise run_tests.SetupError(f"{mode}: no CPU time recorded for {names}")
+    return items
+
+
+def stage_queues(options, stage):
+    """Queues of one stage: a runner for each mode, and the other work beside them."""
+    queues = []
+    for part in stage.split("+"):
+        if part in ("test", "coverage"):
+            queues.append(Queue(plan(options, part), options.jobs))
+            continue
+        if part not in options.work:
+            raise run_tests.SetupError(f"stage {stage}: no --work time for {part}")
+        seconds, width = options.work[part]
+        task = Task(part, [(seconds * options.scale, width)], weight=0,
+                    level=1 if options.nice else 0)
+        queues.append(Queue([((0,), task)], 0))
+    return queues
+
+
+def read_work(specs):
+    work = {}
+    for spec in specs:
+        name, _, value = spec.partition("=")
+        seconds, _, width = value.partition(":")
+        try:
+            work[name] = (float(seconds), int(width or 1))
+        except ValueError as error:
+            raise run_tests.SetupError(f"--work {spec}: expected NAME=CPU_SECONDS[:WIDTH]") from error
+    return work
+
+
+def minutes(seconds):
+    return f"{int(seconds // 60)} min {int(seconds % 60):2d} s"
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Replay the CPU times that make test and make coverage recorded in a build "
+        "folder through the runner's start order, on cores that run nothing else.")
+    parser.add_argument("stages", nargs="+", metavar="STAGE",
+                        help="work that runs together, such as test+lint+elab; stages run in turn")
+    parser.add_argument("--root", default=os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", "-j", type=int, default=8, help="workers of each runner")
+    parser.add_argument("--cores", type=int, default=8)
+    parser.add_argument("--durations", default="dv/durations.txt")
+    parser.add_argument("--use-record", action="store_true",
+                        help="order by the build folder's own times, as a second run would")
+    parser.add_argument("--work", action="append", default=[], metavar="NAME=CPU[:WIDTH]",
+                        help="CPU seconds and width of a step that the runner does not record")
+    parser.add_argument("--nice", action="store_true",
+                        help="give the steps named by --work only the cores that the runners leave")
+    parser.add_argument("--scale", type=float, default=1.0,
+                        help="factor on every CPU time, from a loaded machine to a quiet one")
+    parser.add_argument("--longest", type=int, default=6, help="late finishers to list per stage")
+    options = parser.parse_args()
+    options.root = os.path.abspath(options.root)
+    options.build = os.path.abspath(os.path.join(options.root, options.build))
+
+    total = 0.0
+    try:
+        options.work = read_work(options.work)
+        for stage in options.stages:
+            finished = replay(stage_queues(options, stage), options.cores)
+            span = max(task.end for task in finished)
+            cpu = sum(task.cpu for task in finished)
+            total += span
+            print(f"replay: {stage}: {minutes(span)}, CPU {cpu / 60:.1f} min, "
+                  f"cores {100 * cpu / (span * options.cores):.0f}% busy")
+            for task in sorted(finished, key=lambda task: task.end)[-options.longest:]:
+                print(f"replay:   {task.name:<36} {task.start:6.0f} s to {task.end:6.0f} s")
+    except run_tests.SetupError as error:
+        print(f"replay: {error}")
+        return 1
+    print(f"replay: {options.cores} cores, {options.jobs} workers, total {minutes(total)}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
