@@ -15,13 +15,16 @@ REPORT_CPU = re.compile(r"- Verilator: Walltime .*; cpu ([0-9.]+) s on")
 
 
 class Task:
-    def __init__(self, name, phases, weight=1, after=None, level=0):
+    def __init__(self, name, phases, weight=1, after=None, timeout=None):
+        """A phase is its CPU seconds, the cores it can use and its level: 1 for work that
+        runs niced and gets only what the rest leaves, else 0."""
         self.name = name
-        self.phases = [list(phase) for phase in phases if phase[0] > 0] or [[0.0, 1]]
+        self.phases = [[cpu, width, level] for cpu, width, level in phases if cpu > 0]
+        self.phases = self.phases or [[0.0, 1, 0]]
         self.cpu = sum(phase[0] for phase in self.phases)
         self.weight = weight
         self.after = after or (lambda: [])
-        self.level = level
+        self.timeout = timeout
         self.start = None
         self.end = None
 
@@ -29,7 +32,8 @@ class Task:
 class Queue:
     """Ready work of one runner, started as run_ordered starts it."""
 
-    def __init__(self, items, slots):
+    def __init__(self, name, items, slots):
+        self.name = name
         self.ready = []
         self.order = itertools.count()
         self.slots = slots
@@ -57,8 +61,8 @@ def share(tasks, cores):
     phase. A niced task (level 1) gets what the others leave."""
     rates = {}
     left = float(cores)
-    for level in sorted({task.level for task in tasks}):
-        pending = sorted((task for task in tasks if task.level == level),
+    for level in sorted({task.phases[0][2] for task in tasks}):
+        pending = sorted((task for task in tasks if task.phases[0][2] == level),
                          key=lambda task: task.phases[0][1])
         while pending and left > 1e-9:
             fair = left / len(pending)
@@ -76,16 +80,26 @@ def share(tasks, cores):
     return rates
 
 
-def replay(queues, cores):
-    """Run the queues side by side on shared cores; return every finished task."""
+def replay(lanes, cores):
+    """Run the lanes side by side on shared cores, each lane's queues in turn. Return every
+    finished task and the end of each queue by its name."""
+    lanes = [list(lane) for lane in lanes]
     running = []
     finished = []
+    ends = {}
     now = 0.0
-    while any(queue.ready for queue in queues) or running:
-        for queue in queues:
-            running += queue.start(now)
+    while any(lanes) or running:
+        for lane in lanes:
+            # Move on in the lane once its queue has nothing left
+            while lane and not lane[0].ready and not any(task.queue is lane[0] for task in running):
+                ends[lane[0].name] = now
+                lane.pop(0)
+            if lane:
+                running += lane[0].start(now)
         if not running:
-            raise RuntimeError("replay stalled with work that never fits")
+            if any(lanes):
+                raise RuntimeError("replay stalled with work that never fits")
+            break
 
         # Advance to the end of the first phase to finish
         rates = share(running, cores)
@@ -104,7 +118,7 @@ def replay(queues, cores):
             task.queue.free += task.weight
             for priority, follower in task.after():
                 task.queue.push(priority, follower)
-    return finished
+    return finished, ends
 
 
 def read_json(path):
@@ -126,7 +140,7 @@ def verilator_cpu(build, key):
     return float(found[-1]) if found else None
 
 
-def plan(options, mode):
+def plan(options, mode, jobs):
     """Tasks of make test or make coverage with the runner's priorities."""
     runner_options = argparse.Namespace(
         root=options.root,
@@ -158,9 +172,9 @@ def plan(options, mode):
         return cpu[name] * options.scale
 
     def test_item(test):
-        return (run_tests.test_priority(expected, test), Task(test.name, [(cost(test.name), 1)]))
+        task = Task(test.name, [(cost(test.name), 1, 0)], timeout=test.timeout)
+        return (run_tests.test_priority(expected, test), task)
 
-    jobs = options.jobs
     if mode == "test":
         items = [test_item(test) for test in tests]
     else:
@@ -173,7 +187,8 @@ def plan(options, mode):
                 serial = 0.0
             serial = min(serial * options.scale, total)
             followers = [test_item(test) for test in group]
-            task = Task(f"build:{key}", [(serial, 1), (total - serial, jobs)],
+            compile_level = 1 if options.nice_compile else 0
+            task = Task(f"build:{key}", [(serial, 1, 0), (total - serial, jobs, compile_level)],
                         run_tests.build_weight(jobs), after=lambda followers=followers: followers)
             items.append((run_tests.build_priority(expected, key, group), task))
     if missing:
@@ -182,19 +197,20 @@ def plan(options, mode):
     return items
 
 
-def stage_queues(options, stage):
-    """Queues of one stage: a runner for each mode, and the other work beside them."""
+def lane_queues(options, lane):
+    """Queues of one lane, as .ci/run writes it: make targets with their workers."""
     queues = []
-    for part in stage.split("+"):
-        if part in ("test", "coverage"):
-            queues.append(Queue(plan(options, part), options.jobs))
+    for entry in lane.split():
+        target, _, workers = entry.partition(":")
+        jobs = int(workers or options.cores)
+        if target in ("test", "coverage"):
+            queues.append(Queue(target, plan(options, target, jobs), jobs))
             continue
-        if part not in options.work:
-            raise run_tests.SetupError(f"stage {stage}: no --work time for {part}")
-        seconds, width = options.work[part]
-        task = Task(part, [(seconds * options.scale, width)], weight=0,
-                    level=1 if options.nice else 0)
-        queues.append(Queue([((0,), task)], 0))
+        if target not in options.work:
+            raise run_tests.SetupError(f"lane {lane}: no --work time for {target}")
+        seconds, width = options.work[target]
+        task = Task(target, [(seconds * options.scale, min(width, jobs), 0)])
+        queues.append(Queue(target, [((0,), task)], 1))
     return queues
 
 
@@ -218,42 +234,46 @@ def main():
     parser = argparse.ArgumentParser(
         description="Replay the CPU times that make test and make coverage recorded in a build "
         "folder through the runner's start order, on cores that run nothing else.")
-    parser.add_argument("stages", nargs="+", metavar="STAGE",
-                        help="work that runs together, such as test+lint+elab; stages run in turn")
+    parser.add_argument("lanes", nargs="+", metavar="LANE",
+                        help="make targets run in turn, each with its workers after a colon, such "
+                        "as 'test:4 mutants:4'; the lanes run side by side")
     parser.add_argument("--root", default=os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     parser.add_argument("--build", default="build")
-    parser.add_argument("--jobs", "-j", type=int, default=8, help="workers of each runner")
     parser.add_argument("--cores", type=int, default=8)
     parser.add_argument("--durations", default="dv/durations.txt")
     parser.add_argument("--use-record", action="store_true",
                         help="order by the build folder's own times, as a second run would")
     parser.add_argument("--work", action="append", default=[], metavar="NAME=CPU[:WIDTH]",
-                        help="CPU seconds and width of a step that the runner does not record")
-    parser.add_argument("--nice", action="store_true",
-                        help="give the steps named by --work only the cores that the runners leave")
+                        help="CPU seconds and width of a target that the runner does not record")
+    parser.add_argument("--nice-compile", action="store_true",
+                        help="give the compile of the coverage builds only the cores that the rest "
+                        "leaves")
     parser.add_argument("--scale", type=float, default=1.0,
                         help="factor on every CPU time, from a loaded machine to a quiet one")
-    parser.add_argument("--longest", type=int, default=6, help="late finishers to list per stage")
+    parser.add_argument("--longest", type=int, default=6, help="late finishers to list")
     options = parser.parse_args()
     options.root = os.path.abspath(options.root)
     options.build = os.path.abspath(os.path.join(options.root, options.build))
 
-    total = 0.0
     try:
         options.work = read_work(options.work)
-        for stage in options.stages:
-            finished = replay(stage_queues(options, stage), options.cores)
-            span = max(task.end for task in finished)
-            cpu = sum(task.cpu for task in finished)
-            total += span
-            print(f"replay: {stage}: {minutes(span)}, CPU {cpu / 60:.1f} min, "
-                  f"cores {100 * cpu / (span * options.cores):.0f}% busy")
-            for task in sorted(finished, key=lambda task: task.end)[-options.longest:]:
-                print(f"replay:   {task.name:<36} {task.start:6.0f} s to {task.end:6.0f} s")
+        lanes = [lane_queues(options, lane) for lane in options.lanes]
     except run_tests.SetupError as error:
         print(f"replay: {error}")
         return 1
-    print(f"replay: {options.cores} cores, {options.jobs} workers, total {minutes(total)}")
+    finished, ends = replay(lanes, options.cores)
+    span = max(ends.values())
+    cpu = sum(task.cpu for task in finished)
+    for lane in options.lanes:
+        names = [entry.partition(":")[0] for entry in lane.split()]
+        print(f"replay: lane {lane}: " + ", ".join(f"{name} ends at {minutes(ends[name])}" for name in names))
+    for task in sorted(finished, key=lambda task: task.end)[-options.longest:]:
+        print(f"replay:   {task.name:<36} {task.start:6.0f} s to {task.end:6.0f} s")
+    tight = [task for task in finished if task.timeout and task.end - task.start > 0.5 * task.timeout]
+    for task in sorted(tight, key=lambda task: task.start - task.end):
+        print(f"replay: {task.name} takes {task.end - task.start:.0f} s of its {task.timeout} s limit")
+    print(f"replay: {options.cores} cores, CPU {cpu / 60:.1f} min, cores "
+          f"{100 * cpu / (span * options.cores):.0f}% busy, total {minutes(span)}")
     return 0
 
 
