@@ -52,14 +52,11 @@ export CCACHE_DEPEND = 1
 
 # Compile every generated file on its own. By default Verilator joins them into
 # one file per job, and the one that holds the testbench environment then
-# compiles for minutes after the others are done. The compiler runs niced, so
-# that it takes only the cores that simulations leave, because their time
-# limits count wall time. Verilator itself keeps its priority, as it is the
-# first part of the longest chain.
+# compiles for minutes after the others are done.
 VLT_BUILD        := $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user \
                     --x-assign unique --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint \
                     -Wno-style -j {jobs} --output-groups 0 --top-module {top} -Mdir {dir} \
-                    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS "OBJCACHE='nice -n 10 $(CCACHE)'"
+                    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OBJCACHE=$(CCACHE)
 VLT_FILELIST     := -F {file}
 VLT_DEFINE       := -D{define}
 VLT_BINARY       := {dir}/V{top}
