@@ -9,6 +9,7 @@ space  := $(empty) $(empty)
 comma  := ,
 BUILD  ?= build
 JOBS   ?= $(shell nproc 2>/dev/null || echo 2)
+COMPILE_JOBS ?= $(JOBS)
 PYTHON ?= python3
 
 include $(ROOT)/tools/tools.mk
@@ -49,7 +50,7 @@ RANDOM_STATE   ?=
 COV_MIN        ?= 90
 COVER_POINTS   ?= lost_round_in_buffer stuck_ancilla boundary_cluster stall_with_ff_pending \
                   reset_beside_decoding
-RUNNER          = $(PYTHON) dv/run_tests.py --build $(BUILD) -j $(JOBS) \
+RUNNER          = $(PYTHON) dv/run_tests.py --build $(BUILD) -j $(JOBS) --compile-jobs $(COMPILE_JOBS) \
                   --known-failures $(KNOWN_FAILURES) --model-tests $(MODEL_TESTS) \
                   $(if $(TESTS),--filter '$(TESTS)') $(if $(RANDOM_STATE),--random-state $(RANDOM_STATE))
 VLT_COVERAGE_WAIVERS := $(ROOT)/dv/coverage_waivers.vlt

@@ -16,11 +16,9 @@ REPORT_CPU = re.compile(r"- Verilator: Walltime .*; cpu ([0-9.]+) s on")
 
 class Task:
     def __init__(self, name, phases, weight=1, after=None, timeout=None):
-        """A phase is its CPU seconds, the cores it can use and its level: 1 for work that
-        runs niced and gets only what the rest leaves, else 0."""
+        """A phase is its CPU seconds and the processes that share them."""
         self.name = name
-        self.phases = [[cpu, width, level] for cpu, width, level in phases if cpu > 0]
-        self.phases = self.phases or [[0.0, 1, 0]]
+        self.phases = [[cpu, width] for cpu, width in phases if cpu > 0] or [[0.0, 1]]
         self.cpu = sum(phase[0] for phase in self.phases)
         self.weight = weight
         self.after = after or (lambda: [])
@@ -57,27 +55,10 @@ class Queue:
 
 
 def share(tasks, cores):
-    """Split the cores over the running tasks, level by level, none above the width of its
-    phase. A niced task (level 1) gets what the others leave."""
-    rates = {}
-    left = float(cores)
-    for level in sorted({task.phases[0][2] for task in tasks}):
-        pending = sorted((task for task in tasks if task.phases[0][2] == level),
-                         key=lambda task: task.phases[0][1])
-        while pending and left > 1e-9:
-            fair = left / len(pending)
-            width = pending[0].phases[0][1]
-            if width <= fair:
-                rates[pending.pop(0)] = width
-                left -= width
-            else:
-                for task in pending:
-                    rates[task] = fair
-                left = 0.0
-                pending = []
-        for task in pending:
-            rates[task] = 0.0
-    return rates
+    """Split the cores as the kernel does, equally over the processes of the running tasks."""
+    processes = sum(task.phases[0][1] for task in tasks)
+    each = min(1.0, cores / processes)
+    return {task: each * task.phases[0][1] for task in tasks}
 
 
 def replay(lanes, cores):
@@ -103,7 +84,7 @@ def replay(lanes, cores):
 
         # Advance to the end of the first phase to finish
         rates = share(running, cores)
-        step = min(task.phases[0][0] / rates[task] for task in running if rates[task] > 0)
+        step = min(task.phases[0][0] / rates[task] for task in running)
         now += step
         for task in list(running):
             task.phases[0][0] -= step * rates[task]
@@ -172,7 +153,7 @@ def plan(options, mode, jobs):
         return cpu[name] * options.scale
 
     def test_item(test):
-        task = Task(test.name, [(cost(test.name), 1, 0)], timeout=test.timeout)
+        task = Task(test.name, [(cost(test.name), 1)], timeout=test.timeout)
         return (run_tests.test_priority(expected, test), task)
 
     if mode == "test":
@@ -187,8 +168,7 @@ def plan(options, mode, jobs):
                 serial = 0.0
             serial = min(serial * options.scale, total)
             followers = [test_item(test) for test in group]
-            compile_level = 1 if options.nice_compile else 0
-            task = Task(f"build:{key}", [(serial, 1, 0), (total - serial, jobs, compile_level)],
+            task = Task(f"build:{key}", [(serial, 1), (total - serial, options.compile_jobs or jobs)],
                         run_tests.build_weight(jobs), after=lambda followers=followers: followers)
             items.append((run_tests.build_priority(expected, key, group), task))
     if missing:
@@ -209,7 +189,7 @@ def lane_queues(options, lane):
         if target not in options.work:
             raise run_tests.SetupError(f"lane {lane}: no --work time for {target}")
         seconds, width = options.work[target]
-        task = Task(target, [(seconds * options.scale, min(width, jobs), 0)])
+        task = Task(target, [(seconds * options.scale, min(width, jobs))])
         queues.append(Queue(target, [((0,), task)], 1))
     return queues
 
@@ -245,9 +225,8 @@ def main():
                         help="order by the build folder's own times, as a second run would")
     parser.add_argument("--work", action="append", default=[], metavar="NAME=CPU[:WIDTH]",
                         help="CPU seconds and width of a target that the runner does not record")
-    parser.add_argument("--nice-compile", action="store_true",
-                        help="give the compile of the coverage builds only the cores that the rest "
-                        "leaves")
+    parser.add_argument("--compile-jobs", type=int, help="compile jobs of a coverage build, as "
+                        "COMPILE_JOBS gives them")
     parser.add_argument("--scale", type=float, default=1.0,
                         help="factor on every CPU time, from a loaded machine to a quiet one")
     parser.add_argument("--longest", type=int, default=6, help="late finishers to list")
@@ -267,7 +246,7 @@ def main():
     for lane in options.lanes:
         names = [entry.partition(":")[0] for entry in lane.split()]
         print(f"replay: lane {lane}: " + ", ".join(f"{name} ends at {minutes(ends[name])}" for name in names))
-    for task in sorted(finished, key=lambda task: task.end)[-options.longest:]:
+    for task in sorted(finished, key=lambda task: task.end)[len(finished) - options.longest:]:
         print(f"replay:   {task.name:<36} {task.start:6.0f} s to {task.end:6.0f} s")
     tight = [task for task in finished if task.timeout and task.end - task.start > 0.5 * task.timeout]
     for task in sorted(tight, key=lambda task: task.start - task.end):

@@ -742,6 +742,7 @@ def parse_arguments():
     parser.add_argument("--summary")
     parser.add_argument("--replace-filelist", action="append", default=[], metavar="OLD=NEW")
     parser.add_argument("--timeout", type=int)
+    parser.add_argument("--compile-jobs", type=int, help="compile jobs of a coverage build")
     parser.add_argument("--durations", default="dv/durations.txt")
     parser.add_argument("--save-durations", metavar="FILE")
     parser.add_argument("--plain-test", help=argparse.SUPPRESS)
@@ -879,11 +880,14 @@ def main():
 
     if options.coverage:
         # Give each build a compile job per worker but count it as half the workers, so that
-        # two builds share the machine, and start a build's tests when it ends
+        # two builds share the machine, and start a build's tests when it ends. Beside other
+        # work fewer compile jobs keep the simulations, whose time limits count wall time,
+        # from starving.
         groups = build_groups(tests, options.root)
         weight = build_weight(jobs)
+        compile_jobs = max(1, options.compile_jobs or jobs)
         print(f"coverage: {len(groups)} Verilator builds, {jobs // weight} at a time with "
-              f"{jobs} compile jobs each", flush=True)
+              f"{compile_jobs} compile jobs each", flush=True)
         os.makedirs(os.path.join(options.build, "coverage", "dat"), exist_ok=True)
 
         def build_item(key, group):
@@ -892,7 +896,7 @@ def main():
                 with runner.lock:
                     runner.running[f"build {key}"] = start
                 try:
-                    binary, problem, cpu = runner.build_verilator(group[0], key, jobs)
+                    binary, problem, cpu = runner.build_verilator(group[0], key, compile_jobs)
                 except Exception as error:
                     binary, problem, cpu = None, f"runner error in the build: {error}", 0.0
                 with runner.lock:
