@@ -57,6 +57,8 @@ VLT_BUILD        := $(VERILATOR) --binary --timing --assert --coverage-line --co
                     --x-assign unique --x-initial unique --timescale 1ns/1ps -Wno-fatal -Wno-lint \
                     -Wno-style -j {jobs} --output-groups 0 --top-module {top} -Mdir {dir} \
                     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OBJCACHE=$(CCACHE)
+# A bench whose build outweighs its tests compiles the model's fast code at -Og
+VLT_LIGHT_BUILD  := -MAKEFLAGS OPT_FAST=-Og
 VLT_FILELIST     := -F {file}
 VLT_DEFINE       := -D{define}
 VLT_BINARY       := {dir}/V{top}
