@@ -47,7 +47,7 @@ LIST_KEYS = {
     "checker_args",
 }
 INT_KEYS = {"seed", "timeout", "random_state"}
-BOOL_KEYS = {"verilator"}
+BOOL_KEYS = {"verilator", "light_build"}
 TEST_KEYS = STRING_KEYS | LIST_KEYS | INT_KEYS | BOOL_KEYS | {"name"}
 APPENDED_KEYS = {"defines", "plusargs"}
 PATH_KEYS = {"filelists", "sources"}
@@ -77,6 +77,7 @@ class Test:
     random_state: int | None = None
     random_state_module: str = ""
     verilator: bool = False
+    light_build: bool = False
     description: str = ""
     error: str = ""
 
@@ -317,7 +318,7 @@ def source_size(test):
 def build_key(test, root):
     # Name files relative to the root, so that a key and its recorded time hold in any clone
     paths = [os.path.relpath(path, root) for path in test.filelists + test.sources]
-    text = "\n".join([test.top] + paths + test.defines)
+    text = "\n".join([test.top] + paths + test.defines + (["light"] if test.light_build else []))
     return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:8]}"
 
 
@@ -645,6 +646,8 @@ class Runner:
             command += expand("VLT_FILELIST", file=filelist)
         for define in test.defines:
             command += expand("VLT_DEFINE", define=define)
+        if test.light_build:
+            command += expand("VLT_LIGHT_BUILD")
         waivers = os.environ.get("VLT_COVERAGE_WAIVERS", "")
         command += shlex.split(waivers) + test.sources
         log_path = os.path.join(build_dir, "build.log")
