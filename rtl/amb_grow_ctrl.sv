@@ -170,7 +170,6 @@ module amb_grow_ctrl
   logic          [      LAYER_W-1:0]                scan_row;
   logic          [        LANES-1:0]                scan_lane;
   logic          [        LANES-1:0][    ANC_W-1:0] scan_anc;
-  logic          [        LANES-1:0][  LAYER_W-1:0] scan_lane_row;
   logic                                             scan_take;
   logic                                             scan_busy;
 
@@ -240,7 +239,6 @@ module amb_grow_ctrl
       .i_rst_n   (i_rst_n),
       .i_start   (scan_start),
       .i_stop    (i_flush),
-      .i_span    (scan_kind_r == SCAN_QUERY),
       .i_hold    (scan_kind_r == SCAN_QUERY && !query_started_r && !settle),
       .i_rows    (scan_rows),
       .i_take    (scan_take),
@@ -248,7 +246,6 @@ module amb_grow_ctrl
       .o_row     (scan_row),
       .o_lane    (scan_lane),
       .o_anc     (scan_anc),
-      .o_lane_row(scan_lane_row),
       .o_busy    (scan_busy)
   );
 
@@ -302,13 +299,9 @@ module amb_grow_ctrl
         limit_next_r    <= limit_end_r;
         limit_span_r    <= '0;
       end
-      // A query group can span two rows, and the rows below its last lane's are final
+      // A query group holds nodes of one row, and the rows below it are final
       if (i_res_fire && phase_r == PHASE_QUERY && (i_res_query & i_res_lane) != '0) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (i_res_lane[lane]) begin
-            result_row_r <= {1'b0, i_res_node[lane][NODE_W-1:ANC_W]};
-          end
-        end
+        result_row_r <= {1'b0, i_res_node[0][NODE_W-1:ANC_W]};
       end
     end
   end
@@ -320,7 +313,6 @@ module amb_grow_ctrl
       .i_rst_n   (i_rst_n),
       .i_start   (limit_start),
       .i_stop    (i_flush),
-      .i_span    (1'b0),
       .i_hold    (1'b0),
       .i_rows    (limit_rows),
       .i_take    (limit_take),
@@ -328,7 +320,6 @@ module amb_grow_ctrl
       .o_row     (limit_row),
       .o_lane    (limit_lane),
       .o_anc     (limit_anc),
-      .o_lane_row(),
       .o_busy    (limit_busy)
   );
 
@@ -434,7 +425,7 @@ module amb_grow_ctrl
       o_req_v     = '0;
       o_req_slot  = '0;
       for (int lane = 0; lane < LANES; lane++) begin
-        o_req_u[lane] = {scan_lane_row[lane], scan_anc[lane]};
+        o_req_u[lane] = {scan_row, scan_anc[lane]};
       end
     end else begin
       o_req_valid = i_union_valid;
@@ -870,6 +861,15 @@ module amb_grow_ctrl
           "activity query for node %0d, whose activity no union of the pass changed",
           i_res_node[lane]
       );
+  end
+
+  // The limit scan's row bound takes the row of lane 0
+  for (genvar lane = 1; lane < LANES; lane++) begin : g_result_row_assertions
+    a_query_one_row :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        query_result && i_res_lane[lane] |-> i_res_lane[0]
+        && i_res_node[lane][NODE_W-1:ANC_W] == i_res_node[0][NODE_W-1:ANC_W])
+    else $error("activity result of lane %0d in another row than lane 0", lane);
   end
 
   a_limit_scan_done :

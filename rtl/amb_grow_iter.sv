@@ -10,7 +10,6 @@ module amb_grow_iter
     input  logic                                 i_rst_n,
     input  logic                                 i_start,
     input  logic                                 i_stop,
-    input  logic                                 i_span,
     input  logic                                 i_hold,
     input  logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] i_rows,
     input  logic                                 i_take,
@@ -18,7 +17,6 @@ module amb_grow_iter
     output logic [   LAYER_W-1:0]                o_row,
     output logic [     LANES-1:0]                o_lane,
     output logic [     LANES-1:0][    ANC_W-1:0] o_anc,
-    output logic [     LANES-1:0][  LAYER_W-1:0] o_lane_row,
     output logic                                 o_busy
 );
 
@@ -33,20 +31,14 @@ module amb_grow_iter
   logic [   LAYER_W-1:0]              next_row;
   logic [ ANC_SLOTS-1:0]              next_mask;
   logic                               next_found;
-  logic                               later_found;
-  logic [ ANC_SLOTS-1:0][   LEVELS:0] next_below;
   logic [ ANC_SLOTS-1:0][   LEVELS:0] row_count;
-  logic                               spans;
-  logic [ ANC_SLOTS-1:0]              next_left;
   logic [     LANES-1:0]              group_lane;
   logic [     LANES-1:0][  ANC_W-1:0] group_anc;
-  logic [     LANES-1:0]              group_next;
   logic                               group_load;
   logic                               out_valid_r;
   logic [   LAYER_W-1:0]              out_row_r;
   logic [     LANES-1:0]              out_lane_r;
   logic [     LANES-1:0][  ANC_W-1:0] out_anc_r;
-  logic [     LANES-1:0][LAYER_W-1:0] out_lane_row_r;
 
   // Count the set bits of a row up to each slot, saturated past LANES
   // The counts are thermometer codes (bit k set for at least k bits), which merge in two gate
@@ -85,14 +77,11 @@ module amb_grow_iter
     return result;
   endfunction
 
-  // Rows with work after the current one, and whether a second one follows
+  // Rows with work after the current one
   always_comb begin
-    logic [1:0] seen;
-    next_row    = '0;
-    next_mask   = '0;
-    next_found  = 1'b0;
-    later_found = 1'b0;
-    seen        = '0;
+    next_row   = '0;
+    next_mask  = '0;
+    next_found = 1'b0;
     for (int r = MAX_LAYERS - 1; r >= 0; r--) begin
       row_busy[r] = |i_rows[r];
       if (row_busy[r] && (starting_r || LAYER_W'(r) > row_r)) begin
@@ -101,27 +90,17 @@ module amb_grow_iter
         next_found = 1'b1;
       end
     end
-    for (int r = 0; r < MAX_LAYERS; r++) begin
-      if (row_busy[r] && LAYER_W'(r) > row_r) begin
-        seen = {seen[0], 1'b1};
-      end
-    end
-    later_found = seen[1];
   end
 
   assign row_count  = count_upto(mask_r);
   assign below      = count_below(row_count);
   assign row_total  = row_count[ANC_SLOTS-1];
-  assign next_below = count_below(count_upto(next_mask));
 
-  // Take the lowest set bits of the current row, one per lane, and fill the lanes that are left
-  // from the next row when the group may span two rows
+  // Take the lowest set bits of the current row, one per lane
   always_comb begin
     group_lane = '0;
     group_anc  = '0;
-    group_next = '0;
     mask_left  = '0;
-    next_left  = next_mask;
     for (int a = 0; a < ANC_SLOTS; a++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (mask_r[a] && below[a][lane] && !below[a][lane+1]) begin
@@ -130,21 +109,6 @@ module amb_grow_iter
         end
       end
       mask_left[a] = mask_r[a] && below[a][LANES];
-    end
-    spans = i_span && !row_total[LEVELS] && next_found;
-    for (int a = 0; a < ANC_SLOTS; a++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int first = 0; first <= lane; first++) begin
-          // The current row fills lanes below first, the next row's bit a goes to lane
-          if (spans && next_mask[a] && row_total[first] && !row_total[first+1]
-              && next_below[a][lane-first] && !next_below[a][lane-first+1]) begin
-            group_lane[lane] = 1'b1;
-            group_next[lane] = 1'b1;
-            group_anc[lane]  = group_anc[lane] | ANC_W'(a);
-            next_left[a]     = 1'b0;
-          end
-        end
-      end
     end
   end
 
@@ -157,7 +121,6 @@ module amb_grow_iter
   assign o_row      = out_row_r;
   assign o_lane     = out_lane_r;
   assign o_anc      = out_anc_r;
-  assign o_lane_row = out_lane_row_r;
   assign o_busy     = starting_r || active_r || out_valid_r;
 
   always_ff @(posedge i_clk) begin
@@ -167,8 +130,6 @@ module amb_grow_iter
     end else if (i_start) begin
       starting_r <= 1'b1;
       active_r   <= 1'b0;
-    end else if (group_load && spans) begin
-      active_r <= (next_left != '0) || later_found;
     end else if ((starting_r && !i_hold) || (group_load && !row_total[LEVELS])) begin
       starting_r <= 1'b0;
       active_r   <= next_found;
@@ -177,10 +138,7 @@ module amb_grow_iter
 
   // Move to the next row once a group takes the rest of this one, and past the part that it took
   always_ff @(posedge i_clk) begin
-    if (group_load && spans) begin
-      row_r  <= next_row;
-      mask_r <= next_left;
-    end else if ((starting_r && !i_hold) || (group_load && !row_total[LEVELS])) begin
+    if ((starting_r && !i_hold) || (group_load && !row_total[LEVELS])) begin
       row_r  <= next_row;
       mask_r <= next_mask;
     end else if (group_load) begin
@@ -201,12 +159,9 @@ module amb_grow_iter
 
   always_ff @(posedge i_clk) begin
     if (group_load) begin
-      out_row_r  <= group_next[0] ? next_row : row_r;
+      out_row_r  <= row_r;
       out_lane_r <= group_lane;
       out_anc_r  <= group_anc;
-      for (int lane = 0; lane < LANES; lane++) begin
-        out_lane_row_r[lane] <= group_next[lane] ? next_row : row_r;
-      end
     end
   end
 
@@ -223,18 +178,13 @@ module amb_grow_iter
 
   a_group_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
-      {o_row, o_lane, o_anc, o_lane_row}
+      {o_row, o_lane, o_anc}
   ))
   else $error("bitmap scan offered an unknown group");
 
   a_group_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_lane[0])
   else $error("bitmap scan offered a group without its first lane");
-
-  a_one_row_unless_spanning :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      group_load && !i_span |-> group_next == '0)
-  else $error("bitmap scan spanned two rows outside a spanning scan");
 
   a_row_ascends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) active_r && $past(

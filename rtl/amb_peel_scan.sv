@@ -66,7 +66,6 @@ module amb_peel_scan
       .i_rst_n   (i_rst_n),
       .i_start   (i_start),
       .i_stop    (i_flush),
-      .i_span    (1'b0),
       .i_hold    (1'b0),
       .i_rows    (rows),
       .i_take    (take),
@@ -74,7 +73,6 @@ module amb_peel_scan
       .o_row     (row),
       .o_lane    (lane),
       .o_anc     (anc),
-      .o_lane_row(),
       .o_busy    (iter_busy)
   );
 
