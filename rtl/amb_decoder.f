@@ -4,6 +4,8 @@ amb_grow_iter.sv
 amb_grow_slots.sv
 amb_grow_ports.sv
 amb_grow_lane.sv
+amb_grow_limit.sv
+amb_grow_bitmaps.sv
 amb_grow_ctrl.sv
 amb_grow_read.sv
 amb_grow_post.sv

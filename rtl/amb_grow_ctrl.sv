@@ -2,9 +2,9 @@
 
 module amb_grow_ctrl
   import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
-  import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_DOWN, amb_pkg::SLOT_UP;
+  import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS;
   import amb_pkg::WEIGHT_W;
-  import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::BOUNDARY_NODE;
+  import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t, amb_pkg::geom_shape_t;
   import amb_pkg::joined_t;
 #(
@@ -141,28 +141,14 @@ module amb_grow_ctrl
   logic                                             front_any;
 
   // Step of the pass
-  logic          [     WEIGHT_W-1:0]                step_r;
-  logic          [     WEIGHT_W-1:0]                step_next;
-  logic          [     STEP_MAX-1:0]                limit_r;
-  logic                                             limit_stage_valid_r;
-  logic          [        LANES-1:0][ STEP_MAX-1:0] limit_stage_r;
-  logic          [     STEP_MAX-1:0]                limit_stage_any;
+  logic          [     WEIGHT_W-1:0]                step;
+  logic                                             limit_stage_valid;
 
   // Bitmaps
-  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] zero_r;
-  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] cand_r;
-  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] front_r;
-  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] last_front_r;
-  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] fresh_r;
-  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] requery_rows;
-  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] anchor_r;
   logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] scan_rows;
+  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] new_rows;
   logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] slot_rows;
   logic          [    ANC_SLOTS-1:0]                anc_mask;
-  logic          [    ANC_SLOTS-1:0]                cand_set_same;
-  logic          [    ANC_SLOTS-1:0]                cand_clear_same;
-  logic          [    ANC_SLOTS-1:0]                cand_set_down;
-  logic          [    ANC_SLOTS-1:0]                cand_set_up;
   geom_shape_t                                      geom_shape;
 
   // Scan output
@@ -175,23 +161,16 @@ module amb_grow_ctrl
 
   // Limit scan of the newly active nodes, which follows the activity results
   logic                                             limit_on;
-  logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] limit_rows;
   logic                                             limit_valid;
   logic          [      LAYER_W-1:0]                limit_row;
   logic          [        LANES-1:0]                limit_lane;
   logic          [        LANES-1:0][    ANC_W-1:0] limit_anc;
   logic                                             limit_take;
   logic                                             limit_busy;
-  logic                                             limit_start;
-  logic                                             limit_running_r;
-  logic          [        LAYER_W:0]                limit_next_r;
-  logic          [        LAYER_W:0]                limit_end_r;
-  logic          [   MAX_LAYERS-1:0]                limit_span_r;
-  logic          [   MAX_LAYERS-1:0]                limit_span_start;
-  logic          [   MAX_LAYERS-1:0]                limit_span_entry;
+  logic                                             limit_rows_done;
   logic                                             query_entry;
-  logic          [        LAYER_W:0]                limit_ready;
-  logic          [        LAYER_W:0]                result_row_r;
+  logic                                             query_exit;
+  logic                                             launch;
   logic                                             limit_idle;
   logic                                             query_done;
 
@@ -206,7 +185,7 @@ module amb_grow_ctrl
   logic          [        LANES-1:0][    ANC_W-1:0] group_anc;
   logic                                             pipe_empty;
 
-  // Row, ancilla and node helpers
+  // Rows and ancillas of the window
   // A window with no layers of this type (a final window at round 0) scans no row.
   assign first_layer = shape_r.bottom_open ? LAYER_W'(1) : LAYER_W'(0);
   assign top_layer   = (shape_r.layers == '0) ? '0 : shape_r.layers - LAYER_W'(1);
@@ -215,112 +194,113 @@ module amb_grow_ctrl
     for (int a = 0; a < ANC_SLOTS; a++) begin
       anc_mask[a] = (ANC_W'(a) < geom_shape.anc_count);
     end
-    for (int r = 0; r < MAX_LAYERS; r++) begin
-      logic [ANC_SLOTS-1:0] row;
-      requery_rows[r] = cand_r[r] & (fresh_r[r] | ({ANC_SLOTS{joined_active_now}} & last_front_r[r])
-          | ({ANC_SLOTS{joined_inactive_now}} & ~last_front_r[r]));
-      case (scan_kind_r)
-        SCAN_ZERO:  row = zero_r[r];
-        SCAN_QUERY: row = requery_rows[r];
-        default:    row = front_r[r];
-      endcase
-      scan_rows[r] = (LAYER_W'(r) >= first_layer && LAYER_W'(r) < shape_r.layers) ? (row & anc_mask)
-          : '0;
-      limit_rows[r] = (LAYER_W'(r) >= first_layer && LAYER_W'(r) < shape_r.layers && limit_span_r[r])
-          ? (front_r[r] & ~last_front_r[r] & anc_mask) : '0;
-      slot_rows[r] = group_limit ? (front_r[r] | last_front_r[r]) : front_r[r];
-    end
   end
 
   amb_grow_iter #(
       .LANES(LANES)
   ) u_iter (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_start   (scan_start),
-      .i_stop    (i_flush),
-      .i_hold    (scan_kind_r == SCAN_QUERY && !query_started_r && !settle),
-      .i_rows    (scan_rows),
-      .i_take    (scan_take),
-      .o_valid   (scan_valid),
-      .o_row     (scan_row),
-      .o_lane    (scan_lane),
-      .o_anc     (scan_anc),
-      .o_busy    (scan_busy)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(scan_start),
+      .i_stop (i_flush),
+      .i_hold (scan_kind_r == SCAN_QUERY && !query_started_r && !settle),
+      .i_rows (scan_rows),
+      .i_take (scan_take),
+      .o_valid(scan_valid),
+      .o_row  (scan_row),
+      .o_lane (scan_lane),
+      .o_anc  (scan_anc),
+      .o_busy (scan_busy)
   );
 
-  // Rows below the latest activity result are final, because results come back in request order.
-  // The limit scan takes a row once the row above it is final.
-  always_comb begin
-    limit_ready = '0;
-    if (phase_r == PHASE_LIMIT) begin
-      limit_ready = (LAYER_W + 1)'(MAX_LAYERS);
-    end else if (!query_done && result_row_r > (LAYER_W + 1)'(1)) begin
-      limit_ready = result_row_r - (LAYER_W + 1)'(1);
-    end
-  end
-
-  assign limit_idle = !limit_running_r && !limit_busy;
-  // The rows left when the last activity result is in belong to the limit phase, which can follow
-  // in the same cycle
-  assign limit_start = limit_on && limit_idle && limit_ready > limit_next_r
-      && !(phase_r == PHASE_QUERY && front_final);
-
+  // Phase events
+  assign launch = i_launch && phase_r == PHASE_IDLE;
   assign query_entry = (phase_r == PHASE_ZERO || phase_r == PHASE_GROW) && !scan_busy && pipe_empty;
+  assign query_exit = phase_r == PHASE_QUERY && phase_nxt != PHASE_QUERY;
 
-  // Find the rows of the limit scan ahead of the update of its bounds
-  // Each choice of the bounds is compared from registers in parallel, so that the row range
-  // reaches the limit scan from a flop rather than through two comparators.
-  always_comb begin
-    for (int r = 0; r < MAX_LAYERS; r++) begin
-      limit_span_entry[r] = (LAYER_W + 1)'(r) < limit_end_r;
-      limit_span_start[r] = (LAYER_W + 1)'(r) >= limit_next_r && (LAYER_W + 1)'(r) < limit_ready;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      limit_running_r <= 1'b0;
-      limit_next_r    <= '0;
-      limit_end_r     <= '0;
-      limit_span_r    <= '0;
-      result_row_r    <= '0;
-    end else begin
-      if (query_entry) begin
-        limit_next_r <= '0;
-        limit_span_r <= limit_span_entry;
-        result_row_r <= '0;
-      end else if (limit_start) begin
-        limit_running_r <= 1'b1;
-        limit_end_r     <= limit_ready;
-        limit_span_r    <= limit_span_start;
-      end else if (limit_running_r && !limit_busy) begin
-        limit_running_r <= 1'b0;
-        limit_next_r    <= limit_end_r;
-        limit_span_r    <= '0;
-      end
-      // A query group holds nodes of one row, and the rows below it are final
-      if (i_res_fire && phase_r == PHASE_QUERY && (i_res_query & i_res_lane) != '0) begin
-        result_row_r <= {1'b0, i_res_node[0][NODE_W-1:ANC_W]};
-      end
-    end
-  end
-
-  amb_grow_iter #(
+  amb_grow_limit #(
       .LANES(LANES)
-  ) u_limit_iter (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_start   (limit_start),
-      .i_stop    (i_flush),
-      .i_hold    (1'b0),
-      .i_rows    (limit_rows),
-      .i_take    (limit_take),
-      .o_valid   (limit_valid),
-      .o_row     (limit_row),
-      .o_lane    (limit_lane),
-      .o_anc     (limit_anc),
-      .o_busy    (limit_busy)
+  ) u_limit (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_flush            (i_flush),
+      .i_launch           (launch),
+      .i_query_phase      (phase_r == PHASE_QUERY),
+      .i_limit_phase      (phase_r == PHASE_LIMIT),
+      .i_query_entry      (query_entry),
+      .i_query_done       (query_done),
+      .i_front_final      (front_final),
+      .i_grow_start       (grow_start),
+      .i_res_fire         (i_res_fire),
+      .i_res_lane         (i_res_lane),
+      .i_res_query        (i_res_query),
+      .i_res_row          (i_res_node[0][NODE_W-1:ANC_W]),
+      .i_rows             (new_rows),
+      .i_take             (limit_take),
+      .o_valid            (limit_valid),
+      .o_row              (limit_row),
+      .o_lane             (limit_lane),
+      .o_anc              (limit_anc),
+      .o_on               (limit_on),
+      .o_idle             (limit_idle),
+      .o_busy             (limit_busy),
+      .o_rows_done        (limit_rows_done),
+      .i_retire_valid     (i_retire_valid),
+      .i_retire_zero      (i_retire_zero),
+      .i_retire_lane      (i_retire_lane),
+      .i_retire_limit_mask(i_retire_limit_mask),
+      .o_stage_valid      (limit_stage_valid),
+      .o_step             (step)
+  );
+
+  amb_grow_bitmaps #(
+      .LANES(LANES)
+  ) u_bitmaps (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_bitmap_clear   (i_bitmap_clear),
+      .i_node_valid     (i_node_valid),
+      .i_node_addr      (i_node_addr),
+      .i_node_defect    (i_node_defect),
+      .i_node_zero      (i_node_zero),
+      .i_launch         (launch),
+      .i_query_phase    (phase_r == PHASE_QUERY),
+      .i_query_entry    (query_entry),
+      .i_query_exit     (query_exit),
+      .i_settle         (settle),
+      .i_joined_active  (joined_active_now),
+      .i_joined_inactive(joined_inactive_now),
+      .i_res_fire       (i_res_fire),
+      .i_res_lane       (i_res_lane),
+      .i_res_query      (i_res_query),
+      .i_res_node       (i_res_node),
+      .i_res_active     (i_res_active),
+      .i_res_capped_odd (i_res_capped_odd),
+      .i_res_root       (i_res_root),
+      .i_retire_valid   (i_retire_valid),
+      .i_retire_zero    (i_retire_zero),
+      .i_retire_limit   (i_retire_limit),
+      .i_retire_row     (i_retire_row),
+      .i_retire_lane    (i_retire_lane),
+      .i_retire_anc     (i_retire_anc),
+      .i_retire_report  (i_retire_report),
+      .i_retire_settled (i_retire_settled),
+      .i_retire_boundary(i_retire_boundary),
+      .i_retire_far     (i_retire_far),
+      .i_first_layer    (first_layer),
+      .i_layers         (shape_r.layers),
+      .i_anc_mask       (anc_mask),
+      .i_scan_zero      (scan_kind_r == SCAN_ZERO),
+      .i_scan_query     (scan_kind_r == SCAN_QUERY),
+      .i_group_limit    (group_limit),
+      .o_scan_rows      (scan_rows),
+      .o_new_rows       (new_rows),
+      .o_slot_rows      (slot_rows),
+      .o_anchor         (o_anchor),
+      .o_any_fresh      (any_fresh),
+      .o_any_front      (any_front),
+      .o_any_back       (any_back),
+      .o_front_any      (front_any)
   );
 
   // Offer the limit scan's groups to the read stage during and after the activity queries
@@ -363,56 +343,7 @@ module amb_grow_ctrl
   assign o_top_open    = shape_r.top_open;
   assign o_front       = slot_rows;
   assign o_scan_start  = (scan_start && scan_kind == SCAN_ZERO) || grow_start;
-  assign o_step        = step_r;
-
-  // Step limits of a retired group, merged into the running limit a cycle later
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      limit_stage_valid_r <= 1'b0;
-    end else begin
-      limit_stage_valid_r <= i_retire_valid && !i_retire_zero;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_retire_valid) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        limit_stage_r[lane] <= i_retire_lane[lane] ? i_retire_limit_mask[lane] : '0;
-      end
-    end
-  end
-
-  always_comb begin
-    limit_stage_any = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      limit_stage_any = limit_stage_any | limit_stage_r[lane];
-    end
-  end
-
-  // Take the smallest limit as the step, and one where no edge sets a limit
-  always_comb begin
-    step_next = WEIGHT_W'(1);
-    for (int j = STEP_MAX - 1; j >= 0; j--) begin
-      if (limit_r[j]) begin
-        step_next = WEIGHT_W'(j + 1);
-      end
-    end
-  end
-
-  // The limits of a growth scan hold for the next pass, together with those of its new nodes
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      limit_r <= '0;
-      step_r  <= WEIGHT_W'(1);
-    end else if (i_launch && phase_r == PHASE_IDLE) begin
-      limit_r <= '0;
-    end else if (grow_start) begin
-      limit_r <= '0;
-      step_r  <= step_next;
-    end else if (limit_stage_valid_r) begin
-      limit_r <= limit_r | limit_stage_any;
-    end
-  end
+  assign o_step        = step;
 
   // Root table requests: queries straight from the scan, unions from the pipeline
   assign o_union_ready = i_req_ready && phase_r != PHASE_QUERY;
@@ -437,7 +368,7 @@ module amb_grow_ctrl
     end
   end
 
-  assign pipe_empty = i_pipe_idle && !limit_stage_valid_r;
+  assign pipe_empty = i_pipe_idle && !limit_stage_valid;
   assign query_done = query_started_r && !(scan_kind_r == SCAN_QUERY && scan_busy)
       && queries_sent_r == queries_back_r;
 
@@ -466,29 +397,9 @@ module amb_grow_ctrl
       && queries_sent_r == queries_back_r + GROUP_COUNT_W'(query_result);
 
   // Find whether any candidate needs a query: a new one, or one in a class of clusters that a union
-  // joined. A union joins only clusters of its own class, so the others keep their activity.
-  always_comb begin
-    logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] fresh;
-    logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] front;
-    logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] back;
-    for (int r = 0; r < MAX_LAYERS; r++) begin
-      fresh[r] = cand_r[r] & fresh_r[r];
-      front[r] = cand_r[r] & last_front_r[r];
-      back[r]  = cand_r[r] & ~last_front_r[r];
-    end
-    any_fresh = (fresh != '0);
-    any_front = (front != '0);
-    any_back  = (back != '0);
-  end
-
+  // joined
   assign requery_none = !any_fresh && !(joined_active_now && any_front)
       && !(joined_inactive_now && any_back);
-
-  // Frontier of the next pass, with the activity results of this cycle
-  assign front_any = (front_r != '0) || (query_result && (i_res_active & i_res_lane) != '0);
-
-  // Skip the limit scan once an edge limits the step to one
-  assign limit_on = (phase_r == PHASE_QUERY || phase_r == PHASE_LIMIT) && !limit_r[0];
 
   // Phase sequence: zero-weight fusion, then activity, step limit and growth in turn
   always_comb begin
@@ -542,7 +453,7 @@ module amb_grow_ctrl
       end
       // Start the growth scan behind the limit scan, so that its first group waits ready
       PHASE_LIMIT: begin
-        if (limit_idle && pipe_empty && (limit_next_r == (LAYER_W + 1)'(MAX_LAYERS) || !limit_on)) begin
+        if (limit_idle && pipe_empty && (limit_rows_done || !limit_on)) begin
           phase_nxt  = PHASE_GROW;
           scan_start = !growth_scan_r;
           scan_kind  = SCAN_GROW;
@@ -576,7 +487,7 @@ module amb_grow_ctrl
       end
 
       // Capped odd clusters are inactive, so they are all queried again when a union joins one
-      if (i_launch && phase_r == PHASE_IDLE) begin
+      if (launch) begin
         capped_r <= 1'b0;
       end else if (settle && joined_inactive_now) begin
         capped_r <= 1'b0;
@@ -598,7 +509,7 @@ module amb_grow_ctrl
       end
 
       // Collect the classes joined from the start of the growth scan to the next settle
-      if ((i_launch && phase_r == PHASE_IDLE) || grow_start) begin
+      if (launch || grow_start) begin
         joined_active_r   <= 1'b0;
         joined_inactive_r <= 1'b0;
       end else begin
@@ -606,7 +517,7 @@ module amb_grow_ctrl
         joined_inactive_r <= joined_inactive_now;
       end
 
-      if (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY) begin
+      if (query_entry) begin
         query_started_r <= 1'b0;
         growth_scan_r   <= 1'b0;
       end else begin
@@ -629,7 +540,7 @@ module amb_grow_ctrl
     end else begin
       group_limit_r <= (phase_nxt == PHASE_QUERY || phase_nxt == PHASE_LIMIT);
       grow_r        <= (phase_nxt == PHASE_GROW);
-      if (i_launch && phase_r == PHASE_IDLE) begin
+      if (launch) begin
         first_pass_r <= 1'b1;
       end else if (grow_start) begin
         first_pass_r <= 1'b0;
@@ -641,7 +552,7 @@ module amb_grow_ctrl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       passes_r <= '0;
-    end else if (i_launch && phase_r == PHASE_IDLE) begin
+    end else if (launch) begin
       passes_r <= '0;
     end else if (grow_start && passes_r != '1) begin
       passes_r <= passes_r + 1'b1;
@@ -649,140 +560,11 @@ module amb_grow_ctrl
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_launch && phase_r == PHASE_IDLE) begin
+    if (launch) begin
       shape_r <= i_shape;
     end
   end
 
-  // Collect the candidate changes of a finished group by row
-  // A settled node is cleared unless a later lane of the group fuses an edge to it, which keeps
-  // the order of the lane-by-lane updates.
-  always_comb begin
-    logic [ANC_SLOTS-1:0] own;
-    logic [ANC_SLOTS-1:0] lane_set;
-    logic [ANC_SLOTS-1:0] set_later;
-    cand_set_same   = '0;
-    cand_clear_same = '0;
-    cand_set_down   = '0;
-    cand_set_up     = '0;
-    set_later       = '0;
-    for (int lane = LANES - 1; lane >= 0; lane--) begin
-      own                     = '0;
-      own[i_retire_anc[lane]] = 1'b1;
-      lane_set                = '0;
-      if (i_retire_lane[lane] && !i_retire_limit) begin
-        if (i_retire_zero && i_retire_report[lane] != '0) begin
-          cand_set_same = cand_set_same | own;
-        end
-        if (!i_retire_zero && i_retire_settled[lane]) begin
-          cand_clear_same = cand_clear_same | (own & ~set_later);
-        end
-        for (int s = 0; s < SPACE_SLOTS; s++) begin
-          if (i_retire_report[lane][s] && !i_retire_boundary[lane][s]) begin
-            lane_set[i_retire_far[lane][s]] = 1'b1;
-          end
-        end
-        if (i_retire_report[lane][SLOT_DOWN] && !i_retire_boundary[lane][SLOT_DOWN]) begin
-          cand_set_down[i_retire_anc[lane]] = 1'b1;
-        end
-        if (i_retire_report[lane][SLOT_UP] && !i_retire_boundary[lane][SLOT_UP]) begin
-          cand_set_up[i_retire_anc[lane]] = 1'b1;
-        end
-      end
-      cand_set_same = cand_set_same | lane_set;
-      set_later     = set_later | lane_set;
-    end
-  end
-
-  // Bitmaps
-  // They take the clear a cycle after the flush or reset, which is safe because nothing writes
-  // or reads them in that cycle (a_bitmap_clear_quiet).
-  always_ff @(posedge i_clk) begin
-    if (i_bitmap_clear) begin
-      zero_r       <= '0;
-      cand_r       <= '0;
-      fresh_r      <= '0;
-      front_r      <= '0;
-      last_front_r <= '0;
-      anchor_r     <= '0;
-    end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        if (i_node_valid[b] && i_node_zero[b]) begin
-          zero_r[i_node_addr[b][NODE_W-1:ANC_W]][i_node_addr[b][ANC_W-1:0]] <= 1'b1;
-        end
-      end
-      if (i_launch && phase_r == PHASE_IDLE) begin
-        anchor_r <= '0;
-      end
-      if (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY) begin
-        last_front_r <= front_r;
-      end
-
-      // Keep the activity of every candidate that no joined class covers. A node joined in this
-      // pass is fresh, and an active node that a union may have changed is queried again.
-      if (settle) begin
-        for (int r = 0; r < MAX_LAYERS; r++) begin
-          front_r[r] <= joined_active_now ? '0 : (front_r[r] & cand_r[r] & ~fresh_r[r]);
-        end
-        if (joined_inactive_now) begin
-          anchor_r <= '0;
-        end
-      end
-      if (i_res_fire && phase_r == PHASE_QUERY) begin
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (i_res_lane[lane] && i_res_query[lane] && i_res_active[lane]) begin
-            front_r[i_res_node[lane][NODE_W-1:ANC_W]][i_res_node[lane][ANC_W-1:0]] <= 1'b1;
-          end
-          if (i_res_lane[lane] && i_res_query[lane] && i_res_capped_odd[lane]) begin
-            anchor_r[i_res_root[lane][NODE_W-1:ANC_W]][i_res_root[lane][ANC_W-1:0]] <= 1'b1;
-          end
-        end
-      end
-      // Update the candidates row by row, and mark those that join as fresh
-      for (int r = 0; r < MAX_LAYERS; r++) begin
-        logic [ANC_SLOTS-1:0] row;
-        logic [ANC_SLOTS-1:0] fresh;
-        row   = cand_r[r];
-        fresh = fresh_r[r];
-        for (int b = 0; b < BANKS; b++) begin
-          if (i_node_valid[b] && i_node_defect[b]
-              && i_node_addr[b][NODE_W-1:ANC_W] == LAYER_W'(r)) begin
-            row[i_node_addr[b][ANC_W-1:0]]   = 1'b1;
-            fresh[i_node_addr[b][ANC_W-1:0]] = 1'b1;
-          end
-        end
-        // A node in the cluster of B never grows again
-        if (i_res_fire && phase_r == PHASE_QUERY) begin
-          for (int lane = 0; lane < LANES; lane++) begin
-            if (i_res_lane[lane] && i_res_query[lane] && i_res_root[lane] == BOUNDARY_NODE
-                && i_res_node[lane][NODE_W-1:ANC_W] == LAYER_W'(r)) begin
-              row[i_res_node[lane][ANC_W-1:0]] = 1'b0;
-            end
-          end
-        end
-        if (i_retire_valid && int'(i_retire_row) == r) begin
-          row   = (row | cand_set_same) & ~cand_clear_same;
-          fresh = fresh | cand_set_same;
-        end
-        if (i_retire_valid && int'(i_retire_row) == r + 1) begin
-          row   = row | cand_set_down;
-          fresh = fresh | cand_set_down;
-        end
-        if (i_retire_valid && int'(i_retire_row) + 1 == r) begin
-          row   = row | cand_set_up;
-          fresh = fresh | cand_set_up;
-        end
-        if (phase_r == PHASE_QUERY && phase_nxt != PHASE_QUERY) begin
-          fresh = '0;
-        end
-        cand_r[r]  <= row;
-        fresh_r[r] <= fresh;
-      end
-    end
-  end
-
-  // Roots of odd capped clusters from the last activity pass, kept by the peeling engine
-  assign o_anchor = anchor_r;
   assign o_done   = (phase_r == PHASE_DONE);
   assign o_capped = capped_r;
   assign o_busy   = (phase_r != PHASE_IDLE);
@@ -806,21 +588,9 @@ module amb_grow_ctrl
       query_entry == (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY))
   else $error("query phase entry decoded apart from the phase sequence");
 
-  for (genvar r = 0; r < MAX_LAYERS; r++) begin : g_span_assertions
-    a_limit_span :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        limit_span_r[r] == ((LAYER_W + 1)'(r) >= limit_next_r && (LAYER_W + 1)'(r) < limit_end_r))
-    else $error("limit scan row range out of step with its bounds at row %0d", r);
-  end
-
   a_bitmap_clear_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> i_bitmap_clear)
   else $error("growth engine bitmaps not cleared after a flush");
-
-  a_result_query_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_res_fire && (i_res_query & i_res_lane) != '0 |-> phase_r == PHASE_QUERY)
-  else $error("activity result outside the query phase");
 
   a_union_outside_query :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_union_valid |-> phase_r != PHASE_QUERY)
@@ -838,7 +608,7 @@ module amb_grow_ctrl
   else $error("first pass flag out of step with the pass count");
 
   a_step_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PHASE_GROW |-> step_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PHASE_GROW |-> step != '0)
   else $error("growth pass with a step of zero");
 
   // A query follows every union of the pass, and asks only for a node that may have changed
@@ -850,18 +620,6 @@ module amb_grow_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       union_result |-> phase_r != PHASE_LIMIT && !(phase_r == PHASE_QUERY && query_started_r))
   else $error("union result after the activity queries started");
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_assertions
-    a_requeried_only :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        query_result && i_res_lane[lane] |->
-        requery_rows[i_res_node[lane][NODE_W-1:ANC_W]][i_res_node[lane][ANC_W-1:0]])
-    else
-      $error(
-          "activity query for node %0d, whose activity no union of the pass changed",
-          i_res_node[lane]
-      );
-  end
 
   // The limit scan's row bound takes the row of lane 0
   for (genvar lane = 1; lane < LANES; lane++) begin : g_result_row_assertions
@@ -881,11 +639,6 @@ module amb_grow_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_group_take |-> group_valid)
   else $error("pipeline took a group that was not offered");
 
-  a_limit_rows_final :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_group_take && group_limit && phase_r == PHASE_QUERY |-> (LAYER_W + 1)'(group_row) + 2
-      <= result_row_r)
-  else $error("limit scan read row %0d before the activity of the row above was final", group_row);
 `endif
 
 endmodule

@@ -20,25 +20,25 @@ module amb_grow_iter
     output logic                                 o_busy
 );
 
-  logic                               starting_r;
-  logic                               active_r;
-  logic [   LAYER_W-1:0]              row_r;
-  logic [ ANC_SLOTS-1:0]              mask_r;
-  logic [ ANC_SLOTS-1:0]              mask_left;
-  logic [ ANC_SLOTS-1:0][   LEVELS:0] below;
-  logic [      LEVELS:0]              row_total;
-  logic [MAX_LAYERS-1:0]              row_busy;
-  logic [   LAYER_W-1:0]              next_row;
-  logic [ ANC_SLOTS-1:0]              next_mask;
-  logic                               next_found;
-  logic [ ANC_SLOTS-1:0][   LEVELS:0] row_count;
-  logic [     LANES-1:0]              group_lane;
-  logic [     LANES-1:0][  ANC_W-1:0] group_anc;
-  logic                               group_load;
-  logic                               out_valid_r;
-  logic [   LAYER_W-1:0]              out_row_r;
-  logic [     LANES-1:0]              out_lane_r;
-  logic [     LANES-1:0][  ANC_W-1:0] out_anc_r;
+  logic                             starting_r;
+  logic                             active_r;
+  logic [   LAYER_W-1:0]            row_r;
+  logic [ ANC_SLOTS-1:0]            mask_r;
+  logic [ ANC_SLOTS-1:0]            mask_left;
+  logic [ ANC_SLOTS-1:0][ LEVELS:0] below;
+  logic [      LEVELS:0]            row_total;
+  logic [MAX_LAYERS-1:0]            row_busy;
+  logic [   LAYER_W-1:0]            next_row;
+  logic [ ANC_SLOTS-1:0]            next_mask;
+  logic                             next_found;
+  logic [ ANC_SLOTS-1:0][ LEVELS:0] row_count;
+  logic [     LANES-1:0]            group_lane;
+  logic [     LANES-1:0][ANC_W-1:0] group_anc;
+  logic                             group_load;
+  logic                             out_valid_r;
+  logic [   LAYER_W-1:0]            out_row_r;
+  logic [     LANES-1:0]            out_lane_r;
+  logic [     LANES-1:0][ANC_W-1:0] out_anc_r;
 
   // Count the set bits of a row up to each slot, saturated past LANES
   // The counts are thermometer codes (bit k set for at least k bits), which merge in two gate
@@ -92,9 +92,9 @@ module amb_grow_iter
     end
   end
 
-  assign row_count  = count_upto(mask_r);
-  assign below      = count_below(row_count);
-  assign row_total  = row_count[ANC_SLOTS-1];
+  assign row_count = count_upto(mask_r);
+  assign below     = count_below(row_count);
+  assign row_total = row_count[ANC_SLOTS-1];
 
   // Take the lowest set bits of the current row, one per lane
   always_comb begin

@@ -62,18 +62,18 @@ module amb_peel_scan
   amb_grow_iter #(
       .LANES(PORTS)
   ) u_iter (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_start   (i_start),
-      .i_stop    (i_flush),
-      .i_hold    (1'b0),
-      .i_rows    (rows),
-      .i_take    (take),
-      .o_valid   (valid),
-      .o_row     (row),
-      .o_lane    (lane),
-      .o_anc     (anc),
-      .o_busy    (iter_busy)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(i_start),
+      .i_stop (i_flush),
+      .i_hold (1'b0),
+      .i_rows (rows),
+      .i_take (take),
+      .o_valid(valid),
+      .o_row  (row),
+      .o_lane (lane),
+      .o_anc  (anc),
+      .o_busy (iter_busy)
   );
 
   assign take = i_enable && valid;
