@@ -12,15 +12,11 @@ coverage_off -file "*/dv/*"
 // and forwards through it
 coverage_off -file "*/rtl/amb_grow_read.sv" -lines 89-90
 
-// A group's lanes carry ancillas below MAX_ANC, so the zero weight only guards the unused codes
-// of ANC_W
-coverage_off -file "*/rtl/amb_grow_read.sv" -lines 355-356
-
 // A node is in one group of a scan and the phase changes only while the pipeline is idle, so no
 // group in flight writes a node that a later group owns, and the own entry is never forwarded
-coverage_off -file "*/rtl/amb_grow_read.sv" -lines 411-412
+coverage_off -file "*/rtl/amb_grow_read.sv" -lines 423-424
 
 // Error branches of the assertions on forwarding and report order, which only a design fault
 // reaches
-coverage_off -file "*/rtl/amb_grow_read.sv" -lines 504-511
+coverage_off -file "*/rtl/amb_grow_read.sv" -lines 516-523
 coverage_off -file "*/rtl/amb_grow_post.sv" -lines 408-410

@@ -3,65 +3,70 @@
 module amb_grow_bitmaps
   import amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W;
   import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_DOWN, amb_pkg::SLOT_UP;
-  import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::BOUNDARY_NODE;
+  import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS;
 #(
     parameter  int unsigned LANES = amb_pkg::LANES,
     localparam int unsigned BANKS = 4
 ) (
-    input  logic                                              i_clk,
-    input  logic                                              i_rst_n,
-    input  logic                                              i_bitmap_clear,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_bitmap_clear,
     // Nodes written by the load
-    input  logic [     BANKS-1:0]                             i_node_valid,
-    input  logic [     BANKS-1:0][     NODE_W-1:0]            i_node_addr,
-    input  logic [     BANKS-1:0]                             i_node_defect,
-    input  logic [     BANKS-1:0]                             i_node_zero,
+    input logic [BANKS-1:0] i_node_valid,
+    input logic [BANKS-1:0][NODE_W-1:0] i_node_addr,
+    input logic [BANKS-1:0] i_node_defect,
+    input logic [BANKS-1:0] i_node_zero,
     // Phase of the control part
-    input  logic                                              i_launch,
-    input  logic                                              i_query_phase,
-    input  logic                                              i_query_entry,
-    input  logic                                              i_query_exit,
-    input  logic                                              i_settle,
-    input  logic                                              i_joined_active,
-    input  logic                                              i_joined_inactive,
+    input logic i_launch,
+    input logic i_query_phase,
+    input logic i_query_entry,
+    input logic i_query_exit,
+    input logic i_settle,
+    input logic i_joined_active,
+    input logic i_joined_inactive,
     // Activity results
-    input  logic                                              i_res_fire,
-    input  logic [     LANES-1:0]                             i_res_lane,
-    input  logic [     LANES-1:0]                             i_res_query,
-    input  logic [     LANES-1:0][     NODE_W-1:0]            i_res_node,
-    input  logic [     LANES-1:0]                             i_res_active,
-    input  logic [     LANES-1:0]                             i_res_capped_odd,
-    input  logic [     LANES-1:0][     NODE_W-1:0]            i_res_root,
+    input logic i_res_fire,
+    input logic [LANES-1:0] i_res_lane,
+    input logic [LANES-1:0] i_res_query,
+    input logic [LANES-1:0][NODE_W-1:0] i_res_node,
+    input logic [LANES-1:0] i_res_active,
+    input  logic [     LANES-1:0]                             i_res_capped_odd,    // Roots with their rows held inside the bitmaps, where the root is valid
+    input logic [LANES-1:0][NODE_W-1:0] i_res_root,
+    input logic [LANES-1:0] i_res_root_valid,
+    input logic [LANES-1:0] i_res_boundary,
     // Retired groups, in group order
-    input  logic                                              i_retire_valid,
-    input  logic                                              i_retire_zero,
-    input  logic                                              i_retire_limit,
-    input  logic [   LAYER_W-1:0]                             i_retire_row,
-    input  logic [     LANES-1:0]                             i_retire_lane,
-    input  logic [     LANES-1:0][      ANC_W-1:0]            i_retire_anc,
-    input  logic [     LANES-1:0][ SLOT_COUNT-1:0]            i_retire_report,
-    input  logic [     LANES-1:0]                             i_retire_settled,
-    input  logic [     LANES-1:0][ SLOT_COUNT-1:0]            i_retire_boundary,
-    input  logic [     LANES-1:0][SPACE_SLOTS-1:0][ANC_W-1:0] i_retire_far,
+    input logic i_retire_valid,
+    input logic i_retire_zero,
+    input logic i_retire_limit,
+    input logic [LAYER_W-1:0] i_retire_row,
+    input logic [LANES-1:0] i_retire_lane,
+    input logic [LANES-1:0][ANC_W-1:0] i_retire_anc,
+    input logic [LANES-1:0][SLOT_COUNT-1:0] i_retire_report,
+    input logic [LANES-1:0] i_retire_settled,
+    input logic [LANES-1:0][SLOT_COUNT-1:0] i_retire_boundary,
+    input logic [LANES-1:0][SPACE_SLOTS-1:0][ANC_W-1:0] i_retire_far,
     // Rows of the window and the scans over them
-    input  logic [   LAYER_W-1:0]                             i_first_layer,
-    input  logic [   LAYER_W-1:0]                             i_layers,
-    input  logic [ ANC_SLOTS-1:0]                             i_anc_mask,
-    input  logic                                              i_scan_zero,
-    input  logic                                              i_scan_query,
-    input  logic                                              i_group_limit,
-    output logic [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_scan_rows,
-    output logic [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_new_rows,
-    output logic [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_slot_rows,
-    output logic [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_anchor,
-    output logic                                              o_any_fresh,
-    output logic                                              o_any_front,
-    output logic                                              o_any_back,
-    output logic                                              o_front_any
+    input logic [LAYER_W-1:0] i_first_layer,
+    input logic [LAYER_W-1:0] i_layers,
+    input logic [ANC_SLOTS-1:0] i_anc_mask,
+    input logic i_scan_zero,
+    input logic i_scan_query,
+    input logic i_group_limit,
+    output logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] o_scan_rows,
+    output logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] o_new_rows,
+    output logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] o_slot_rows,
+    output logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] o_anchor,
+    output logic o_any_fresh,
+    output logic o_any_front,
+    output logic o_any_back,
+    output logic o_front_any
 );
-
   logic                                 group_limit;
   logic                                 query_result;
+  logic [     BANKS-1:0]                node_in_range;
+  logic [     BANKS-1:0][  LAYER_W-1:0] node_row;
+  logic [     LANES-1:0]                res_in_range;
+  logic [     LANES-1:0][  LAYER_W-1:0] res_row;
   logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] zero_r;
   logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] cand_r;
   logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] front_r;
@@ -79,6 +84,20 @@ module amb_grow_bitmaps
   assign group_limit  = i_group_limit;
   assign anc_mask     = i_anc_mask;
   assign query_result = i_res_fire && (i_res_query & i_res_lane) != '0;
+
+  // Hold every row index inside the bitmaps
+  // A row past the window's rows writes no bit, as before, and takes row 0 so that the index is
+  // defined.
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      node_in_range[b] = i_node_addr[b][NODE_W-1:ANC_W] < LAYER_W'(MAX_LAYERS);
+      node_row[b]      = node_in_range[b] ? i_node_addr[b][NODE_W-1:ANC_W] : '0;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      res_in_range[lane] = i_res_node[lane][NODE_W-1:ANC_W] < LAYER_W'(MAX_LAYERS);
+      res_row[lane]      = res_in_range[lane] ? i_res_node[lane][NODE_W-1:ANC_W] : '0;
+    end
+  end
 
   // Rows of each scan, and the growing nodes as the slot lookup sees them
   always_comb begin
@@ -180,8 +199,8 @@ module amb_grow_bitmaps
       anchor_r     <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
-        if (i_node_valid[b] && i_node_zero[b]) begin
-          zero_r[i_node_addr[b][NODE_W-1:ANC_W]][i_node_addr[b][ANC_W-1:0]] <= 1'b1;
+        if (i_node_valid[b] && i_node_zero[b] && node_in_range[b]) begin
+          zero_r[node_row[b]][i_node_addr[b][ANC_W-1:0]] <= 1'b1;
         end
       end
       if (i_launch) begin
@@ -204,9 +223,12 @@ module amb_grow_bitmaps
       if (i_res_fire && i_query_phase) begin
         for (int lane = 0; lane < LANES; lane++) begin
           if (i_res_lane[lane] && i_res_query[lane] && i_res_active[lane]) begin
-            front_r[i_res_node[lane][NODE_W-1:ANC_W]][i_res_node[lane][ANC_W-1:0]] <= 1'b1;
+            if (res_in_range[lane]) begin
+              front_r[res_row[lane]][i_res_node[lane][ANC_W-1:0]] <= 1'b1;
+            end
           end
-          if (i_res_lane[lane] && i_res_query[lane] && i_res_capped_odd[lane]) begin
+          if (i_res_lane[lane] && i_res_query[lane] && i_res_capped_odd[lane]
+              && i_res_root_valid[lane]) begin
             anchor_r[i_res_root[lane][NODE_W-1:ANC_W]][i_res_root[lane][ANC_W-1:0]] <= 1'b1;
           end
         end
@@ -227,7 +249,7 @@ module amb_grow_bitmaps
         // A node in the cluster of B never grows again
         if (i_res_fire && i_query_phase) begin
           for (int lane = 0; lane < LANES; lane++) begin
-            if (i_res_lane[lane] && i_res_query[lane] && i_res_root[lane] == BOUNDARY_NODE
+            if (i_res_lane[lane] && i_res_query[lane] && i_res_boundary[lane]
                 && i_res_node[lane][NODE_W-1:ANC_W] == LAYER_W'(r)) begin
               row[i_res_node[lane][ANC_W-1:0]] = 1'b0;
             end
@@ -270,6 +292,19 @@ module amb_grow_bitmaps
           "activity query for node %0d, whose activity no union of the pass changed",
           i_res_node[lane]
       );
+  end  // Every node and anchor that the bitmaps take lies inside their rows
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_range_assertions
+    a_result_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        query_result && i_res_lane[lane] |-> res_in_range[lane]
+        && (!i_res_capped_odd[lane] || i_res_root_valid[lane]))
+    else $error("activity result of lane %0d outside the bitmap rows", lane);
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_load_assertions
+    a_load_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_node_valid[b] |-> node_in_range[b])
+    else $error("load of bank %0d writes a node outside the bitmap rows", b);
   end
 
   a_result_query_phase :

@@ -4,7 +4,7 @@ module amb_grow_ctrl
   import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
   import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS;
   import amb_pkg::WEIGHT_W;
-  import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS;
+  import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::BOUNDARY_NODE;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t, amb_pkg::geom_shape_t;
   import amb_pkg::joined_t;
 #(
@@ -185,6 +185,11 @@ module amb_grow_ctrl
   logic          [        LANES-1:0][    ANC_W-1:0] group_anc;
   logic                                             pipe_empty;
 
+  // Roots of the results for the bitmaps
+  logic          [        LANES-1:0][   NODE_W-1:0] res_root;
+  logic          [        LANES-1:0]                res_root_valid;
+  logic          [        LANES-1:0]                res_boundary;
+
   // Rows and ancillas of the window
   // A window with no layers of this type (a final window at round 0) scans no row.
   assign first_layer = shape_r.bottom_open ? LAYER_W'(1) : LAYER_W'(0);
@@ -251,7 +256,17 @@ module amb_grow_ctrl
       .i_retire_limit_mask(i_retire_limit_mask),
       .o_stage_valid      (limit_stage_valid),
       .o_step             (step)
-  );
+  );  // Hold the roots' rows inside the bitmaps
+  // B and any row past the window's rows take row 0 and set no anchor, so the anchor index is
+  // defined.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      res_root_valid[lane] = i_res_root[lane][NODE_W-1:ANC_W] < LAYER_W'(MAX_LAYERS);
+      res_root[lane] = res_root_valid[lane] ? i_res_root[lane]
+          : {LAYER_W'(0), i_res_root[lane][ANC_W-1:0]};
+      res_boundary[lane] = (i_res_root[lane] == BOUNDARY_NODE);
+    end
+  end
 
   amb_grow_bitmaps #(
       .LANES(LANES)
@@ -276,7 +291,9 @@ module amb_grow_ctrl
       .i_res_node       (i_res_node),
       .i_res_active     (i_res_active),
       .i_res_capped_odd (i_res_capped_odd),
-      .i_res_root       (i_res_root),
+      .i_res_root       (res_root),
+      .i_res_root_valid (res_root_valid),
+      .i_res_boundary   (res_boundary),
       .i_retire_valid   (i_retire_valid),
       .i_retire_zero    (i_retire_zero),
       .i_retire_limit   (i_retire_limit),

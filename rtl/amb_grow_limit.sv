@@ -110,18 +110,22 @@ module amb_grow_limit
       limit_span_r    <= '0;
       result_row_r    <= '0;
     end else begin
+      // Start a limit scan and end it once its iterator is done, which never meet in one cycle
       if (i_query_entry) begin
         limit_next_r <= '0;
         limit_span_r <= limit_span_entry;
         result_row_r <= '0;
-      end else if (limit_start) begin
-        limit_running_r <= 1'b1;
-        limit_end_r     <= limit_ready;
-        limit_span_r    <= limit_span_start;
-      end else if (limit_running_r && !limit_busy) begin
-        limit_running_r <= 1'b0;
-        limit_next_r    <= limit_end_r;
-        limit_span_r    <= '0;
+      end else begin
+        if (limit_start) begin
+          limit_running_r <= 1'b1;
+          limit_end_r     <= limit_ready;
+          limit_span_r    <= limit_span_start;
+        end
+        if (limit_running_r && !limit_busy) begin
+          limit_running_r <= 1'b0;
+          limit_next_r    <= limit_end_r;
+          limit_span_r    <= '0;
+        end
       end
       // A query group holds nodes of one row, and the rows below it are final
       if (i_res_fire && i_query_phase && (i_res_query & i_res_lane) != '0) begin

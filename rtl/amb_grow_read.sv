@@ -106,6 +106,7 @@ module amb_grow_read
   logic        [  LANES-1:0][     READS-1:0][   INDEX_W-1:0]              take_source;
   logic        [  LANES-1:0][     READS-1:0][    LANE_W-1:0]              take_source_lane;
   logic                                                                   take;
+  cal_row_t    [  LANES-1:0]                                              lane_weight;
 
   // Ring of groups in flight, oldest at the head
   logic        [INDEX_W-1:0]                                              head_r;
@@ -333,6 +334,18 @@ module amb_grow_read
     end
   end
 
+  // Select each lane's weight row by compare, so that no index can fall past the table
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_weight[lane] = '0;
+      for (int a = 0; a < MAX_ANC; a++) begin
+        if (i_group_anc[lane] == ANC_W'(a)) begin
+          lane_weight[lane] = i_weights[a];
+        end
+      end
+    end
+  end
+
   // Group fields at the take
   always_ff @(posedge i_clk) begin
     if (take) begin
@@ -352,8 +365,7 @@ module amb_grow_read
       source_r[tail_r]         <= take_source;
       source_lane_r[tail_r]    <= take_source_lane;
       for (int lane = 0; lane < LANES; lane++) begin
-        entry_weight_r[tail_r][lane] <= (i_group_anc[lane] < ANC_W'(MAX_ANC)) ?
-            i_weights[i_group_anc[lane]] : '0;
+        entry_weight_r[tail_r][lane] <= lane_weight[lane];
         for (int s = 0; s < SLOT_COUNT; s++) begin
           entry_peer_r[tail_r][lane][s] <= (slot_peer[lane][s] != '0);
         end
