@@ -12,11 +12,9 @@ coverage_off -file "*/dv/*"
 // and forwards through it
 coverage_off -file "*/rtl/amb_grow_read.sv" -lines 89-90
 
-// A node is in one group of a scan and the phase changes only while the pipeline is idle, so no
-// group in flight writes a node that a later group owns, and the own entry is never forwarded
-coverage_off -file "*/rtl/amb_grow_read.sv" -lines 423-424
-
-// Error branches of the assertions on forwarding and report order, which only a design fault
-// reaches
-coverage_off -file "*/rtl/amb_grow_read.sv" -lines 516-523
+// Error branches of the assertions on forwarding, on the groups in flight and on report order,
+// which only a design fault reaches
+coverage_off -file "*/rtl/amb_grow_read.sv" -lines 511-518
+coverage_off -file "*/rtl/amb_grow_read.sv" -lines 560-566
+coverage_off -file "*/rtl/amb_grow_read.sv" -lines 577-580
 coverage_off -file "*/rtl/amb_grow_post.sv" -lines 408-410

@@ -198,6 +198,10 @@ module amb_grow_read
   // The far end is found from the writer's own far ends, which keeps the geometry of the offered
   // group off the path. A writer that leaves the write stage in this cycle has written, so the node
   // store read that follows sees its entry. Younger writers take precedence.
+  // The control part changes phase only once the pipeline is idle, so every writer in flight is
+  // an older group of the same growth scan. Such a writer is a grower below the reader, never the
+  // reader's own node or the far end of its slot above, so those reads are not compared
+  // (a_own_not_in_flight, a_above_not_in_flight).
   always_comb begin
     logic hit;
     hit              = 1'b0;
@@ -208,23 +212,18 @@ module amb_grow_read
       logic                                           writes;
       logic [INDEX_W-1:0]                             index;
       logic [  LANES-1:0]                             lane;
-      logic [  LANES-1:0][    NODE_W-1:0]             node;
       logic [  LANES-1:0][SLOT_COUNT-1:0]             linked;
       logic [  LANES-1:0][SLOT_COUNT-1:0][NODE_W-1:0] other;
       if (source == 0) begin
         writes = i_post_valid && !i_post_free && i_post_writes;
         index  = i_post_index;
         lane   = i_post_lane;
-        node   = i_post_node;
         linked = i_post_edge;
         other  = i_post_other;
       end else begin
         index  = head_r + INDEX_W'(source - 1);
         writes = live[index] && entry_grow_r[index];
         lane   = entry_lane_r[index];
-        for (int p = 0; p < LANES; p++) begin
-          node[p] = {entry_row_r[index], entry_anc_r[index][p]};
-        end
         linked = entry_exists_r[index] & ~entry_boundary_r[index];
         other  = entry_other_r[index];
       end
@@ -234,9 +233,7 @@ module amb_grow_read
         for (int p = 0; p < LANES; p++) begin
           if (i_group_valid && writes && lane[p]) begin
             for (int k = 0; k < READS; k++) begin
-              if (k == OWN) begin
-                hit = node[p] == own_node;
-              end else if (k == int'(SLOT_BOUND)) begin
+              if (k == OWN || k == int'(SLOT_BOUND) || k == int'(SLOT_UP)) begin
                 hit = 1'b0;
               end else begin
                 hit = linked[p][opposite(k)] && other[p][opposite(k)] == own_node;
@@ -420,9 +417,7 @@ module amb_grow_read
     for (int e = 0; e < DEPTH; e++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         for (int k = 0; k < READS; k++) begin
-          if (forward_hit[e][lane][k] && k == OWN) begin
-            own_r[e][lane] <= forward_word[e][lane][k];
-          end else if (forward_hit[e][lane][k]) begin
+          if (forward_hit[e][lane][k] && k != OWN) begin
             far_count_r[e][lane][k%SLOT_COUNT] <= forward_word[e][lane][k].count[opposite(k)];
             far_fused_r[e][lane][k%SLOT_COUNT] <= forward_word[e][lane][k].fused[opposite(k)];
           end
@@ -526,6 +521,78 @@ module amb_grow_read
     end
   end
 
+  // Reads that no writer in flight can serve while groups of one growth scan alone are in flight
+  logic own_in_flight;
+  logic above_in_flight;
+  logic kinds_mixed;
+
+  always_comb begin
+    own_in_flight   = 1'b0;
+    above_in_flight = 1'b0;
+    for (int source = 0; source <= DEPTH; source++) begin
+      logic                                         writes;
+      logic [LANES-1:0]                             lane;
+      logic [LANES-1:0][    NODE_W-1:0]             node;
+      logic [LANES-1:0][SLOT_COUNT-1:0]             linked;
+      logic [LANES-1:0][SLOT_COUNT-1:0][NODE_W-1:0] other;
+      if (source == 0) begin
+        writes = i_post_valid && !i_post_free && i_post_writes;
+        lane   = i_post_lane;
+        node   = i_post_node;
+        linked = i_post_edge;
+        other  = i_post_other;
+      end else begin
+        logic [INDEX_W-1:0] index;
+        index  = head_r + INDEX_W'(source - 1);
+        writes = live[index] && entry_grow_r[index];
+        lane   = entry_lane_r[index];
+        for (int p = 0; p < LANES; p++) begin
+          node[p] = {entry_row_r[index], entry_anc_r[index][p]};
+        end
+        linked = entry_exists_r[index] & ~entry_boundary_r[index];
+        other  = entry_other_r[index];
+      end
+      for (int lane_own = 0; lane_own < LANES; lane_own++) begin
+        logic [NODE_W-1:0] own_node;
+        own_node = {i_group_row, i_group_anc[lane_own]};
+        for (int p = 0; p < LANES; p++) begin
+          if (i_group_valid && writes && lane[p]) begin
+            if (read_want[lane_own][OWN] && node[p] == own_node) begin
+              own_in_flight = 1'b1;
+            end
+            if (read_want[lane_own][SLOT_UP] && linked[p][SLOT_DOWN]
+                && other[p][SLOT_DOWN] == own_node) begin
+              above_in_flight = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Every group in the ring belongs to the scan and kind of the offered group
+  always_comb begin
+    kinds_mixed = 1'b0;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (live[e] && (entry_scan_r[e] != scan_r || entry_zero_r[e] != i_group_zero
+          || entry_limit_r[e] != i_group_limit || entry_grow_r[e] != i_group_grow)) begin
+        kinds_mixed = 1'b1;
+      end
+    end
+  end
+
+  a_own_not_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !own_in_flight)
+  else $error("offered group reads its own node while a group in flight writes it");
+
+  a_above_not_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !above_in_flight)
+  else $error("offered group reads the node above it while a group in flight writes it");
+
+  a_one_scan_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !kinds_mixed)
+  else $error("groups of two scans or kinds in flight together");
+
   a_read_not_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_in_flight == '0)
   else $error("node store read of a node with a write in flight");
@@ -562,7 +629,7 @@ module amb_grow_read
     for (genvar k = 0; k < SLOT_COUNT; k++) begin : g_slot_assertions
       a_forward_lower_grower :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          take && i_group_grow && take_forward[lane][k] |-> slot_exists[lane][k]
+          take && take_forward[lane][k] |-> i_group_grow && slot_exists[lane][k]
           && !slot_boundary[lane][k] && slot_front[lane][k] && slot_below[lane][k]
           && slot_peer[lane][k] == '0)
       else $error("lane %0d slot %0d forwards from a node that is no grower below", lane, k);
