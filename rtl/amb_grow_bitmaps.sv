@@ -8,59 +8,61 @@ module amb_grow_bitmaps
     parameter  int unsigned LANES = amb_pkg::LANES,
     localparam int unsigned BANKS = 4
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_bitmap_clear,
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic                                              i_bitmap_clear,
     // Nodes written by the load
-    input logic [BANKS-1:0] i_node_valid,
-    input logic [BANKS-1:0][NODE_W-1:0] i_node_addr,
-    input logic [BANKS-1:0] i_node_defect,
-    input logic [BANKS-1:0] i_node_zero,
+    input  logic [     BANKS-1:0]                             i_node_valid,
+    input  logic [     BANKS-1:0][     NODE_W-1:0]            i_node_addr,
+    input  logic [     BANKS-1:0]                             i_node_defect,
+    input  logic [     BANKS-1:0]                             i_node_zero,
     // Phase of the control part
-    input logic i_launch,
-    input logic i_query_phase,
-    input logic i_query_entry,
-    input logic i_query_exit,
-    input logic i_settle,
-    input logic i_joined_active,
-    input logic i_joined_inactive,
+    input  logic                                              i_launch,
+    input  logic                                              i_query_phase,
+    input  logic                                              i_query_entry,
+    input  logic                                              i_query_exit,
+    input  logic                                              i_settle,
+    input  logic                                              i_joined_active,
+    input  logic                                              i_joined_inactive,
     // Activity results
-    input logic i_res_fire,
-    input logic [LANES-1:0] i_res_lane,
-    input logic [LANES-1:0] i_res_query,
-    input logic [LANES-1:0][NODE_W-1:0] i_res_node,
-    input logic [LANES-1:0] i_res_active,
-    input  logic [     LANES-1:0]                             i_res_capped_odd,    // Roots with their rows held inside the bitmaps, where the root is valid
-    input logic [LANES-1:0][NODE_W-1:0] i_res_root,
-    input logic [LANES-1:0] i_res_root_valid,
-    input logic [LANES-1:0] i_res_boundary,
+    input  logic                                              i_res_fire,
+    input  logic [     LANES-1:0]                             i_res_lane,
+    input  logic [     LANES-1:0]                             i_res_query,
+    input  logic [     LANES-1:0][     NODE_W-1:0]            i_res_node,
+    input  logic [     LANES-1:0]                             i_res_active,
+    input  logic [     LANES-1:0]                             i_res_capped_odd,
+    // Roots with their rows held inside the bitmaps, where the root is valid
+    input  logic [     LANES-1:0][     NODE_W-1:0]            i_res_root,
+    input  logic [     LANES-1:0]                             i_res_root_valid,
+    input  logic [     LANES-1:0]                             i_res_boundary,
     // Retired groups, in group order
-    input logic i_retire_valid,
-    input logic i_retire_zero,
-    input logic i_retire_limit,
-    input logic [LAYER_W-1:0] i_retire_row,
-    input logic [LANES-1:0] i_retire_lane,
-    input logic [LANES-1:0][ANC_W-1:0] i_retire_anc,
-    input logic [LANES-1:0][SLOT_COUNT-1:0] i_retire_report,
-    input logic [LANES-1:0] i_retire_settled,
-    input logic [LANES-1:0][SLOT_COUNT-1:0] i_retire_boundary,
-    input logic [LANES-1:0][SPACE_SLOTS-1:0][ANC_W-1:0] i_retire_far,
+    input  logic                                              i_retire_valid,
+    input  logic                                              i_retire_zero,
+    input  logic                                              i_retire_limit,
+    input  logic [   LAYER_W-1:0]                             i_retire_row,
+    input  logic [     LANES-1:0]                             i_retire_lane,
+    input  logic [     LANES-1:0][      ANC_W-1:0]            i_retire_anc,
+    input  logic [     LANES-1:0][ SLOT_COUNT-1:0]            i_retire_report,
+    input  logic [     LANES-1:0]                             i_retire_settled,
+    input  logic [     LANES-1:0][ SLOT_COUNT-1:0]            i_retire_boundary,
+    input  logic [     LANES-1:0][SPACE_SLOTS-1:0][ANC_W-1:0] i_retire_far,
     // Rows of the window and the scans over them
-    input logic [LAYER_W-1:0] i_first_layer,
-    input logic [LAYER_W-1:0] i_layers,
-    input logic [ANC_SLOTS-1:0] i_anc_mask,
-    input logic i_scan_zero,
-    input logic i_scan_query,
-    input logic i_group_limit,
-    output logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] o_scan_rows,
-    output logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] o_new_rows,
-    output logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] o_slot_rows,
-    output logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] o_anchor,
-    output logic o_any_fresh,
-    output logic o_any_front,
-    output logic o_any_back,
-    output logic o_front_any
+    input  logic [   LAYER_W-1:0]                             i_first_layer,
+    input  logic [   LAYER_W-1:0]                             i_layers,
+    input  logic [ ANC_SLOTS-1:0]                             i_anc_mask,
+    input  logic                                              i_scan_zero,
+    input  logic                                              i_scan_query,
+    input  logic                                              i_group_limit,
+    output logic [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_scan_rows,
+    output logic [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_new_rows,
+    output logic [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_slot_rows,
+    output logic [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_anchor,
+    output logic                                              o_any_fresh,
+    output logic                                              o_any_front,
+    output logic                                              o_any_back,
+    output logic                                              o_front_any
 );
+
   logic                                 group_limit;
   logic                                 query_result;
   logic [     BANKS-1:0]                node_in_range;
@@ -292,7 +294,9 @@ module amb_grow_bitmaps
           "activity query for node %0d, whose activity no union of the pass changed",
           i_res_node[lane]
       );
-  end  // Every node and anchor that the bitmaps take lies inside their rows
+  end
+
+  // Every node and anchor that the bitmaps take lies inside their rows
   for (genvar lane = 0; lane < LANES; lane++) begin : g_range_assertions
     a_result_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
