@@ -2,6 +2,7 @@
 
 module amb_grow_ctrl
   import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
+  import amb_pkg::MAX_DISTANCE;
   import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS;
   import amb_pkg::WEIGHT_W;
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::BOUNDARY_NODE;
@@ -107,6 +108,7 @@ module amb_grow_ctrl
   } scan_e;
 
   // Phase and shape
+  logic          [       DIST_W-1:0]                distance_r;
   phase_e                                           phase_r;
   phase_e                                           phase_nxt;
   window_shape_t                                    shape_r;
@@ -256,7 +258,9 @@ module amb_grow_ctrl
       .i_retire_limit_mask(i_retire_limit_mask),
       .o_stage_valid      (limit_stage_valid),
       .o_step             (step)
-  );  // Hold the roots' rows inside the bitmaps
+  );
+
+  // Hold the roots' rows inside the bitmaps
   // B and any row past the window's rows take row 0 and set no anchor, so the anchor index is
   // defined.
   always_comb begin
@@ -340,13 +344,25 @@ module amb_grow_ctrl
       : i_group_take && !group_limit;
   assign limit_take = i_group_take && group_limit;
 
+  // Register the distance ahead of the shape lookup
+  // Synthesis then keeps this shape register apart from the graph store's and places it beside
+  // the scans that it feeds. The distance changes only while the instance is disabled, so the
+  // extra cycle is never seen by a window (a_distance_settled).
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      distance_r <= DIST_W'(MAX_DISTANCE);
+    end else begin
+      distance_r <= i_distance;
+    end
+  end
+
   // Scan state of the pipeline
   amb_geom_shape #(
       .TYPE(TYPE)
   ) u_shape (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_distance  (i_distance),
+      .i_distance  (distance_r),
       .o_shape     (geom_shape),
       .o_data_count(),
       .o_row0_mask (),
@@ -604,6 +620,13 @@ module amb_grow_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       query_entry == (phase_r != PHASE_QUERY && phase_nxt == PHASE_QUERY))
   else $error("query phase entry decoded apart from the phase sequence");
+
+  a_distance_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_launch |-> distance_r == i_distance && $past(
+      distance_r
+  ) == i_distance)
+  else $error("window launched within two cycles of a distance change");
 
   a_bitmap_clear_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> i_bitmap_clear)
