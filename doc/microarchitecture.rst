@@ -749,9 +749,8 @@ The queries must follow the last union of pass k-1, because a union reported
 late in the pass by a node of a higher row can change the cluster of a node in
 a lower row. The query scan is therefore started when the phase begins and
 held before its first row until the result of every union of the pass is
-back. A query group takes the lowest candidates of a row and, when the row
-runs out, fills its other lanes from the next row that has candidates, so one
-group can span two rows.
+back. A query group takes the lowest candidates of one row, up to LANES of
+them.
 
 While the results come back, a limit scan reads the nodes of front(k) that
 were not in front(k-1) and forms the limits of their unfused edges. Results
@@ -950,13 +949,42 @@ no union changed since their last query.
 The activity queries are the largest fixed cost of version 1.1's pass, and
 three changes act on them. The class rule of `Activity kept across passes`_
 halves the queried nodes at 1% with the calibrated table, and a query group
-that spans two rows takes 2.6 nodes where it took 2.1. The root table holds
+that spanned two rows took 2.6 nodes where it took 2.1. The root table holds
 eight query groups in flight where it held four, which matters at 10%, where
 the groups queued for a free slot, and a query of a root leaves a cycle
 sooner.
 The phase changes lose the start of the growth scan, which now runs behind the
 last activity result and the limit scan, and a part of the start of the query
 scan, which waits at its first row for the unions to settle.
+
+The table was measured with query groups that could span two rows. Such a
+group needed a second row search and a row for every lane in the frontier
+scan, and the query groups now take one row each. On the revision that made
+that change, the same three runs gave these figures with the last activity
+queries shared over the passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 1% calibrated
+     - 1% reset
+     - 10% reset
+   * - Query groups a pass, two rows / one row
+     - 6.4 / 7.8
+     - 10.8 / 12.8
+     - 56.8 / 65.4
+   * - Total, cycles a pass, two rows / one row
+     - 48.3 / 49.2
+     - 82.8 / 84.1
+     - 331.9 / 338.1
+   * - Mean decode, cycles a window, two rows / one row
+     - 536.8 / 545.2
+     - 303.3 / 307.2
+     - 1,957.0 / 1,986.7
+
+The single-row group costs 0.9 and 1.3 cycles a pass at 1%, and 6.2 cycles
+(1.9%) at 10%.
 
 Three steps toward a cheaper pass were weighed and left out, or kept as they
 were, by the figures above:
@@ -1001,10 +1029,16 @@ record.
        node store's eight ports to the write stage's writes first and then to
        the read stage's reads
    * - amb_grow_ctrl
-     - phase sequence, zero, candidate, frontier and anchor bitmaps, the
-       frontier and limit scans (two amb_grow_iter), step and limit merge,
-       pass count, activity queries and their results, the root-table request
-       mux, status
+     - phase sequence, the frontier scan (amb_grow_iter), activity queries
+       and the count of their results, the root-table request mux, the group
+       offer, the shape of the code, pass count, status
+   * - amb_grow_limit
+     - limit scan (a second amb_grow_iter) and its row bounds, the merge of
+       the retired step limits and the step of the pass
+   * - amb_grow_bitmaps
+     - zero, candidate, fresh, frontier and anchor bitmaps, their updates
+       from the load, the activity results and the retired groups, and the
+       rows that each scan reads
    * - amb_grow_read
      - read stage: the ring of groups in flight, far ends of every slot
        (amb_grow_slots), expanded weights, node store reads of the two oldest
@@ -1097,6 +1131,19 @@ and their order, so the control part needs no view of the stages. The
 control part changes phase only while ``pipe_idle`` is high and no limit merge
 is pending.
 
+The control part registers the distance before its own lookup of the code
+shape. Synthesis would otherwise merge that shape register with the graph
+store's, which has the same input, and the merged register sits far from
+the scans in the decoder's layout. The copy lags a change of the distance by
+one cycle. The distance changes only while the instance is disabled, and
+``a_distance_settled`` checks that it has been stable for two cycles at every
+launch.
+
+Every row index into the bitmaps and every ancilla index into the weight
+rows is held inside its array. A row past the window's rows, such as the row
+of B, writes no bit, and a weight row is picked by compare. The growth
+engine's reference for the equivalence check then holds no open value.
+
 Growth pipeline
 ~~~~~~~~~~~~~~~
 
@@ -1173,6 +1220,15 @@ node store read is issued for it. The youngest match wins. A write stage that
 leaves in the take cycle has written its entries, so a read issued in a later
 cycle sees them in the node store.
 
+Because the control part changes phase only when the pipeline is idle, every
+writer in flight is an older group of the same growth scan, and so a grower
+below the reader. The compare therefore covers the far ends of the space
+slots and of the slot below. The reader's own node and the far end of its
+slot above are never written by a group in flight. The read stage asserts
+this (``a_own_not_in_flight``, ``a_above_not_in_flight``) together with
+``a_one_scan_in_flight``, so a change of the control part that overlaps two
+scans fails the tests instead of reading a stale entry.
+
 A forwarded read is taken from the write stage's registers in a cycle in which
 the write stage holds the writer. Because groups compute in order, the writer
 always reaches the write stage before the reader computes and stays there for
@@ -1193,7 +1249,7 @@ forward never meets the wrong group.
    * - Any other node
      - node store
    * - The group's own nodes
-     - node store, or forwarded if an older group in flight writes them
+     - node store, because no group in flight writes them
 
 A read and a write of one word never meet in one cycle. Every read of a node
 with a write in flight is forwarded, and a group that is older than the
@@ -1249,8 +1305,16 @@ Assertions
        group that it still waits for
    * - ``a_forward_lower_grower``
      - amb_grow_read
-     - a growth group forwards only the far end of a grower below it that is
-       not in its own group
+     - only a growth group forwards, and only the far end of a grower below
+       it that is not in its own group
+   * - ``a_own_not_in_flight``, ``a_above_not_in_flight``
+     - amb_grow_read
+     - at a take, no group in flight writes the offered group's own node or
+       the far end of its slot above
+   * - ``a_one_scan_in_flight``
+     - amb_grow_read
+     - every group in the ring belongs to the scan and kind of the offered
+       group
    * - ``a_report_order``
      - amb_grow_post
      - the reports of one scan reach the root table in strictly ascending
