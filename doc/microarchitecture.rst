@@ -542,7 +542,7 @@ to amb_peel.
 A flush (``i_open`` high or ``i_run`` low) returns the control state of every
 unit at once. The wide flop maps are cleared one cycle later from one register
 of the decoder: the zero, candidate, fresh, frontier and anchor bitmaps of
-amb_grow_ctrl, the peeled map of amb_peel and the leaf map of amb_peel_build.
+amb_grow_bitmaps, the peeled map of amb_peel and the leaf map of amb_peel_build.
 ``i_open``, ``i_run`` and ``i_rst_n`` then drive that register instead of
 thousands of map bits. Every unit is idle in the cycle after a flush or a reset,
 and no map is written or read in it, which each unit asserts. The maps have no
