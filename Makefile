@@ -50,9 +50,11 @@ RANDOM_STATE   ?=
 COV_MIN        ?= 90
 COVER_POINTS   ?= lost_round_in_buffer stuck_ancilla boundary_cluster stall_with_ff_pending \
                   reset_beside_decoding
-RUNNER          = $(PYTHON) dv/run_tests.py --build $(BUILD) -j $(JOBS) --compile-jobs $(COMPILE_JOBS) \
+RUNNER_ALL      = $(PYTHON) dv/run_tests.py --build $(BUILD) -j $(JOBS) --compile-jobs $(COMPILE_JOBS) \
                   --known-failures $(KNOWN_FAILURES) --model-tests $(MODEL_TESTS) \
-                  $(if $(TESTS),--filter '$(TESTS)') $(if $(RANDOM_STATE),--random-state $(RANDOM_STATE))
+                  $(if $(RANDOM_STATE),--random-state $(RANDOM_STATE))
+RUNNER          = $(RUNNER_ALL) $(if $(TESTS),--filter '$(TESTS)')
+FIGURE_TESTS    = $(shell $(PYTHON) dv/figures.py --list)
 VLT_COVERAGE_WAIVERS := $(ROOT)/dv/coverage_waivers.vlt
 
 export SIM SIM_FLAGS SIM_FILELIST SIM_DEFINE SIM_TOP SIM_SEED SIM_RANDOM_STATE SIM_FAIL_REGEX
@@ -101,15 +103,17 @@ FORMAL_DIR     ?= formal
 
 SV_FILES = $(shell find rtl dv \( -name '*.sv' -o -name '*.svh' \) -not -path 'dv/tests/fixtures/*' 2>/dev/null | sort)
 
-.PHONY: help lint test list-tests figures elab coverage formal mutants check-kit synth gatesim equiv \
-        pnr pnr-check format format-fix versions clean
+.PHONY: help lint test list-tests figures elab coverage coverage-report ci-test formal mutants check-kit \
+        synth gatesim equiv pnr pnr-check format format-fix versions clean
 
 help:
 	@echo "make lint        Verilator and slang lint of each design build"
 	@echo "make test        every registered test (TESTS=glob, RANDOM_STATE=seed, TEST_ROOTS=dirs)"
-	@echo "make figures     table of the performance figures from the logs of make test"
+	@echo "make figures     the performance tests in full, then the table of their figures"
 	@echo "make elab        synthesis read of the design: no latch, loop, undriven or multiply driven net"
 	@echo "make coverage    Verilator line and branch coverage of the Verilator-capable tests"
+	@echo "make ci-test     every test once, the Verilator-capable ones in the coverage build, with"
+	@echo "                 the CI forms of the long performance tests, then the coverage report"
 	@echo "make formal      every formal/*.sby and formal/*/*.sby job"
 	@echo "make mutants     mutation run"
 	@echo "make synth       synthesis of the full design at the slow corner"
@@ -145,8 +149,13 @@ test:
 list-tests:
 	@$(RUNNER) --list $(TEST_ROOTS)
 
+# Run the performance tests in their full form, then tabulate their figures
 figures:
-	$(PYTHON) dv/figures.py --build $(BUILD) --out $(BUILD)/figures.txt
+	@test -n "$(FIGURE_TESTS)" || { echo "figures: dv/figures.py names no test"; exit 1; }
+	@status=0; \
+	$(RUNNER_ALL) --filter '$(FIGURE_TESTS)' --summary $(BUILD)/figures-summary.txt $(TEST_ROOTS) || status=1; \
+	$(PYTHON) dv/figures.py --build $(BUILD) --out $(BUILD)/figures.txt || status=1; \
+	exit $$status
 
 # Elaboration
 
@@ -163,54 +172,68 @@ elab:
 
 # Coverage
 
+# Merge the coverage data, then judge each unit and the cover points. It continues the
+# shell line of a recipe, in which status is 1 if the tests that made the data failed.
+define COVERAGE_REPORT
+ls $(BUILD)/coverage/dat/*.dat > /dev/null 2>&1 || { echo "coverage: no coverage data"; exit 1; }; \
+$(VERILATOR_COV) --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/dat/*.dat || exit 1; \
+$(VERILATOR_COV) --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/merged.dat || exit 1; \
+$(VERILATOR_COV) --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
+  $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/annotate.log || exit 1; \
+awk -F "'" -v root=$(ROOT)/ -v min=$(COV_MIN) -v points="$(COVER_POINTS)" \
+  '/^C / { file = ""; type = ""; name = ""; line = ""; column = ""; \
+    fields = split($$2, pairs, "\001"); \
+    for (i = 2; i <= fields; i++) { split(pairs[i], pair, "\002"); \
+      if (pair[1] == "f") file = pair[2]; else if (pair[1] == "t") type = pair[2]; \
+      else if (pair[1] == "o") name = pair[2]; else if (pair[1] == "l") line = pair[2]; \
+      else if (pair[1] == "n") column = pair[2] } \
+    if (index(file, root) == 1) file = substr(file, length(root) + 1); \
+    if (type == "user" && file == "dv/top/tb_cover.sv") { sub("^cover_", "", name); cover[name] += $$3; next } \
+    if (file !~ /^rtl\// || (type != "line" && type != "branch")) next; \
+    key = file ":" line ":" column ":" type ":" name; kind[key] = type; \
+    unit = file; sub("^rtl/", "", unit); sub("\\.sv$$", "", unit); owner[key] = unit; units[unit] = 1; \
+    if ($$3 + 0 > 0) hit[key] = 1; else if (!(key in hit)) hit[key] = 0 } \
+  function figure(unit, type) { \
+    return total[unit, type] ? sprintf("%5.1f%% %5d/%-5d", 100 * covered[unit, type] / total[unit, type], \
+      covered[unit, type], total[unit, type]) : "    no points    " } \
+  END { for (key in kind) { total[owner[key], kind[key]]++; covered[owner[key], kind[key]] += hit[key]; \
+      total["", kind[key]]++; covered["", kind[key]] += hit[key] } \
+    printf "coverage: %-20s %-19s %s\n", "unit", "line", "branch"; \
+    count = 0; for (u in units) { k = ++count; \
+      while (k > 1 && sorted[k - 1] > u) { sorted[k] = sorted[k - 1]; k-- } sorted[k] = u } \
+    for (k = 1; k <= count; k++) { u = sorted[k]; low = ""; \
+      for (t = 1; t <= 2; t++) { type = t == 1 ? "line" : "branch"; \
+        if (total[u, type] && covered[u, type] < min / 100 * total[u, type]) low = "  below " min "%" } \
+      printf "coverage: %-20s %s  %s%s\n", u, figure(u, "line"), figure(u, "branch"), low } \
+    printf "coverage: %-20s %s  %s\n", "rtl/ overall", figure("", "line"), figure("", "branch"); \
+    fail = 0; \
+    for (t = 1; t <= 2; t++) { type = t == 1 ? "line" : "branch"; \
+      if (!total["", type]) { print "coverage: no " type " points in rtl/"; fail = 1 } \
+      else if (covered["", type] < min / 100 * total["", type]) { \
+        printf "coverage: %s coverage is below %d%%\n", type, min; fail = 1 } } \
+    wanted = split(points, names, " "); \
+    for (k = 1; k <= wanted; k++) { n = names[k]; \
+      if (!(n in cover)) { print "coverage: cover point " n " is missing"; fail = 1 } \
+      else { printf "coverage: cover point %-24s %s\n", n, (cover[n] > 0 ? "hit " cover[n] " times" : "NOT HIT"); \
+        if (cover[n] == 0) fail = 1 } } \
+    exit fail }' $(BUILD)/coverage/merged.dat | tee $(BUILD)/coverage/summary.txt || status=1; \
+echo "coverage: annotated sources in $(BUILD)/coverage/annotated/"; \
+if [ $$status -ne 0 ]; then echo "coverage: FAIL"; exit 1; fi; \
+echo "coverage: PASS"
+endef
+
 coverage:
 	@rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated
 	@status=0; $(RUNNER) --coverage $(TEST_ROOTS) || status=1; \
-	ls $(BUILD)/coverage/dat/*.dat > /dev/null 2>&1 || { echo "coverage: no coverage data"; exit 1; }; \
-	$(VERILATOR_COV) --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/dat/*.dat || exit 1; \
-	$(VERILATOR_COV) --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/merged.dat || exit 1; \
-	$(VERILATOR_COV) --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
-	  $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/annotate.log || exit 1; \
-	awk -F "'" -v root=$(ROOT)/ -v min=$(COV_MIN) -v points="$(COVER_POINTS)" \
-	  '/^C / { file = ""; type = ""; name = ""; line = ""; column = ""; \
-	    fields = split($$2, pairs, "\001"); \
-	    for (i = 2; i <= fields; i++) { split(pairs[i], pair, "\002"); \
-	      if (pair[1] == "f") file = pair[2]; else if (pair[1] == "t") type = pair[2]; \
-	      else if (pair[1] == "o") name = pair[2]; else if (pair[1] == "l") line = pair[2]; \
-	      else if (pair[1] == "n") column = pair[2] } \
-	    if (index(file, root) == 1) file = substr(file, length(root) + 1); \
-	    if (type == "user" && file == "dv/top/tb_cover.sv") { sub("^cover_", "", name); cover[name] += $$3; next } \
-	    if (file !~ /^rtl\// || (type != "line" && type != "branch")) next; \
-	    key = file ":" line ":" column ":" type ":" name; kind[key] = type; \
-	    unit = file; sub("^rtl/", "", unit); sub("\\.sv$$", "", unit); owner[key] = unit; units[unit] = 1; \
-	    if ($$3 + 0 > 0) hit[key] = 1; else if (!(key in hit)) hit[key] = 0 } \
-	  function figure(unit, type) { \
-	    return total[unit, type] ? sprintf("%5.1f%% %5d/%-5d", 100 * covered[unit, type] / total[unit, type], \
-	      covered[unit, type], total[unit, type]) : "    no points    " } \
-	  END { for (key in kind) { total[owner[key], kind[key]]++; covered[owner[key], kind[key]] += hit[key]; \
-	      total["", kind[key]]++; covered["", kind[key]] += hit[key] } \
-	    printf "coverage: %-20s %-19s %s\n", "unit", "line", "branch"; \
-	    count = 0; for (u in units) { k = ++count; \
-	      while (k > 1 && sorted[k - 1] > u) { sorted[k] = sorted[k - 1]; k-- } sorted[k] = u } \
-	    for (k = 1; k <= count; k++) { u = sorted[k]; low = ""; \
-	      for (t = 1; t <= 2; t++) { type = t == 1 ? "line" : "branch"; \
-	        if (total[u, type] && covered[u, type] < min / 100 * total[u, type]) low = "  below " min "%" } \
-	      printf "coverage: %-20s %s  %s%s\n", u, figure(u, "line"), figure(u, "branch"), low } \
-	    printf "coverage: %-20s %s  %s\n", "rtl/ overall", figure("", "line"), figure("", "branch"); \
-	    fail = 0; \
-	    for (t = 1; t <= 2; t++) { type = t == 1 ? "line" : "branch"; \
-	      if (!total["", type]) { print "coverage: no " type " points in rtl/"; fail = 1 } \
-	      else if (covered["", type] < min / 100 * total["", type]) { \
-	        printf "coverage: %s coverage is below %d%%\n", type, min; fail = 1 } } \
-	    wanted = split(points, names, " "); \
-	    for (k = 1; k <= wanted; k++) { n = names[k]; \
-	      if (!(n in cover)) { print "coverage: cover point " n " is missing"; fail = 1 } \
-	      else { printf "coverage: cover point %-24s %s\n", n, (cover[n] > 0 ? "hit " cover[n] " times" : "NOT HIT"); \
-	        if (cover[n] == 0) fail = 1 } } \
-	    exit fail }' $(BUILD)/coverage/merged.dat | tee $(BUILD)/coverage/summary.txt || status=1; \
-	echo "coverage: annotated sources in $(BUILD)/coverage/annotated/"; \
-	if [ $$status -ne 0 ]; then echo "coverage: FAIL"; exit 1; fi; \
-	echo "coverage: PASS"
+	$(COVERAGE_REPORT)
+
+# Run every test once for CI. The Verilator-capable tests run only in their coverage build,
+# the others in the simulator, and the long performance tests in their CI form.
+ci-test:
+	@rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated
+	@tests=0; $(RUNNER) --ci --summary $(BUILD)/tests/summary.txt $(TEST_ROOTS) || tests=1; \
+	status=0; ( $(COVERAGE_REPORT) ) || tests=1; \
+	exit $$tests
 
 # Formal
 

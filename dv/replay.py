@@ -15,9 +15,11 @@ REPORT_CPU = re.compile(r"- Verilator: Walltime .*; cpu ([0-9.]+) s on")
 
 
 class Task:
-    def __init__(self, name, phases, weight=1, after=None, timeout=None):
-        """A phase is its CPU seconds and the processes that share them."""
+    def __init__(self, name, phases, weight=1, after=None, timeout=None, cpu_limit=False):
+        """A phase is its CPU seconds and the processes that share them. The timeout counts
+        CPU seconds under a CPU limit, and else wall seconds."""
         self.name = name
+        self.cpu_limit = cpu_limit
         self.phases = [[cpu, width] for cpu, width in phases if cpu > 0] or [[0.0, 1]]
         self.cpu = sum(phase[0] for phase in self.phases)
         self.weight = weight
@@ -121,14 +123,38 @@ def verilator_cpu(build, key):
     return float(found[-1]) if found else None
 
 
+class Area:
+    """CPU seconds that one area of the build folder recorded, and the runner's expected times."""
+
+    def __init__(self, options, area, column, missing):
+        folder = os.path.join(options.build, area)
+        self.cpu = read_json(os.path.join(folder, run_tests.CPU_RECORD_NAME))
+        declared = run_tests.read_durations(os.path.join(options.root, options.durations), column)
+        self.records = run_tests.Records(options.build, area, declared)
+        if not options.use_record:
+            self.records.wall = {}
+        self.scale = options.scale
+        self.missing = missing
+
+    def expected(self, key):
+        return self.records.expected(key)
+
+    def cost(self, name):
+        if name not in self.cpu:
+            self.missing.append(name)
+            return 0.0
+        return self.cpu[name] * self.scale
+
+
 def plan(options, mode, jobs):
-    """Tasks of make test or make coverage with the runner's priorities."""
+    """Tasks of make test, make coverage or make ci-test with the runner's priorities."""
     runner_options = argparse.Namespace(
         root=options.root,
         build=options.build,
         roots=["dv"],
         model_tests=os.path.join("dv", "model", "tests"),
         coverage=mode == "coverage",
+        ci=mode == "ci-test",
         filter=[],
         replace_filelist=[],
         timeout=None,
@@ -136,41 +162,40 @@ def plan(options, mode, jobs):
     tests, errors = run_tests.collect(runner_options)
     if errors:
         raise run_tests.SetupError("; ".join(errors))
-    area = os.path.join(options.build, "tests" if mode == "test" else "coverage")
-    cpu = read_json(os.path.join(area, run_tests.CPU_RECORD_NAME))
-    record = read_json(os.path.join(area, run_tests.RECORD_NAME)) if options.use_record else {}
-    declared = run_tests.read_durations(os.path.join(options.root, options.durations), mode)
-
-    def expected(name):
-        return record.get(name, declared.get(name, run_tests.UNKNOWN))
-
     missing = []
+    plain = Area(options, "tests", "test", missing)
+    covered = Area(options, "coverage", "coverage", missing)
+    cpu_limit = options.cpu_limits or mode == "ci-test"
 
-    def cost(name):
-        if name not in cpu:
-            missing.append(name)
-            return 0.0
-        return cpu[name] * options.scale
+    def test_item(test, area):
+        task = Task(test.key, [(area.cost(test.key), 1)], timeout=test.timeout, cpu_limit=cpu_limit)
+        return (run_tests.test_priority(area.expected, test), task)
 
-    def test_item(test):
-        task = Task(test.name, [(cost(test.name), 1)], timeout=test.timeout)
-        return (run_tests.test_priority(expected, test), task)
-
-    if mode == "test":
-        items = [test_item(test) for test in tests]
-    else:
+    def build_items(group_tests, weight, compile_jobs):
         items = []
-        for key, group in run_tests.build_groups(tests, options.root).items():
-            total = cost(f"build:{key}")
+        for key, group in run_tests.build_groups(group_tests, options.root).items():
+            total = covered.cost(f"build:{key}")
             serial = verilator_cpu(options.build, key)
             if serial is None:
                 missing.append(f"the Verilator report of {key}")
                 serial = 0.0
             serial = min(serial * options.scale, total)
-            followers = [test_item(test) for test in group]
-            task = Task(f"build:{key}", [(serial, 1), (total - serial, options.compile_jobs or jobs)],
-                        run_tests.build_weight(jobs), after=lambda followers=followers: followers)
-            items.append((run_tests.build_priority(expected, key, group), task))
+            followers = [test_item(test, covered) for test in group]
+            task = Task(f"build:{key}", [(serial, 1), (total - serial, compile_jobs)], weight,
+                        after=lambda followers=followers: followers, timeout=run_tests.BUILD_TIMEOUT,
+                        cpu_limit=cpu_limit)
+            items.append((run_tests.build_priority(covered.expected, key, group), task))
+        return items
+
+    if mode == "test":
+        items = [test_item(test, plain) for test in tests]
+    elif mode == "coverage":
+        items = build_items(tests, run_tests.build_weight(jobs), options.compile_jobs or jobs)
+    else:
+        weight = run_tests.build_weight(jobs)
+        compile_jobs = min(options.compile_jobs or weight, weight)
+        items = build_items([test for test in tests if test.verilator], weight, compile_jobs)
+        items += [test_item(test, plain) for test in tests if not test.verilator]
     if missing:
         names = ", ".join(sorted(missing)[:5]) + (f" and {len(missing) - 5} more" if len(missing) > 5 else "")
         raise run_tests.SetupError(f"{mode}: no CPU time recorded for {names}")
@@ -183,7 +208,7 @@ def lane_queues(options, lane):
     for entry in lane.split():
         target, _, workers = entry.partition(":")
         jobs = int(workers or options.cores)
-        if target in ("test", "coverage"):
+        if target in ("test", "coverage", "ci-test"):
             queues.append(Queue(target, plan(options, target, jobs), jobs))
             continue
         if target not in options.work:
@@ -212,8 +237,8 @@ def minutes(seconds):
 
 def main():
     parser = argparse.ArgumentParser(
-        description="Replay the CPU times that make test and make coverage recorded in a build "
-        "folder through the runner's start order, on cores that run nothing else.")
+        description="Replay the CPU times that make test, make coverage or make ci-test recorded "
+        "in a build folder through the runner's start order, on cores that run nothing else.")
     parser.add_argument("lanes", nargs="+", metavar="LANE",
                         help="make targets run in turn, each with its workers after a colon, such "
                         "as 'test:4 mutants:4'; the lanes run side by side")
@@ -226,7 +251,10 @@ def main():
     parser.add_argument("--work", action="append", default=[], metavar="NAME=CPU[:WIDTH]",
                         help="CPU seconds and width of a target that the runner does not record")
     parser.add_argument("--compile-jobs", type=int, help="compile jobs of a coverage build, as "
-                        "COMPILE_JOBS gives them")
+                        "COMPILE_JOBS gives them (ci-test gives a build at most its workers)")
+    parser.add_argument("--cpu-limits", action="store_true",
+                        help="time limits of test and coverage count CPU seconds, as with "
+                        "TEST_CPU_LIMITS=1 (ci-test always counts them so)")
     parser.add_argument("--scale", type=float, default=1.0,
                         help="factor on every CPU time, from a loaded machine to a quiet one")
     parser.add_argument("--longest", type=int, default=6, help="late finishers to list")
@@ -248,9 +276,17 @@ def main():
         print(f"replay: lane {lane}: " + ", ".join(f"{name} ends at {minutes(ends[name])}" for name in names))
     for task in sorted(finished, key=lambda task: task.end)[len(finished) - options.longest:]:
         print(f"replay:   {task.name:<36} {task.start:6.0f} s to {task.end:6.0f} s")
-    tight = [task for task in finished if task.timeout and task.end - task.start > 0.5 * task.timeout]
-    for task in sorted(tight, key=lambda task: task.start - task.end):
-        print(f"replay: {task.name} takes {task.end - task.start:.0f} s of its {task.timeout} s limit")
+    # Name the tasks that come within half of their time limit
+    for task in sorted(finished, key=lambda task: task.start - task.end):
+        if not task.timeout:
+            continue
+        if task.cpu_limit and task.cpu > 0.5 * task.timeout:
+            print(f"replay: {task.name} takes {task.cpu:.0f} s of CPU of its {task.timeout} s limit")
+        elif not task.cpu_limit and task.end - task.start > 0.5 * task.timeout:
+            print(f"replay: {task.name} takes {task.end - task.start:.0f} s of its {task.timeout} s limit")
+        elif task.cpu_limit and task.end - task.start > 0.5 * run_tests.WALL_FACTOR * task.timeout:
+            print(f"replay: {task.name} takes {task.end - task.start:.0f} s of the "
+                  f"{run_tests.WALL_FACTOR * task.timeout} s of wall time beside its CPU limit")
     print(f"replay: {options.cores} cores, CPU {cpu / 60:.1f} min, cores "
           f"{100 * cpu / (span * options.cores):.0f}% busy, total {minutes(span)}")
     return 0

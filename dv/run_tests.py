@@ -33,9 +33,13 @@ LOG_TAIL_LINES = 20
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 3600
 KILL_GRACE = 5
+WALL_FACTOR = 4
+CPU_CHECK = 2.0
+CI_SUFFIX = "@ci"
 HEARTBEAT = 60
 POLL = 0.2
 UNKNOWN = float("inf")
+CLOCK_TICKS = os.sysconf("SC_CLK_TCK")
 
 STRING_KEYS = {"top", "generator", "checker", "random_state_module", "description"}
 LIST_KEYS = {
@@ -44,6 +48,7 @@ LIST_KEYS = {
     "defines",
     "plusargs",
     "generator_args",
+    "ci_generator_args",
     "checker_args",
 }
 INT_KEYS = {"seed", "timeout", "random_state"}
@@ -72,6 +77,7 @@ class Test:
     timeout: int = DEFAULT_TIMEOUT
     generator: str = ""
     generator_args: list = dataclasses.field(default_factory=list)
+    ci_generator_args: list = dataclasses.field(default_factory=list)
     checker: str = ""
     checker_args: list = dataclasses.field(default_factory=list)
     random_state: int | None = None
@@ -80,6 +86,12 @@ class Test:
     light_build: bool = False
     description: str = ""
     error: str = ""
+    ci_form: bool = False
+
+    @property
+    def key(self):
+        """Name of the test's folder and recorded times, apart for its CI form."""
+        return self.name + CI_SUFFIX if self.ci_form else self.name
 
 
 @dataclasses.dataclass
@@ -167,8 +179,25 @@ def load_manifest(path, root):
             raise SetupError(f"{where}: test {name} has no top")
         if "random_state" in merged and not merged.get("random_state_module"):
             raise SetupError(f"{where}: test {name} sets random_state without random_state_module")
-        tests.append(Test(kind="sim", folder=folder, origin=where, **merged))
+        test = Test(kind="sim", folder=folder, origin=where, **merged)
+        ci_arguments(test, where)
+        tests.append(test)
     return tests
+
+
+def ci_arguments(test, where):
+    """Generator arguments of the test's CI form, in which each option of ci_generator_args
+    replaces the value of the same option in generator_args."""
+    arguments = list(test.generator_args)
+    pairs = test.ci_generator_args
+    if len(pairs) % 2:
+        raise SetupError(f"{where}: test {test.name}: ci_generator_args must hold options with their values")
+    for option, value in zip(pairs[::2], pairs[1::2]):
+        if not option.startswith("-") or option not in arguments[:-1]:
+            raise SetupError(f"{where}: test {test.name}: ci_generator_args sets {option}, "
+                             "which generator_args does not give with a value")
+        arguments[arguments.index(option) + 1] = value
+    return arguments
 
 
 def find_manifests(roots, build):
@@ -227,10 +256,38 @@ def load_known_failures(path):
 # Process control
 
 
-def run_step(command, cwd, log, timeout, env, title, meter=None):
+class LimitExceeded(Exception):
+    def __init__(self, clock, elapsed, cpu):
+        super().__init__(clock)
+        self.clock = clock
+        self.elapsed = elapsed
+        self.cpu = cpu
+
+
+class Budget:
+    """Time left to the steps of one test. A wall-clock budget counts the wall time since
+    the start. A CPU budget counts the CPU seconds of the steps' processes, so that a
+    loaded machine does not cut a healthy test, with WALL_FACTOR times as much wall time
+    for a step that waits without using the CPU."""
+
+    def __init__(self, seconds, cpu):
+        self.seconds = seconds
+        self.cpu = cpu
+        self.start = time.monotonic()
+
+    def left(self, meter):
+        """Wall seconds and CPU seconds (None without a CPU budget) left to the next step."""
+        now = time.monotonic()
+        if not self.cpu:
+            return self.start + self.seconds - now, None
+        return self.start + WALL_FACTOR * self.seconds - now, self.seconds - sum(meter)
+
+
+def run_step(command, cwd, log, limits, env, title, meter=None):
+    """Run one step; limits are its wall seconds and its CPU seconds, or None for no CPU limit."""
+    timeout, cpu_timeout = limits
     log.write(f"== {title}\n$ {shlex.join(command)}\n")
     log.flush()
-    start = time.monotonic()
     try:
         process = subprocess.Popen(
             command,
@@ -245,13 +302,20 @@ def run_step(command, cwd, log, timeout, env, title, meter=None):
         log.write(f"cannot start: {error}\n")
         return None, f"{title} could not start ({error.strerror})"
     try:
-        code, cpu = wait_counted(process, max(timeout, 1))
-    except subprocess.TimeoutExpired:
-        cpu = stop_group(process)
+        code, cpu = wait_counted(process, max(timeout, 1), cpu_timeout)
+    except LimitExceeded as limit:
+        cpu = max(stop_group(process), limit.cpu)
         if meter is not None:
             meter.append(cpu)
-        log.write(f"\n== {title} killed after {timeout:.0f} s, CPU {cpu:.1f} s\n")
-        return None, f"{title} timed out after {time.monotonic() - start:.0f} s"
+        if limit.clock == "cpu":
+            log.write(f"\n== {title} killed after {limit.cpu:.0f} s of CPU, "
+                      f"{limit.elapsed:.0f} s of wall time\n")
+            return None, f"{title} timed out after {limit.cpu:.0f} s of CPU"
+        log.write(f"\n== {title} killed after {limit.elapsed:.0f} s, CPU {cpu:.1f} s\n")
+        if cpu_timeout is not None:
+            return None, (f"{title} timed out after {limit.elapsed:.0f} s of wall time "
+                          f"with {cpu:.0f} s of CPU")
+        return None, f"{title} timed out after {limit.elapsed:.0f} s"
     if meter is not None:
         meter.append(cpu)
     log.write(f"== {title} exit {code}, CPU {cpu:.1f} s\n")
@@ -259,20 +323,60 @@ def run_step(command, cwd, log, timeout, env, title, meter=None):
     return code, ""
 
 
-def wait_counted(process, timeout):
-    """Wait for a process; return its exit code and the CPU seconds of it and its children."""
+def wait_counted(process, timeout, cpu_timeout=None):
+    """Wait for a process; return its exit code and the CPU seconds of it and its children.
+    Raise LimitExceeded after timeout wall seconds, or when its process group has used
+    cpu_timeout CPU seconds."""
     # Reap the process here rather than through Popen, because only wait4 gives its usage
-    deadline = time.monotonic() + timeout
+    start = time.monotonic()
+    deadline = start + timeout
+    check = start + CPU_CHECK
     delay = 0.01
     while True:
         pid, status, usage = os.wait4(process.pid, os.WNOHANG)
         if pid:
             process.returncode = os.waitstatus_to_exitcode(status)
             return process.returncode, usage.ru_utime + usage.ru_stime
-        if time.monotonic() > deadline:
-            raise subprocess.TimeoutExpired(process.args, timeout)
+        now = time.monotonic()
+        if cpu_timeout is not None and now >= check:
+            check = now + CPU_CHECK
+            cpu = group_cpu(process.pid)
+            if cpu > cpu_timeout:
+                raise LimitExceeded("cpu", now - start, cpu)
+        if now > deadline:
+            raise LimitExceeded("wall", now - start, 0.0)
         time.sleep(delay)
         delay = min(2 * delay, POLL)
+
+
+def group_cpu(leader):
+    """CPU seconds of a process and its live descendants, with the children they reaped."""
+    ticks = 0
+    pending = [leader]
+    seen = set()
+    while pending:
+        pid = pending.pop()
+        if pid in seen:
+            continue
+        seen.add(pid)
+        try:
+            with open(f"/proc/{pid}/stat", encoding="ascii", errors="replace") as handle:
+                text = handle.read()
+            tasks = os.listdir(f"/proc/{pid}/task")
+        except OSError:
+            continue
+
+        # Fields after the command name: state, ppid, ..., utime, stime, cutime, cstime
+        fields = text[text.rfind(")") + 2:].split()
+        if len(fields) > 14:
+            ticks += sum(int(value) for value in fields[11:15])
+        for task in tasks:
+            try:
+                with open(f"/proc/{pid}/task/{task}/children", encoding="ascii") as handle:
+                    pending += [int(child) for child in handle.read().split()]
+            except OSError:
+                continue
+    return ticks / CLOCK_TICKS
 
 
 def stop_group(process):
@@ -284,7 +388,7 @@ def stop_group(process):
             pass
         try:
             return wait_counted(process, KILL_GRACE)[1]
-        except subprocess.TimeoutExpired:
+        except LimitExceeded:
             continue
     return 0.0
 
@@ -379,11 +483,47 @@ def save_durations(build, path, registered, covered):
         handle.write("# first, by the build folder's own record where it has one and else by this file.\n")
         handle.write("# Seconds of one test under make test and under make coverage, - where there is\n")
         handle.write("# no time. A build: line is the Verilator build of make coverage that a test\n")
-        handle.write("# names by its top and a hash of its files and defines.\n\n")
+        handle.write("# names by its top and a hash of its files and defines. A name that ends in\n")
+        handle.write("# @ci is the shorter form of a test that make ci-test runs.\n\n")
         for name in names:
             handle.write(f"{name:<{width}} {cell(test, name)} {cell(coverage, name)}\n")
     print(f"durations: {len(names)} tests written to {path}")
     return 0
+
+
+class Records:
+    """Wall and CPU seconds that one area of the build folder recorded, with the committed
+    times behind them."""
+
+    def __init__(self, build, area, declared):
+        self.folder = os.path.join(build, area)
+        self.wall = read_record(os.path.join(self.folder, RECORD_NAME))
+        self.cpu = read_record(os.path.join(self.folder, CPU_RECORD_NAME))
+        self.declared = declared
+        self.changed = False
+
+    def expected(self, key):
+        """Expected seconds of a test or build. A CI form without a time of its own takes
+        that of the full form, so that it still starts among the long tests."""
+        for name in (key, key.removesuffix(CI_SUFFIX)):
+            for times in (self.wall, self.declared):
+                if name in times:
+                    return times[name]
+        return UNKNOWN
+
+    def add(self, key, elapsed, cpu):
+        self.wall[key] = round(elapsed, 1)
+        self.cpu[key] = round(cpu, 1)
+        self.changed = True
+
+    def save(self):
+        os.makedirs(self.folder, exist_ok=True)
+        with open(os.path.join(self.folder, RECORD_NAME), "w", encoding="utf-8") as handle:
+            json.dump(self.wall, handle, indent=0, sort_keys=True)
+        path = os.path.join(self.folder, CPU_RECORD_NAME)
+        with open(path, "w", encoding="utf-8") as handle:
+            json.dump(self.cpu, handle, indent=0, sort_keys=True)
+        return path
 
 
 def build_groups(tests, root):
@@ -398,7 +538,7 @@ def build_weight(jobs):
 
 
 def test_priority(expected, test):
-    return (expected(test.name), 0)
+    return (expected(test.key), 0)
 
 
 def build_priority(expected, key, group):
@@ -462,6 +602,7 @@ class Runner:
         self.running = {}
         self.fail_regex = re.compile(template("SIM_FAIL_REGEX"), re.MULTILINE)
         self.pytest = importlib.util.find_spec("pytest") is not None
+        self.cpu_limits = getattr(options, "cpu_limits", False)
 
     def environment(self, test, test_dir):
         env = dict(os.environ)
@@ -516,7 +657,7 @@ class Runner:
         with self.lock:
             self.running[test.name] = start
         area = os.path.join("coverage", "tests") if binary else "tests"
-        test_dir = os.path.join(self.build, area, test.name)
+        test_dir = os.path.join(self.build, area, test.key)
         shutil.rmtree(test_dir, ignore_errors=True)
         os.makedirs(test_dir)
         log_path = os.path.join(test_dir, "run.log")
@@ -553,7 +694,7 @@ class Runner:
             return False, "missing " + ", ".join(missing)
         env = self.environment(test, test_dir)
         fields = self.fields(test, test_dir)
-        deadline = start + test.timeout
+        budget = Budget(test.timeout, self.cpu_limits)
 
         # Generate vectors
         if test.generator:
@@ -562,7 +703,7 @@ class Runner:
                 [sys.executable, test.generator] + arguments,
                 test_dir,
                 log,
-                deadline - time.monotonic(),
+                budget.left(meter),
                 env,
                 "generator",
                 meter,
@@ -582,7 +723,7 @@ class Runner:
         sim_log = os.path.join(test_dir, "sim.log")
         with open(sim_log, "w", encoding="utf-8") as handle:
             code, problem = run_step(
-                command, test_dir, handle, deadline - time.monotonic(), env, "simulation", meter
+                command, test_dir, handle, budget.left(meter), env, "simulation", meter
             )
         with open(sim_log, encoding="utf-8", errors="replace") as handle:
             text = handle.read()
@@ -607,7 +748,7 @@ class Runner:
                 [sys.executable, test.checker] + arguments,
                 test_dir,
                 log,
-                deadline - time.monotonic(),
+                budget.left(meter),
                 env,
                 "checker",
                 meter,
@@ -624,7 +765,8 @@ class Runner:
             command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", test.top]
         else:
             command = [sys.executable, os.path.abspath(__file__), "--plain-test", test.top]
-        code, problem = run_step(command, test_dir, log, test.timeout, env, "model test", meter)
+        budget = Budget(test.timeout, self.cpu_limits)
+        code, problem = run_step(command, test_dir, log, budget.left(meter), env, "model test", meter)
         if problem:
             return False, problem
         log.flush()
@@ -653,8 +795,9 @@ class Runner:
         log_path = os.path.join(build_dir, "build.log")
         meter = []
         with open(log_path, "w", encoding="utf-8") as log:
+            budget = Budget(BUILD_TIMEOUT, self.cpu_limits)
             code, problem = run_step(
-                command, self.root, log, BUILD_TIMEOUT, dict(os.environ), "verilator build", meter
+                command, self.root, log, budget.left(meter), dict(os.environ), "verilator build", meter
             )
         binary = expand("VLT_BINARY", dir=build_dir, top=test.top)[0]
         elapsed = time.monotonic() - start
@@ -741,6 +884,13 @@ def parse_arguments():
     parser.add_argument("--model-tests", default="dv/model/tests")
     parser.add_argument("--random-state", type=int)
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--ci", action="store_true",
+                        help="every test once, in the coverage build if it has one, with the CI "
+                        "form of its generator arguments and CPU time limits")
+    parser.add_argument("--cpu-limits", action="store_true",
+                        default=os.environ.get("TEST_CPU_LIMITS", "") not in ("", "0"),
+                        help="count each time limit in CPU seconds, with four times as much wall "
+                        "time (also set by TEST_CPU_LIMITS=1)")
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--summary")
     parser.add_argument("--replace-filelist", action="append", default=[], metavar="OLD=NEW")
@@ -752,6 +902,9 @@ def parse_arguments():
     options = parser.parse_args()
     options.root = os.path.abspath(options.root)
     options.build = os.path.abspath(os.path.join(options.root, options.build))
+    if options.ci and options.coverage:
+        parser.error("--ci and --coverage cannot be combined")
+    options.cpu_limits = options.cpu_limits or options.ci
     return options
 
 
@@ -780,6 +933,11 @@ def collect(options):
         tests = [test for test in tests if any(fnmatch.fnmatch(test.name, p) for p in patterns)]
     if options.coverage:
         tests = [test for test in tests if test.verilator]
+    if getattr(options, "ci", False):
+        for test in tests:
+            if test.ci_generator_args:
+                test.generator_args = ci_arguments(test, test.origin)
+                test.ci_form = True
 
     # Swap file lists, as for a netlist in place of the RTL
     for item in options.replace_filelist:
@@ -812,7 +970,9 @@ def main():
             path = os.path.join(options.root, options.save_durations)
             covered = {test.name for test in tests if test.verilator}
             covered |= {f"build:{build_key(test, options.root)}" for test in tests if test.verilator}
+            covered |= {test.name + CI_SUFFIX for test in tests if test.verilator and test.ci_generator_args}
             names = covered | {test.name for test in tests}
+            names |= {test.name + CI_SUFFIX for test in tests if test.ci_generator_args}
             return save_durations(options.build, path, names, covered)
         except SetupError as error:
             print(f"durations: {error}")
@@ -833,6 +993,7 @@ def main():
 
     for error in errors:
         print(f"test: manifest error: {error}")
+    run_kind = "coverage" if options.coverage else "ci" if options.ci else "test"
     mode = "coverage" if options.coverage else "test"
     if not tests and not errors:
         print(f"{mode}: no test registered" + (" for Verilator" if options.coverage else ""))
@@ -852,45 +1013,35 @@ def main():
 
     # Start the longest work first, by the times this build folder recorded and else by
     # the committed ones. Unknown tests go first, because a new test may be long.
-    area = os.path.join(options.build, "coverage" if options.coverage else "tests")
-    record_path = os.path.join(area, RECORD_NAME)
-    record = read_record(record_path)
-    cpu_path = os.path.join(area, CPU_RECORD_NAME)
-    cpu_record = read_record(cpu_path)
-    cpu_total = []
     try:
-        declared = read_durations(os.path.join(options.root, options.durations), mode)
+        durations = os.path.join(options.root, options.durations)
+        plain = Records(options.build, "tests", read_durations(durations, "test"))
+        covered = Records(options.build, "coverage", read_durations(durations, "coverage"))
     except SetupError as error:
         print(f"{mode}: {error}")
-        declared = {}
-
-    def expected(name):
-        return record.get(name, declared.get(name, UNKNOWN))
-
+        plain = Records(options.build, "tests", {})
+        covered = Records(options.build, "coverage", {})
+    cpu_total = []
     results = []
 
     def test_item(test, binary=None):
+        records = covered if binary else plain
+
         def run():
             result = runner.run_test(test, binary)
             runner.report(result, known)
             results.append(result)
             cpu_total.append(result.cpu)
             if not test.error:
-                record[test.name] = round(result.elapsed, 1)
-                cpu_record[test.name] = round(result.cpu, 1)
+                records.add(test.key, result.elapsed, result.cpu)
 
-        return (test_priority(expected, test), 1, run)
+        return (test_priority(records.expected, test), 1, run)
 
-    if options.coverage:
-        # Give each build a compile job per worker but count it as half the workers, so that
-        # two builds share the machine, and start a build's tests when it ends. Beside other
-        # work fewer compile jobs keep the simulations, whose time limits count wall time,
-        # from starving.
-        groups = build_groups(tests, options.root)
-        weight = build_weight(jobs)
-        compile_jobs = max(1, options.compile_jobs or jobs)
-        print(f"coverage: {len(groups)} Verilator builds, {jobs // weight} at a time with "
-              f"{compile_jobs} compile jobs each", flush=True)
+    def build_items(group_tests, weight, compile_jobs):
+        groups = build_groups(group_tests, options.root)
+        if groups or options.coverage:
+            print(f"{mode}: {len(groups)} Verilator builds, {jobs // weight} at a time with "
+                  f"{compile_jobs} compile jobs each", flush=True)
         os.makedirs(os.path.join(options.build, "coverage", "dat"), exist_ok=True)
 
         def build_item(key, group):
@@ -904,17 +1055,32 @@ def main():
                     binary, problem, cpu = None, f"runner error in the build: {error}", 0.0
                 with runner.lock:
                     del runner.running[f"build {key}"]
-                record[f"build:{key}"] = round(time.monotonic() - start, 1)
-                cpu_record[f"build:{key}"] = round(cpu, 1)
+                covered.add(f"build:{key}", time.monotonic() - start, cpu)
                 cpu_total.append(cpu)
                 for test in group:
                     if binary is None:
                         test.error = problem
                 return [test_item(test, binary or "none") for test in group]
 
-            return (build_priority(expected, key, group), weight, build)
+            return (build_priority(covered.expected, key, group), weight, build)
 
-        items = [build_item(key, group) for key, group in groups.items()]
+        return [build_item(key, group) for key, group in groups.items()]
+
+    if options.coverage:
+        # Give each build a compile job per worker but count it as half the workers, so that
+        # two builds share the machine, and start a build's tests when it ends. Beside other
+        # work fewer compile jobs keep the simulations, whose time limits count wall time,
+        # from starving.
+        items = build_items(tests, build_weight(jobs), max(1, options.compile_jobs or jobs))
+    elif options.ci:
+        # Build with as many compile jobs as the build holds workers, so that the pool never
+        # runs more processes than it has workers
+        weight = build_weight(jobs)
+        in_builds = [test for test in tests if test.verilator]
+        print(f"{mode}: {len(in_builds)} tests in the Verilator coverage builds, "
+              f"{len(tests) - len(in_builds)} in the simulator or pytest", flush=True)
+        items = build_items(in_builds, weight, min(max(1, options.compile_jobs or weight), weight))
+        items += [test_item(test) for test in tests if not test.verilator]
     else:
         items = [test_item(test) for test in tests]
 
@@ -922,13 +1088,10 @@ def main():
     threading.Thread(target=runner.heartbeat, args=(mode, stop), daemon=True).start()
     run_ordered(jobs, items)
     stop.set()
-    os.makedirs(area, exist_ok=True)
-    with open(record_path, "w", encoding="utf-8") as handle:
-        json.dump(record, handle, indent=0, sort_keys=True)
-    with open(cpu_path, "w", encoding="utf-8") as handle:
-        json.dump(cpu_record, handle, indent=0, sort_keys=True)
+    areas = {"test": [plain], "coverage": [covered], "ci": [plain, covered]}[run_kind]
+    saved = [records.save() for records in areas]
     print(f"{mode}: CPU {sum(cpu_total) / 60:.1f} min, recorded in "
-          f"{os.path.relpath(cpu_path, options.root)}", flush=True)
+          f"{' and '.join(os.path.relpath(path, options.root) for path in saved)}", flush=True)
 
     # Summary
     results.sort(key=lambda result: result.test.name)
