@@ -181,8 +181,9 @@ def plan(options, mode, jobs):
                 serial = 0.0
             serial = min(serial * options.scale, total)
             followers = [test_item(test, covered) for test in group]
+            limit = run_tests.BUILD_CPU_LIMIT if cpu_limit else run_tests.BUILD_TIMEOUT
             task = Task(f"build:{key}", [(serial, 1), (total - serial, compile_jobs)], weight,
-                        after=lambda followers=followers: followers, timeout=run_tests.BUILD_TIMEOUT,
+                        after=lambda followers=followers: followers, timeout=limit,
                         cpu_limit=cpu_limit)
             items.append((run_tests.build_priority(covered.expected, key, group), task))
         return items

@@ -32,6 +32,9 @@ PYTEST_PASSED = re.compile(r"\b(\d+) passed\b")
 LOG_TAIL_LINES = 20
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 3600
+
+# Under CPU limits a build gets the CPU time that four compile jobs use in its hour
+BUILD_CPU_LIMIT = 4 * BUILD_TIMEOUT
 KILL_GRACE = 5
 WALL_FACTOR = 4
 CPU_CHECK = 2.0
@@ -795,7 +798,7 @@ class Runner:
         log_path = os.path.join(build_dir, "build.log")
         meter = []
         with open(log_path, "w", encoding="utf-8") as log:
-            budget = Budget(BUILD_TIMEOUT, self.cpu_limits)
+            budget = Budget(BUILD_CPU_LIMIT if self.cpu_limits else BUILD_TIMEOUT, self.cpu_limits)
             code, problem = run_step(
                 command, self.root, log, budget.left(meter), dict(os.environ), "verilator build", meter
             )
