@@ -153,7 +153,7 @@ list-tests:
 figures:
 	@test -n "$(FIGURE_TESTS)" || { echo "figures: dv/figures.py names no test"; exit 1; }
 	@status=0; \
-	$(RUNNER_ALL) --filter '$(FIGURE_TESTS)' --summary $(BUILD)/figures-summary.txt $(TEST_ROOTS) || status=1; \
+	$(RUNNER_ALL) --filter '$(FIGURE_TESTS)' $(TEST_ROOTS) || status=1; \
 	$(PYTHON) dv/figures.py --build $(BUILD) --out $(BUILD)/figures.txt || status=1; \
 	exit $$status
 
