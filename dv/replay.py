@@ -15,11 +15,14 @@ REPORT_CPU = re.compile(r"- Verilator: Walltime .*; cpu ([0-9.]+) s on")
 
 
 class Task:
-    def __init__(self, name, phases, weight=1, after=None, timeout=None, cpu_limit=False):
-        """A phase is its CPU seconds and the processes that share them. The timeout counts
-        CPU seconds under a CPU limit, and else wall seconds."""
+    def __init__(self, name, phases, weight=1, after=None, timeout=None, cpu_limit=False,
+                 flexible=False):
+        """A phase is its CPU seconds and the processes that share them, None for as many as
+        the task's workers. The timeout counts CPU seconds under a CPU limit, and else wall
+        seconds. A flexible task starts on as many workers as are free, up to its weight."""
         self.name = name
         self.cpu_limit = cpu_limit
+        self.flexible = flexible
         self.phases = [[cpu, width] for cpu, width in phases if cpu > 0] or [[0.0, 1]]
         self.cpu = sum(phase[0] for phase in self.phases)
         self.weight = weight
@@ -46,9 +49,14 @@ class Queue:
 
     def start(self, now):
         started = []
-        while self.ready and min(self.ready[0][2].weight, self.slots) <= self.free:
+        while self.ready:
+            head = self.ready[0][2]
+            if (1 if head.flexible else min(head.weight, self.slots)) > self.free:
+                break
             _, _, task = heapq.heappop(self.ready)
-            task.weight = min(task.weight, self.slots)
+            task.weight = min(task.weight, self.slots, self.free)
+            for phase in task.phases:
+                phase[1] = phase[1] or task.weight
             task.queue = self
             task.start = now
             self.free -= task.weight
@@ -171,7 +179,7 @@ def plan(options, mode, jobs):
         task = Task(test.key, [(area.cost(test.key), 1)], timeout=test.timeout, cpu_limit=cpu_limit)
         return (run_tests.test_priority(area.expected, test), task)
 
-    def build_items(group_tests, weight, compile_jobs):
+    def build_items(group_tests, weight, compile_jobs, flexible=False):
         items = []
         for key, group in run_tests.build_groups(group_tests, options.root).items():
             total = covered.cost(f"build:{key}")
@@ -184,7 +192,7 @@ def plan(options, mode, jobs):
             limit = run_tests.BUILD_CPU_LIMIT if cpu_limit else run_tests.BUILD_TIMEOUT
             task = Task(f"build:{key}", [(serial, 1), (total - serial, compile_jobs)], weight,
                         after=lambda followers=followers: followers, timeout=limit,
-                        cpu_limit=cpu_limit)
+                        cpu_limit=cpu_limit, flexible=flexible)
             items.append((run_tests.build_priority(covered.expected, key, group), task))
         return items
 
@@ -193,9 +201,8 @@ def plan(options, mode, jobs):
     elif mode == "coverage":
         items = build_items(tests, run_tests.build_weight(jobs), options.compile_jobs or jobs)
     else:
-        weight = run_tests.build_weight(jobs)
-        compile_jobs = min(options.compile_jobs or weight, weight)
-        items = build_items([test for test in tests if test.verilator], weight, compile_jobs)
+        items = build_items([test for test in tests if test.verilator], run_tests.build_weight(jobs),
+                            None, flexible=True)
         items += [test_item(test, plain) for test in tests if not test.verilator]
     if missing:
         names = ", ".join(sorted(missing)[:5]) + (f" and {len(missing) - 5} more" if len(missing) > 5 else "")
@@ -252,7 +259,7 @@ def main():
     parser.add_argument("--work", action="append", default=[], metavar="NAME=CPU[:WIDTH]",
                         help="CPU seconds and width of a target that the runner does not record")
     parser.add_argument("--compile-jobs", type=int, help="compile jobs of a coverage build, as "
-                        "COMPILE_JOBS gives them (ci-test gives a build at most its workers)")
+                        "COMPILE_JOBS gives them (ci-test gives a build one a worker)")
     parser.add_argument("--cpu-limits", action="store_true",
                         help="time limits of test and coverage count CPU seconds, as with "
                         "TEST_CPU_LIMITS=1 (ci-test always counts them so)")

@@ -4,6 +4,7 @@
 import argparse
 import dataclasses
 import fnmatch
+import functools
 import hashlib
 import heapq
 import importlib.util
@@ -554,16 +555,19 @@ def build_priority(expected, key, group):
 def run_ordered(slots, items):
     """Run (priority, weight, function) items, the highest priority first, while their
     weights fit in the slots. A priority is a tuple, compared in order. A function returns
-    the items that its end makes ready."""
+    the items that its end makes ready. An item may add a fourth field, True, to start
+    on as many slots as are free, up to its weight, once one is; its function is then
+    called with the slots that it got."""
     ready = []
     order = itertools.count()
     condition = threading.Condition()
     state = {"free": slots, "active": 0}
 
     def push(item):
-        priority, weight, function = item
+        priority, weight, function = item[:3]
+        flexible = len(item) > 3 and item[3]
         key = tuple(-value for value in priority)
-        heapq.heappush(ready, (key, next(order), min(weight, slots), function))
+        heapq.heappush(ready, (key, next(order), min(weight, slots), flexible, function))
 
     def work(weight, function):
         more = []
@@ -582,8 +586,12 @@ def run_ordered(slots, items):
         for item in items:
             push(item)
         while ready or state["active"]:
-            if ready and ready[0][2] <= state["free"]:
-                _, _, weight, function = heapq.heappop(ready)
+            needed = (1 if ready[0][3] else ready[0][2]) if ready else 0
+            if ready and needed <= state["free"]:
+                _, _, weight, flexible, function = heapq.heappop(ready)
+                if flexible:
+                    weight = min(weight, state["free"])
+                    function = functools.partial(function, weight)
                 state["free"] -= weight
                 state["active"] += 1
                 threading.Thread(target=work, args=(weight, function), daemon=True).start()
@@ -898,7 +906,8 @@ def parse_arguments():
     parser.add_argument("--summary")
     parser.add_argument("--replace-filelist", action="append", default=[], metavar="OLD=NEW")
     parser.add_argument("--timeout", type=int)
-    parser.add_argument("--compile-jobs", type=int, help="compile jobs of a coverage build")
+    parser.add_argument("--compile-jobs", type=int, help="compile jobs of a coverage build "
+                        "(--ci gives a build one a worker)")
     parser.add_argument("--durations", default="dv/durations.txt")
     parser.add_argument("--save-durations", metavar="FILE")
     parser.add_argument("--plain-test", help=argparse.SUPPRESS)
@@ -1040,20 +1049,23 @@ def main():
 
         return (test_priority(records.expected, test), 1, run)
 
-    def build_items(group_tests, weight, compile_jobs):
+    def build_items(group_tests, weight, compile_jobs, flexible=False):
         groups = build_groups(group_tests, options.root)
-        if groups or options.coverage:
+        if flexible and groups:
+            print(f"{mode}: {len(groups)} Verilator builds, each on up to {weight} workers with "
+                  "a compile job per worker", flush=True)
+        elif groups or options.coverage:
             print(f"{mode}: {len(groups)} Verilator builds, {jobs // weight} at a time with "
                   f"{compile_jobs} compile jobs each", flush=True)
         os.makedirs(os.path.join(options.build, "coverage", "dat"), exist_ok=True)
 
         def build_item(key, group):
-            def build():
+            def build(workers=None):
                 start = time.monotonic()
                 with runner.lock:
                     runner.running[f"build {key}"] = start
                 try:
-                    binary, problem, cpu = runner.build_verilator(group[0], key, compile_jobs)
+                    binary, problem, cpu = runner.build_verilator(group[0], key, workers or compile_jobs)
                 except Exception as error:
                     binary, problem, cpu = None, f"runner error in the build: {error}", 0.0
                 with runner.lock:
@@ -1065,7 +1077,7 @@ def main():
                         test.error = problem
                 return [test_item(test, binary or "none") for test in group]
 
-            return (build_priority(covered.expected, key, group), weight, build)
+            return (build_priority(covered.expected, key, group), weight, build, flexible)
 
         return [build_item(key, group) for key, group in groups.items()]
 
@@ -1076,13 +1088,13 @@ def main():
         # from starving.
         items = build_items(tests, build_weight(jobs), max(1, options.compile_jobs or jobs))
     elif options.ci:
-        # Build with as many compile jobs as the build holds workers, so that the pool never
-        # runs more processes than it has workers
-        weight = build_weight(jobs)
+        # Start a build on up to half the workers, as many as are free, and compile with a
+        # job per worker, so that the pool neither idles for a build nor runs more processes
+        # than it has workers
         in_builds = [test for test in tests if test.verilator]
         print(f"{mode}: {len(in_builds)} tests in the Verilator coverage builds, "
               f"{len(tests) - len(in_builds)} in the simulator or pytest", flush=True)
-        items = build_items(in_builds, weight, min(max(1, options.compile_jobs or weight), weight))
+        items = build_items(in_builds, build_weight(jobs), None, flexible=True)
         items += [test_item(test) for test in tests if not test.verilator]
     else:
         items = [test_item(test) for test in tests]
