@@ -315,7 +315,7 @@ def run_step(command, cwd, log, limits, env, title, meter=None):
             log.write(f"\n== {title} killed after {limit.cpu:.0f} s of CPU, "
                       f"{limit.elapsed:.0f} s of wall time\n")
             return None, f"{title} timed out after {limit.cpu:.0f} s of CPU"
-        log.write(f"\n== {title} killed after {limit.elapsed:.0f} s, CPU {cpu:.1f} s\n")
+        log.write(f"\n== {title} killed after {timeout:.0f} s, CPU {cpu:.1f} s\n")
         if cpu_timeout is not None:
             return None, (f"{title} timed out after {limit.elapsed:.0f} s of wall time "
                           f"with {cpu:.0f} s of CPU")
@@ -329,8 +329,8 @@ def run_step(command, cwd, log, limits, env, title, meter=None):
 
 def wait_counted(process, timeout, cpu_timeout=None):
     """Wait for a process; return its exit code and the CPU seconds of it and its children.
-    Raise LimitExceeded after timeout wall seconds, or when its process group has used
-    cpu_timeout CPU seconds."""
+    Raise LimitExceeded after timeout wall seconds, or once it and its descendants have
+    used cpu_timeout CPU seconds."""
     # Reap the process here rather than through Popen, because only wait4 gives its usage
     start = time.monotonic()
     deadline = start + timeout
