@@ -1266,7 +1266,7 @@ amb_root keeps one entry per node in four banks, split by the low two bits of
 the node address. An entry holds the window tag, the parent and, for a root,
 the cluster's size, parity and capped flag. B is not stored. A parent equal
 to B ends a find at B, which is always a root. The root table is built from
-four modules.
+seven modules.
 
 .. list-table::
    :header-rows: 1
@@ -1274,64 +1274,313 @@ four modules.
    * - Module
      - Job
    * - amb_root
-     - request intake, find stage, write buffer, result register, clear,
-       defect writes and scrubber
+     - request intake, correct stage, result register, clear, defect writes
+       and scrubber
+   * - amb_root_find
+     - the find stage, which walks the ends of up to ``FIND_SLOTS`` requests
+       at once, shares walks and captures path compression
+   * - amb_root_touched
+     - the table of touched roots, its lookup for the correct stage and the
+       landing stamps
+   * - amb_root_writes
+     - the write buffer of the resolved unions
    * - amb_root_banks
      - the four two-port banks and the allocation of their ports
    * - amb_root_resolve
-     - applies a group's unions in lane order
+     - applies a request's unions in lane order and keeps its union record
    * - amb_root_query
      - activity queries, up to eight groups in flight, and a cache of the
        roots found since the last union
 
-A union group passes through three stages. The find stage walks both ends of
-every lane to its root, one bank read a step, so a step costs two cycles. An
-end that is two or more steps from its root is compressed in the next cycle
-that the port is free, by writing the root as its parent. The resolve stage
-takes two cycles, the first two lanes in the first and the other lanes in the
-second, and the second half starts from roots that have followed every union
-of the first. The winner and loser entries then wait in the write buffer until
-their banks have a free port, and the lane results are registered for
-amb_grow. The next group's find overlaps this group's resolve.
+Stages
+^^^^^^
+
+A union request passes through four stages, and requests leave every stage
+in the order in which they were taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Holds
+     - Leaves when
+   * - Find
+     - up to ``FIND_SLOTS`` requests, oldest in slot 0, each with its
+       2 × LANES ends walking to their roots
+     - every end of the oldest request has its root, and the correct stage
+       was empty at the start of the cycle
+   * - Correct
+     - one request, with its found roots looked up in the table of touched
+       roots and registered
+     - the resolve is empty or fires
+   * - Resolve
+     - one request, for two cycles (first half, then fire)
+     - the result register is free and a write buffer row is empty
+   * - Write buffer
+     - the winner and loser entries of the last resolved requests
+     - every write is granted or replaced by a newer one
+
+The find stage takes a request in every cycle in which it holds fewer than
+``FIND_SLOTS`` (parameter, default 4), into the first free slot. When the
+oldest request moves on, the other slots move down by one, so slot order is
+age order. Every used end walks at once, one bank read a step, and a step
+costs two cycles (the grant, then the cycle in which the data is registered).
+An end that is two or more steps from its root is compressed in the cycle
+after its root is found, when the port is free, by writing the root as its
+parent. A compression that does not get a port is dropped.
+
+An end shares a walk instead of reading the banks when an earlier end has the
+same node. An end whose node equals that of an earlier end of its own request
+follows the first such end and copies its root, walk stamp and walk flag when
+that walk ends, which is always before the request leaves the find stage. An
+end of a new request whose node equals that of a finished end of an older
+request in the find stage copies that end's root, stamp and flag when it is
+taken. An end never shares the walk of a request that has left the find stage.
+
+The correct stage loads only when it was empty at the start of the cycle.
+Request i therefore enters it only after request i-2 has fired, so the record
+of every union before i-1 is either applied to the table or registered as the
+record not yet applied, and the lookup sees it. The resolve then corrects the
+roots for the unions of request i-1 alone, as in version 1.1, so its path
+does not grow. A lookup result that already follows those unions is not moved
+again, because a final root of request i-1 maps to itself. The correct stage
+and the resolve each take one request every two cycles, which is the ceiling
+of the root table.
+
+The resolve stage takes two cycles, the first two lanes in the first and the
+other lanes in the second, and the second half starts from roots that have
+followed every union of the first. Within a request, a lane whose root an
+earlier lane has just changed sees that change, so two lanes that merge into
+one root in one cycle give the result of the first lane's union followed by
+the second. When the request fires, its lane results go to the result
+register, its entry writes to an empty write buffer row, and its union record
+to ``u_resolve.link_last_r`` and ``u_resolve.closed_last_r``. The record holds,
+for each lane, the loser, the winner and the root that the winner ends at
+after the later lanes of the request. ``record_valid_r`` marks it as not yet
+applied in the next cycle, in which the table applies it.
+
+Touched roots
+^^^^^^^^^^^^^
+
+A walk that read an entry before a union's write landed returns a root that
+misses that union, and with several requests in flight that can be any union
+resolved after the walk's first read. The table of touched roots holds, for
+every root that a recent union made lose or win, the root it belongs to now
+and that root's size, parity and capped flag. It is kept in rows, one row for
+each resolved request with at least one union, so a row is written whole from
+the record.
+
+.. list-table:: Fields of amb_root_touched (R = ``TOUCHED_ROWS`` rows)
+   :header-rows: 1
+
+   * - Register
+     - Width
+     - Meaning
+   * - ``row_valid_r``
+     - R
+     - the row is in use
+   * - ``row_link_r``
+     - R × LANES
+     - the lane's union joined two clusters, so its two keys are valid
+   * - ``row_loser_r``, ``row_winner_r``
+     - R × LANES × ADDR_W
+     - the keys: the loser and the winner of the lane's union
+   * - ``row_root_addr_r``, ``row_root_size_r``, ``row_root_parity_r``,
+       ``row_root_capped_r``
+     - R × LANES
+     - the current root of both keys of the lane, with its size, parity and
+       capped flag
+   * - ``row_landed_r``
+     - R
+     - every write of the row's request has been granted or replaced
+   * - ``row_stamp_r``
+     - R × STAMP_W
+     - the landing stamp of the row's last granted write
+   * - ``stamp_r``
+     - STAMP_W
+     - the landing counter
+
+In the cycle after a fire the record is applied. Every valid lane of every
+row whose current root is the loser or the winner of a lane k of the record
+takes the root that lane k ends at, the lowest such k first, and the record
+becomes a new row in the first free row. The same key can then be held by two
+rows, and both give the same current root.
+
+The landing counter ``stamp_r`` counts the cycles in which a buffered write is
+granted. A write granted in a cycle stamps its row with the counter's value in
+that cycle, and the counter advances at the end of it. An end records the
+counter in the cycle of its walk's first read grant (``end_stamp_r``, with
+``end_walked_r`` set), so an end whose stamp is greater than a row's stamp
+made its first read after the row's last write landed. A row leaves when
+``row_landed_r`` is set and no end in the find stage with ``end_walked_r`` set
+has a stamp that is less than or equal to the row's. Stamps are compared
+modulo 2^STAMP_W, and every live stamp is within 2^(STAMP_W-1) of the counter.
+
+A found root that misses a union is therefore in the table when its request
+is looked up. Only a union writes a root's word, and it writes the words of
+both its keys. A walk that returns root R with old data read R before the
+last write to R landed, and its first read came earlier still, so the row of
+that write stays until the request leaves the find stage. A row whose write
+was replaced leaves no gap, because the newer row holds the same key.
+
+A row is held only while its request's writes wait or while an end that was
+in flight before they landed is in the find stage. The older buffer row
+drains within four cycles, so a row whose writes wait has at most two
+younger rows. A walk starts while its request is in the find stage, with at
+most ``FIND_SLOTS`` + 1 requests ahead of it unresolved and at most three
+resolved requests with writes waiting, and an end that shares a walk is at
+most ``FIND_SLOTS`` - 1 requests behind its owner. At most 2 × ``FIND_SLOTS``
++ 3 rows are therefore held, and ``TOUCHED_ROWS`` = 2 × ``FIND_SLOTS`` + 4
+leaves one row for the record being applied. The assertion
+``a_touched_no_overflow`` checks that every record finds a free row.
+
+In the correct stage, each found root is compared with every valid key. On a
+hit it takes the row's current root and data, and then the record not yet
+applied (when ``record_valid_r`` is set) moves it as it moves the rows. A
+root that misses the table keeps the data that its walk read. The result is
+registered in ``correct_root_r``.
+
+Writes
+^^^^^^
+
+The write buffer has two rows of 2 × LANES writes. A fire writes the
+request's entries into an empty row, which is fresh and not granted in the
+next cycle. A waiting write in the other row to a word that the younger row
+writes is replaced, so only the newer write reaches the bank. Within one
+request each word is written once, the last lane that touches a root wins.
+The assertion ``a_one_write_per_word`` checks that no two writes that can be
+granted name one word, and ``a_no_word_both_ports`` that no bank writes one
+word on both ports in one cycle.
 
 Each bank's two ports go to the first two requests in this order: buffered
-writes, find reads, then compression writes. Each class is ranked among its own
-requests on a bank, and a read's rank is offset by the writes on its bank and a
-compression's by the writes and reads, so the late find requests do not pass
-through the ranking of the writes. A read or compression of a word that has a
-buffered write waits for the write, because a read and a write of one word in
-one cycle return unknown data. The clear pass, the defect writes and the
-scrubber take every port, and they run only while no request is in flight.
+writes (the older row first), then the find reads in slot order (the oldest
+request's ends first), then compression writes. Each class is ranked among
+its own requests on a bank, and a read's rank is offset by the writes on its
+bank and a compression's by the writes and reads, so the late find requests do
+not pass through the ranking of the writes. A read or compression of a word
+that has a buffered write in either row waits for the write, and a
+compression also waits for a read of its word and for an earlier compression
+of it, because a read and a write of one word in one cycle return unknown
+data. The clear pass, the defect writes and the scrubber take every port, and
+they run only while no request is in flight.
+
+Unions change only roots, so a compression, which sets a node two or more
+steps from its found root to that root, never targets a root and always
+writes an ancestor, even when that root has since lost a union.
 
 The finds, the compression writes and the resolve's root writes use a copy of
 ``i_epoch`` that amb_root registers, which keeps the input port off the paths
 into the banks. The copy lags the port by one cycle, so the tag must change
 only while no request is in flight. amb_decoder changes it on the clock edge
-that ends the flush of a new window, which empties every stage. The clear
-pass, the defect writes and the scrubber use ``i_epoch`` directly.
+that ends the flush of a new window, which empties every stage and the table.
+The clear pass, the defect writes and the scrubber use ``i_epoch`` directly.
 
-A find reads no word with a write waiting in the buffer, so the roots it
-returns can only miss the unions of the group resolved just before it. The
-resolve stage keeps that group's unions and moves any root that they touched
-to the root it ended at. Within a group, a lane whose root an earlier lane
-has just changed sees that change, so two lanes that merge into one root in
-one cycle give the result of the first lane's union followed by the second.
+Queries and joined classes
+^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Groups that only ask for activity bypass the find stage. amb_root_query takes
-them only while no union is in flight, because activity is fixed between
-unions, and every union or load write empties its cache. A query whose root
-is found in the cycle that checks the read entry goes to the result register
-in that cycle, so a query of a root takes four cycles from the request to the
-result.
+them only while no union is in flight (every stage and the write buffer
+empty), because activity is fixed between unions, and every union or load
+write empties its cache. A query whose root is found in the cycle that checks
+the read entry goes to the result register in that cycle, so a query of a root
+takes four cycles from the request to the result.
 
 With every union that joins two clusters, the resolve also reports the
 classes of the two clusters as they were before it (``o_res_joined``). The
 flag ``active`` is set when one of them was active, and ``inactive`` when one
 of them was inactive and is neither B nor a lone node without a defect. Both
-are formed from the roots that the lane's union met, after the unions of the
-lanes before it, so they are exactly those of the union applied in lane
-order. The growth engine uses them to keep the activity of the candidates
-that no union can have changed (`Activity kept across passes`_).
+are formed from the corrected roots that the lane's union met, after the
+unions of the lanes before it, so they are exactly those of the union applied
+in lane order. The growth engine uses them to keep the activity of the
+candidates that no union can have changed (`Activity kept across passes`_).
+
+Internal names
+^^^^^^^^^^^^^^
+
+A harness that reaches inside amb_root can use these registers. The names of
+the resolve hand-off (``resolve_valid_r``, ``resolve_half_r``,
+``resolve_first``, ``resolve_fire``, ``resolve_lane_r``, ``resolve_query_r``,
+``resolve_root_r`` and ``resolve_root_addr``, ``_size``, ``_parity``,
+``_capped``) and the bank arrays
+(``u_banks.g_bank[b].u_ram``) are those of version 1.1. ``find_handoff`` is
+replaced by ``correct_load`` (the oldest request leaves the find stage) and
+``correct_handoff`` (the correct stage moves to the resolve), and the write
+buffer ``write_r`` moved into ``u_writes``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Contents
+   * - ``u_find.find_valid_r[q]``, ``find_lane_r[q]``, ``find_query_r[q]``,
+       ``find_node_r[q]``, ``find_other_r[q]``, ``find_slot_r[q]``
+     - the request in find slot q (slot 0 oldest)
+   * - ``u_find.end_state_r[q*2*LANES+e]``
+     - end e of slot q (2 × lane + side), ``END_DONE`` once its root is
+       known
+   * - ``u_find.end_start_r``, ``end_root_r``
+     - the end's node, and its found root when done (address, size, parity,
+       capped)
+   * - ``u_find.end_stamp_r``, ``end_walked_r``
+     - the landing counter at the walk's first read, and whether the walk
+       has read
+   * - ``u_find.end_leader_r``
+     - for an end that follows a walk of its own request, that end's index
+       within the request
+   * - ``correct_valid_r``, ``correct_lane_r``, ``correct_query_r``,
+       ``correct_root_r``
+     - the correct stage and its looked-up roots
+   * - ``record_valid_r``, ``u_resolve.link_last_r``,
+       ``u_resolve.closed_last_r``
+     - the union record of the last fired request and whether it is not yet
+       applied to the table
+   * - ``u_touched.row_*``, ``u_touched.stamp_r``
+     - the table of touched roots (fields above)
+   * - ``u_writes.write_r[row][w]``, ``write_fresh_r``, ``write_young_r``,
+       ``write_trow_r``
+     - the write buffer rows, which row is fresh and which is younger, and
+       the table row of each buffer row
+
+Assertions
+^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Module
+     - Rule
+   * - ``a_touched_no_overflow``
+     - amb_root_touched
+     - every record with a union finds a free row
+   * - ``a_stamp_window``
+     - amb_root_touched
+     - every live row stamp is within half the stamp range of the counter
+   * - ``a_lookup_agree``
+     - amb_root_touched
+     - all rows that hold a looked-up key give the same current root
+   * - ``a_one_write_per_word``
+     - amb_root_writes
+     - no two buffered writes that can be granted name one word
+   * - ``a_no_word_both_ports``
+     - amb_root_banks
+     - no bank writes one word on both ports in one cycle
+   * - ``a_resolve_in_order``
+     - amb_root
+     - requests fire in the order in which they were taken
+   * - ``a_share_in_find``
+     - amb_root_find
+     - an end that follows a walk names an earlier used end of its own
+       request, and an end copies only a finished end of a request in the
+       find stage
+
+Timing and proofs
+^^^^^^^^^^^^^^^^^
+
+The lookup compares registered roots with registered keys and ends in
+``correct_root_r``, so the resolve's path is that of version 1.1. The layout
+figures below are those of the root table with one request in the find stage.
+The present unit has not been laid out.
 
 The resolve's first half chains the size compare and add of two lanes in one
 cycle, which is the worst path with ideal clocks. Laid out alone
