@@ -11,6 +11,9 @@ amb_grow.sv
 amb_root_query.sv
 amb_root_resolve.sv
 amb_root_banks.sv
+amb_root_find.sv
+amb_root_touched.sv
+amb_root_writes.sv
 amb_root.sv
 amb_peel_pkg.sv
 amb_peel_lane.sv

@@ -20,7 +20,8 @@ module amb_root_banks #(
     input  logic [ BANKS-1:0][  PORTS-1:0]                  i_maint_we,
     input  logic [ BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] i_maint_word,
     input  logic [ BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] i_maint_data,
-    // Buffered root writes
+    // Buffered root writes, those that wait and those that can be granted
+    input  logic [WRITES-1:0]                               i_write_wait,
     input  logic [WRITES-1:0]                               i_write_valid,
     input  logic [WRITES-1:0][ ADDR_W-1:0]                  i_write_addr,
     input  logic [WRITES-1:0][ENTRY_W-1:0]                  i_write_data,
@@ -165,7 +166,7 @@ module amb_root_banks #(
     for (int e = 0; e < ENDS; e++) begin
       read_blocked[e] = 1'b0;
       for (int w = 0; w < WRITES; w++) begin
-        if (i_write_valid[w] && i_write_addr[w] == i_read_addr[e]) begin
+        if (i_write_wait[w] && i_write_addr[w] == i_read_addr[e]) begin
           read_blocked[e] = 1'b1;
         end
       end
@@ -177,7 +178,7 @@ module amb_root_banks #(
     for (int e = 0; e < ENDS; e++) begin
       compress_blocked[e] = 1'b0;
       for (int w = 0; w < WRITES; w++) begin
-        if (i_write_valid[w] && i_write_addr[w] == i_compress_addr[e]) begin
+        if (i_write_wait[w] && i_write_addr[w] == i_compress_addr[e]) begin
           compress_blocked[e] = 1'b1;
         end
       end
@@ -285,6 +286,18 @@ module amb_root_banks #(
       ))
       else $error("root table bank %0d port %0d given to two accesses", bank, port);
     end
+
+    a_no_word_both_ports :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ram_en[bank][0] && ram_en[bank][1] && ram_we[bank][0] && ram_we[bank][1]
+        |-> ram_addr[bank][0] != ram_addr[bank][1])
+    else $error("root table bank %0d writes one word on both ports", bank);
+
+    a_no_read_during_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_maintenance && ram_en[bank][0] && ram_en[bank][1] && (ram_we[bank][0] != ram_we[bank][1])
+        |-> ram_addr[bank][0] != ram_addr[bank][1])
+    else $error("root table bank %0d reads and writes one word in one cycle", bank);
   end
 `endif
 

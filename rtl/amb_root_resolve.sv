@@ -34,7 +34,15 @@ module amb_root_resolve #(
     output logic [WRITES-1:0][ADDR_W-1:0] o_write_parent,
     output logic [WRITES-1:0][ADDR_W-1:0] o_write_size,
     output logic [WRITES-1:0]             o_write_parity,
-    output logic [WRITES-1:0]             o_write_capped
+    output logic [WRITES-1:0]             o_write_capped,
+    // Union record of the last fired group
+    output logic [ LANES-1:0]             o_record_link,
+    output logic [ LANES-1:0][ADDR_W-1:0] o_record_loser,
+    output logic [ LANES-1:0][ADDR_W-1:0] o_record_winner,
+    output logic [ LANES-1:0][ADDR_W-1:0] o_record_root_addr,
+    output logic [ LANES-1:0][ADDR_W-1:0] o_record_root_size,
+    output logic [ LANES-1:0]             o_record_root_parity,
+    output logic [ LANES-1:0]             o_record_root_capped
 );
 
   typedef struct packed {
@@ -364,6 +372,18 @@ module amb_root_resolve #(
   always_ff @(posedge i_clk) begin
     if (i_fire) begin
       closed_last_r <= closed_new;
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      o_record_link[j]        = link_last_r[j].valid;
+      o_record_loser[j]       = link_last_r[j].loser;
+      o_record_winner[j]      = link_last_r[j].winner.addr;
+      o_record_root_addr[j]   = closed_last_r[j].addr;
+      o_record_root_size[j]   = closed_last_r[j].size;
+      o_record_root_parity[j] = closed_last_r[j].parity;
+      o_record_root_capped[j] = closed_last_r[j].capped;
     end
   end
 

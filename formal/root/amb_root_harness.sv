@@ -7,6 +7,7 @@ module amb_root_harness
     parameter  int unsigned              NODES        = 16,
     parameter  bit                       FIND_CHECK   = 1'b1,
     parameter  int unsigned              QUERY_GROUPS = 8,
+    parameter  int unsigned              FIND_SLOTS   = 4,
     localparam int unsigned              ADDR_W       = $clog2(NODES) + 1,
     localparam int unsigned              BANKS        = 4,
     localparam int unsigned              BANK_WORDS   = NODES / BANKS,
@@ -30,6 +31,9 @@ module amb_root_harness
   localparam int unsigned QUEUE = QUERY_GROUPS + 4;
   localparam int unsigned AGE_W = 6;
   localparam int unsigned PATIENCE = 24;
+  // Union groups between the request and the fire: the find slots, the correct stage and the resolve
+  localparam int unsigned UNION_DEPTH = FIND_SLOTS + 2;
+  localparam int unsigned UNION_COUNT_W = $clog2(UNION_DEPTH + 1);
 
   // Union by size keeps a cluster of n nodes at most log2(n) levels deep, and B adds one level
   localparam int unsigned HEIGHT = $clog2(NODES) + 1;
@@ -121,8 +125,8 @@ module amb_root_harness
 
   // Union groups on their way to the resolve, and the group it resolved last
   group_t                                        union_new;
-  group_t  [                1:0]                 unions_r;
-  logic    [                1:0]                 unions_count_r;
+  group_t  [    UNION_DEPTH-1:0]                 unions_r;
+  logic    [  UNION_COUNT_W-1:0]                 unions_count_r;
   group_t                                        union_last_r;
   logic                                          union_last_valid_r;
   logic                                          union_push;
@@ -172,7 +176,8 @@ module amb_root_harness
       .ADDR_W        (ADDR_W),
       .NODES         (NODES),
       .BOUNDARY_INDEX(NODES),
-      .QUERY_GROUPS  (QUERY_GROUPS)
+      .QUERY_GROUPS  (QUERY_GROUPS),
+      .FIND_SLOTS    (FIND_SLOTS)
   ) u_root (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
@@ -424,16 +429,20 @@ module amb_root_harness
         union_push, resolve_fire
       })
         2'b10: begin
-          unions_r[unions_count_r[0]] <= union_new;
-          unions_count_r              <= unions_count_r + 1'b1;
+          unions_r[unions_count_r] <= union_new;
+          unions_count_r           <= unions_count_r + 1'b1;
         end
         2'b01: begin
-          unions_r[0]    <= unions_r[1];
+          for (int k = 0; k < UNION_DEPTH - 1; k++) begin
+            unions_r[k] <= unions_r[k+1];
+          end
           unions_count_r <= unions_count_r - 1'b1;
         end
         2'b11: begin
-          unions_r[0] <= (unions_count_r == 2'd1) ? union_new : unions_r[1];
-          unions_r[1] <= union_new;
+          for (int k = 0; k < UNION_DEPTH - 1; k++) begin
+            unions_r[k] <= unions_r[k+1];
+          end
+          unions_r[unions_count_r-1'b1] <= union_new;
         end
         default: ;
       endcase
@@ -462,8 +471,8 @@ module amb_root_harness
   end
 
   assign handoff_ok = !(resolve_first && resolve_fire) && (!resolve_first || !resolve_half_r)
-      && (!resolve_fire || resolve_half_r) && unions_count_r <= 2'd2
-      && (!union_push || resolve_fire || unions_count_r < 2'd2)
+      && (!resolve_fire || resolve_half_r) && unions_count_r <= UNION_COUNT_W'(UNION_DEPTH)
+      && (!union_push || resolve_fire || unions_count_r < UNION_COUNT_W'(UNION_DEPTH))
       && (!resolve_first || (unions_count_r != 0 && unions_r[0].lane == u_root.resolve_lane_r
                              && unions_r[0].query == u_root.resolve_query_r));
   assign held_ok = !resolve_half_r || (held_lane_r == u_root.resolve_lane_r
