@@ -14,6 +14,7 @@ amb_root_banks.sv
 amb_root_find.sv
 amb_root_touched.sv
 amb_root_writes.sv
+amb_root_maint.sv
 amb_root.sv
 amb_peel_pkg.sv
 amb_peel_lane.sv

@@ -7,4 +7,5 @@ amb_root_banks.sv
 amb_root_find.sv
 amb_root_touched.sv
 amb_root_writes.sv
+amb_root_maint.sv
 amb_root.sv

@@ -81,178 +81,151 @@ module amb_root
     logic              capped;
   } root_t;
 
-  function automatic logic [ADDR_W-1:0] node_of(logic [BANK_ADDR_W-1:0] word,
-                                                logic [BANK_W-1:0] bank);
-    return (ADDR_W'(word) << BANK_W) | ADDR_W'(bank);
-  endfunction
-
-  function automatic logic [BANK_ADDR_W-1:0] word_of(logic [ADDR_W-1:0] addr);
-    return BANK_ADDR_W'(addr >> BANK_W);
-  endfunction
-
-  function automatic entry_t default_entry(logic [ADDR_W-1:0] addr, logic [EPOCH_W-1:0] epoch,
-                                           logic parity);
-    entry_t entry;
-    entry.epoch  = epoch;
-    entry.parent = addr;
-    entry.size   = ADDR_W'(1);
-    entry.parity = parity;
-    entry.capped = 1'b0;
-    return entry;
-  endfunction
-
   // Window tag of the request side
-  logic    [    EPOCH_W-1:0]                               epoch_r;
+  logic    [EPOCH_W-1:0]                               epoch_r;
 
   // Bank read data
-  logic    [      BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] ram_rdata;
+  logic    [  BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] ram_rdata;
 
   // Find stage
-  logic                                                    find_take;
-  logic                                                    find_room;
-  logic                                                    find_empty;
-  logic                                                    head_done;
-  logic    [      LANES-1:0]                               head_lane;
-  logic    [      LANES-1:0]                               head_query;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  head_node;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  head_other;
-  logic    [      LANES-1:0][ SLOT_W-1:0]                  head_slot;
-  logic    [       ENDS-1:0][ ADDR_W-1:0]                  head_root_addr;
-  logic    [       ENDS-1:0][ ADDR_W-1:0]                  head_root_size;
-  logic    [       ENDS-1:0]                               head_root_parity;
-  logic    [       ENDS-1:0]                               head_root_capped;
-  logic    [      WALKS-1:0]                               walk_valid;
-  logic    [      WALKS-1:0][STAMP_W-1:0]                  walk_stamp;
-  logic    [      WALKS-1:0]                               read_want;
-  logic    [      WALKS-1:0][ ADDR_W-1:0]                  read_addr;
-  logic    [      WALKS-1:0]                               read_grant;
-  logic    [      WALKS-1:0][ BANK_W-1:0]                  read_bank;
-  logic    [      WALKS-1:0]                               read_port;
-  logic    [      WALKS-1:0]                               compress_valid;
-  logic    [      WALKS-1:0][ ADDR_W-1:0]                  compress_addr;
-  logic    [      WALKS-1:0][ENTRY_W-1:0]                  compress_data;
+  logic                                                find_take;
+  logic                                                find_room;
+  logic                                                find_empty;
+  logic                                                head_done;
+  logic    [  LANES-1:0]                               head_lane;
+  logic    [  LANES-1:0]                               head_query;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  head_node;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  head_other;
+  logic    [  LANES-1:0][ SLOT_W-1:0]                  head_slot;
+  logic    [   ENDS-1:0][ ADDR_W-1:0]                  head_root_addr;
+  logic    [   ENDS-1:0][ ADDR_W-1:0]                  head_root_size;
+  logic    [   ENDS-1:0]                               head_root_parity;
+  logic    [   ENDS-1:0]                               head_root_capped;
+  logic    [  WALKS-1:0]                               walk_valid;
+  logic    [  WALKS-1:0][STAMP_W-1:0]                  walk_stamp;
+  logic    [  WALKS-1:0]                               read_want;
+  logic    [  WALKS-1:0][ ADDR_W-1:0]                  read_addr;
+  logic    [  WALKS-1:0]                               read_grant;
+  logic    [  WALKS-1:0][ BANK_W-1:0]                  read_bank;
+  logic    [  WALKS-1:0]                               read_port;
+  logic    [  WALKS-1:0]                               compress_valid;
+  logic    [  WALKS-1:0][ ADDR_W-1:0]                  compress_addr;
+  logic    [  WALKS-1:0][ENTRY_W-1:0]                  compress_data;
 
   // Correct stage
-  logic                                                    correct_load;
-  logic                                                    correct_handoff;
-  logic                                                    correct_valid_r;
-  logic    [      LANES-1:0]                               correct_lane_r;
-  logic    [      LANES-1:0]                               correct_query_r;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  correct_node_r;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  correct_other_r;
-  logic    [      LANES-1:0][ SLOT_W-1:0]                  correct_slot_r;
-  root_t   [       ENDS-1:0]                               correct_root_r;
-  logic    [       ENDS-1:0][ ADDR_W-1:0]                  lookup_addr;
-  logic    [       ENDS-1:0][ ADDR_W-1:0]                  lookup_size;
-  logic    [       ENDS-1:0]                               lookup_parity;
-  logic    [       ENDS-1:0]                               lookup_capped;
+  logic                                                correct_load;
+  logic                                                correct_handoff;
+  logic                                                correct_valid_r;
+  logic    [  LANES-1:0]                               correct_lane_r;
+  logic    [  LANES-1:0]                               correct_query_r;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  correct_node_r;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  correct_other_r;
+  logic    [  LANES-1:0][ SLOT_W-1:0]                  correct_slot_r;
+  root_t   [   ENDS-1:0]                               correct_root_r;
+  logic    [   ENDS-1:0][ ADDR_W-1:0]                  lookup_addr;
+  logic    [   ENDS-1:0][ ADDR_W-1:0]                  lookup_size;
+  logic    [   ENDS-1:0]                               lookup_parity;
+  logic    [   ENDS-1:0]                               lookup_capped;
 
   // Touched roots
-  logic    [     TROW_W-1:0]                               alloc_row;
-  logic    [    STAMP_W-1:0]                               stamp;
-  logic                                                    record_valid_r;
-  logic    [      LANES-1:0]                               record_link;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  record_loser;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  record_winner;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  record_root_addr;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  record_root_size;
-  logic    [      LANES-1:0]                               record_root_parity;
-  logic    [      LANES-1:0]                               record_root_capped;
+  logic    [ TROW_W-1:0]                               alloc_row;
+  logic    [STAMP_W-1:0]                               stamp;
+  logic                                                record_valid_r;
+  logic    [  LANES-1:0]                               record_link;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  record_loser;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  record_winner;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  record_root_addr;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  record_root_size;
+  logic    [  LANES-1:0]                               record_root_parity;
+  logic    [  LANES-1:0]                               record_root_capped;
 
   // Resolve stage
-  logic                                                    resolve_valid_r;
-  logic    [      LANES-1:0]                               resolve_lane_r;
-  logic    [      LANES-1:0]                               resolve_query_r;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  resolve_node_r;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  resolve_other_r;
-  logic    [      LANES-1:0][ SLOT_W-1:0]                  resolve_slot_r;
-  root_t   [       ENDS-1:0]                               resolve_root_r;
-  logic                                                    resolve_half_r;
-  logic                                                    resolve_first;
-  logic                                                    resolve_fire;
-  logic    [       ENDS-1:0][ ADDR_W-1:0]                  resolve_root_addr;
-  logic    [       ENDS-1:0][ ADDR_W-1:0]                  resolve_root_size;
-  logic    [       ENDS-1:0]                               resolve_root_parity;
-  logic    [       ENDS-1:0]                               resolve_root_capped;
-  logic    [     WRITES-1:0]                               new_write_valid;
-  logic    [     WRITES-1:0][ ADDR_W-1:0]                  new_write_addr;
-  logic    [     WRITES-1:0][ ADDR_W-1:0]                  new_write_parent;
-  logic    [     WRITES-1:0][ ADDR_W-1:0]                  new_write_size;
-  logic    [     WRITES-1:0]                               new_write_parity;
-  logic    [     WRITES-1:0]                               new_write_capped;
-  logic    [     WRITES-1:0][ENTRY_W-1:0]                  new_write_data;
-  logic    [      LANES-1:0]                               lane_tree;
-  logic    [      LANES-1:0]                               lane_active;
-  logic    [      LANES-1:0]                               lane_capped_odd;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  lane_root;
-  logic    [      LANES-1:0]                               lane_joined_active;
-  logic    [      LANES-1:0]                               lane_joined_inactive;
+  logic                                                resolve_valid_r;
+  logic    [  LANES-1:0]                               resolve_lane_r;
+  logic    [  LANES-1:0]                               resolve_query_r;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  resolve_node_r;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  resolve_other_r;
+  logic    [  LANES-1:0][ SLOT_W-1:0]                  resolve_slot_r;
+  root_t   [   ENDS-1:0]                               resolve_root_r;
+  logic                                                resolve_half_r;
+  logic                                                resolve_first;
+  logic                                                resolve_fire;
+  logic    [   ENDS-1:0][ ADDR_W-1:0]                  resolve_root_addr;
+  logic    [   ENDS-1:0][ ADDR_W-1:0]                  resolve_root_size;
+  logic    [   ENDS-1:0]                               resolve_root_parity;
+  logic    [   ENDS-1:0]                               resolve_root_capped;
+  logic    [ WRITES-1:0]                               new_write_valid;
+  logic    [ WRITES-1:0][ ADDR_W-1:0]                  new_write_addr;
+  logic    [ WRITES-1:0][ ADDR_W-1:0]                  new_write_parent;
+  logic    [ WRITES-1:0][ ADDR_W-1:0]                  new_write_size;
+  logic    [ WRITES-1:0]                               new_write_parity;
+  logic    [ WRITES-1:0]                               new_write_capped;
+  logic    [ WRITES-1:0][ENTRY_W-1:0]                  new_write_data;
+  logic    [  LANES-1:0]                               lane_tree;
+  logic    [  LANES-1:0]                               lane_active;
+  logic    [  LANES-1:0]                               lane_capped_odd;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  lane_root;
+  logic    [  LANES-1:0]                               lane_joined_active;
+  logic    [  LANES-1:0]                               lane_joined_inactive;
 
   // Write buffer
-  logic                                                    write_free;
-  logic                                                    write_empty;
-  logic    [     BUFFER-1:0]                               write_wait;
-  logic    [     BUFFER-1:0]                               write_valid;
-  logic    [     BUFFER-1:0][ ADDR_W-1:0]                  write_addr;
-  logic    [     BUFFER-1:0][ENTRY_W-1:0]                  write_data;
-  logic    [     BUFFER-1:0]                               write_grant;
-  logic                                                    land;
-  logic    [            1:0]                               land_valid;
-  logic    [            1:0]                               land_done;
-  logic    [            1:0][ TROW_W-1:0]                  land_row;
+  logic                                                write_free;
+  logic                                                write_empty;
+  logic    [ BUFFER-1:0]                               write_wait;
+  logic    [ BUFFER-1:0]                               write_valid;
+  logic    [ BUFFER-1:0][ ADDR_W-1:0]                  write_addr;
+  logic    [ BUFFER-1:0][ENTRY_W-1:0]                  write_data;
+  logic    [ BUFFER-1:0]                               write_grant;
+  logic                                                land;
+  logic    [        1:0]                               land_valid;
+  logic    [        1:0]                               land_done;
+  logic    [        1:0][ TROW_W-1:0]                  land_row;
 
   // Bank ports
-  logic    [      BANKS-1:0][  PORTS-1:0]                  maint_en;
-  logic    [      BANKS-1:0][  PORTS-1:0]                  maint_we;
-  logic    [      BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] maint_word;
-  logic    [      BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] maint_data;
+  logic    [  BANKS-1:0][  PORTS-1:0]                  maint_en;
+  logic    [  BANKS-1:0][  PORTS-1:0]                  maint_we;
+  logic    [  BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] maint_word;
+  logic    [  BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] maint_data;
 
   // Query finds
-  logic                                                    req_query_group;
-  logic                                                    union_idle;
-  logic                                                    query_valid;
-  logic                                                    query_ready;
-  logic                                                    query_empty;
-  logic                                                    query_take;
-  entry_t  [      BANKS-1:0][  PORTS-1:0]                  ram_entry;
-  logic    [      BANKS-1:0][  PORTS-1:0]                  query_ram_en;
-  logic    [      BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] query_ram_word;
-  logic    [      BANKS-1:0][  PORTS-1:0][    EPOCH_W-1:0] query_ram_epoch;
-  logic    [      BANKS-1:0][  PORTS-1:0][     ADDR_W-1:0] query_ram_parent;
-  logic    [      BANKS-1:0][  PORTS-1:0]                  query_ram_parity;
-  logic    [      BANKS-1:0][  PORTS-1:0]                  query_ram_capped;
-  logic                                                    query_res_valid;
-  logic    [      LANES-1:0]                               query_res_lane;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  query_res_node;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  query_res_other;
-  logic    [      LANES-1:0][ SLOT_W-1:0]                  query_res_slot;
-  logic    [      LANES-1:0]                               query_res_active;
-  logic    [      LANES-1:0]                               query_res_capped_odd;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  query_res_root;
+  logic                                                req_query_group;
+  logic                                                union_idle;
+  logic                                                query_valid;
+  logic                                                query_ready;
+  logic                                                query_empty;
+  logic                                                query_take;
+  entry_t  [  BANKS-1:0][  PORTS-1:0]                  ram_entry;
+  logic    [  BANKS-1:0][  PORTS-1:0]                  query_ram_en;
+  logic    [  BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] query_ram_word;
+  logic    [  BANKS-1:0][  PORTS-1:0][    EPOCH_W-1:0] query_ram_epoch;
+  logic    [  BANKS-1:0][  PORTS-1:0][     ADDR_W-1:0] query_ram_parent;
+  logic    [  BANKS-1:0][  PORTS-1:0]                  query_ram_parity;
+  logic    [  BANKS-1:0][  PORTS-1:0]                  query_ram_capped;
+  logic                                                query_res_valid;
+  logic    [  LANES-1:0]                               query_res_lane;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  query_res_node;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  query_res_other;
+  logic    [  LANES-1:0][ SLOT_W-1:0]                  query_res_slot;
+  logic    [  LANES-1:0]                               query_res_active;
+  logic    [  LANES-1:0]                               query_res_capped_odd;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  query_res_root;
 
   // Result register
-  logic                                                    res_valid_r;
-  logic    [      LANES-1:0]                               res_lane_r;
-  logic    [      LANES-1:0]                               res_query_r;
-  logic    [      LANES-1:0]                               res_tree_r;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  res_node_r;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  res_other_r;
-  logic    [      LANES-1:0][ SLOT_W-1:0]                  res_slot_r;
-  logic    [      LANES-1:0]                               res_active_r;
-  logic    [      LANES-1:0]                               res_capped_odd_r;
-  logic    [      LANES-1:0][ ADDR_W-1:0]                  res_root_r;
-  joined_t [      LANES-1:0]                               res_joined_r;
+  logic                                                res_valid_r;
+  logic    [  LANES-1:0]                               res_lane_r;
+  logic    [  LANES-1:0]                               res_query_r;
+  logic    [  LANES-1:0]                               res_tree_r;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  res_node_r;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  res_other_r;
+  logic    [  LANES-1:0][ SLOT_W-1:0]                  res_slot_r;
+  logic    [  LANES-1:0]                               res_active_r;
+  logic    [  LANES-1:0]                               res_capped_odd_r;
+  logic    [  LANES-1:0][ ADDR_W-1:0]                  res_root_r;
+  joined_t [  LANES-1:0]                               res_joined_r;
 
-  // Scrub pipeline
-  logic                                                    scrub_read_r;
-  logic                                                    scrub_check_r;
-  logic    [BANK_ADDR_W-1:0]                               scrub_word_read_r;
-  logic    [BANK_ADDR_W-1:0]                               scrub_word_check_r;
-  logic    [    EPOCH_W-1:0]                               scrub_epoch_read_r;
-  logic    [    EPOCH_W-1:0]                               scrub_epoch_check_r;
-  logic    [      BANKS-1:0][ENTRY_W-1:0]                  scrub_data_r;
-  entry_t  [      BANKS-1:0]                               scrub_entry;
-  logic                                                    maintenance;
+  // Maintenance
+  logic                                                scrub_busy;
+  logic                                                maintenance;
 
   // Register the window tag for the finds, compression and root writes
   // The tag changes only when a window opens, and the flush that opens it empties the request
@@ -635,71 +608,31 @@ module amb_root
   assign o_res_root       = res_root_r;
   assign o_res_joined     = res_joined_r;
 
-  // Maintenance accesses: clear, defect set, scrub read and rewrite
-  always_comb begin
-    maint_en   = '0;
-    maint_we   = '0;
-    maint_word = '0;
-    maint_data = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      if (i_clear_valid) begin
-        maint_en[b] = '1;
-        maint_we[b] = '1;
-        maint_word[b][0] = i_clear_word;
-        maint_word[b][1] = i_clear_word + BANK_ADDR_W'(BANK_WORDS / 2);
-        maint_data[b][0] = default_entry(node_of(i_clear_word, BANK_W'(b)), i_epoch, 1'b0);
-        maint_data[b][1] = default_entry(
-            node_of(i_clear_word + BANK_ADDR_W'(BANK_WORDS / 2), BANK_W'(b)), i_epoch, 1'b0);
-      end else begin
-        if (i_set_valid[b]) begin
-          maint_en[b][0]   = 1'b1;
-          maint_we[b][0]   = 1'b1;
-          maint_word[b][0] = word_of(i_set_node[b]);
-          maint_data[b][0] = default_entry(i_set_node[b], i_epoch, 1'b1);
-        end else if (scrub_check_r && (scrub_entry[b].epoch != i_epoch || scrub_epoch_check_r != i_epoch)) begin
-          maint_en[b][0]   = 1'b1;
-          maint_we[b][0]   = 1'b1;
-          maint_word[b][0] = scrub_word_check_r;
-          maint_data[b][0] = default_entry(node_of(scrub_word_check_r, BANK_W'(b)), i_epoch, 1'b0);
-        end
-        if (i_scrub_valid) begin
-          maint_en[b][1]   = 1'b1;
-          maint_word[b][1] = i_scrub_word;
-        end
-      end
-    end
-  end
+  amb_root_maint #(
+      .ADDR_W    (ADDR_W),
+      .BANK_WORDS(BANK_WORDS),
+      .ENTRY_W   (ENTRY_W)
+  ) u_maint (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_epoch      (i_epoch),
+      .i_clear_valid(i_clear_valid),
+      .i_clear_word (i_clear_word),
+      .i_scrub_valid(i_scrub_valid),
+      .i_scrub_word (i_scrub_word),
+      .i_scrub_epoch(i_scrub_epoch),
+      .i_set_valid  (i_set_valid),
+      .i_set_node   (i_set_node),
+      .i_rdata      (ram_rdata),
+      .o_maintenance(maintenance),
+      .o_busy       (scrub_busy),
+      .o_en         (maint_en),
+      .o_we         (maint_we),
+      .o_word       (maint_word),
+      .o_data       (maint_data)
+  );
 
-  // Scrub pipeline: read, capture, rewrite if stale
-  // A word scrubbed for an earlier window is rewritten whatever its tag, because a tag equal to
-  // the current one can then only be left from 2^EPOCH_W windows before.
-  assign scrub_entry = scrub_data_r;
-  assign maintenance = i_clear_valid || i_scrub_valid || scrub_read_r || scrub_check_r
-      || (|i_set_valid);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scrub_read_r  <= 1'b0;
-      scrub_check_r <= 1'b0;
-    end else begin
-      scrub_read_r  <= i_scrub_valid;
-      scrub_check_r <= scrub_read_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    scrub_word_read_r   <= i_scrub_word;
-    scrub_word_check_r  <= scrub_word_read_r;
-    scrub_epoch_read_r  <= i_scrub_epoch;
-    scrub_epoch_check_r <= scrub_epoch_read_r;
-    if (scrub_read_r) begin
-      for (int b = 0; b < BANKS; b++) begin
-        scrub_data_r[b] <= ram_rdata[b][1];
-      end
-    end
-  end
-
-  assign o_idle = union_idle && !res_valid_r && query_empty && !scrub_read_r && !scrub_check_r;
+  assign o_idle = union_idle && !res_valid_r && query_empty && !scrub_busy;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -8,7 +8,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL amb_pkg.sv amb_ram_2p.sv amb_root_query.sv amb_root_resolve.sv amb_root_banks.sv amb_root_find.sv amb_root_touched.sv amb_root_writes.sv amb_root.sv amb_root_handoff_harness.sv --top amb_root_handoff_harness
+read_slang -DSYNTHESIS -DFORMAL amb_pkg.sv amb_ram_2p.sv amb_root_query.sv amb_root_resolve.sv amb_root_banks.sv amb_root_find.sv amb_root_touched.sv amb_root_writes.sv amb_root_maint.sv amb_root.sv amb_root_handoff_harness.sv --top amb_root_handoff_harness
 prep -top amb_root_handoff_harness
 flatten
 memory_map
@@ -23,5 +23,6 @@ opt -fast
 ../../rtl/amb_root_find.sv
 ../../rtl/amb_root_touched.sv
 ../../rtl/amb_root_writes.sv
+../../rtl/amb_root_maint.sv
 ../../rtl/amb_root.sv
 amb_root_handoff_harness.sv

@@ -99,17 +99,16 @@ module tb_decoder_smoke;
   end
 
   tb_front_check u_front_check (
-      .i_clk(clk),
-      .i_rst_n(rst_n),
-      .i_flush(u_dut.flush),
-      .i_check(u_dut.u_grow.u_ctrl.grow_start || u_dut.u_grow.u_ctrl.o_done),
-      .i_cand(u_dut.u_grow.u_ctrl.cand_r),
-      .i_front(u_dut.u_grow.u_ctrl.front_r),
-      .i_anchor(u_dut.u_grow.u_ctrl.anchor_r),
-      .i_epoch(u_dut.u_root.epoch_r),
-      .i_table_busy(u_dut.u_root.find_valid_r || u_dut.u_root.resolve_valid_r
-                    || !u_dut.u_root.write_empty),
-      .i_table(root_table)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_flush     (u_dut.flush),
+      .i_check     (u_dut.u_grow.u_ctrl.grow_start || u_dut.u_grow.u_ctrl.o_done),
+      .i_cand      (u_dut.u_grow.u_ctrl.cand_r),
+      .i_front     (u_dut.u_grow.u_ctrl.front_r),
+      .i_anchor    (u_dut.u_grow.u_ctrl.anchor_r),
+      .i_epoch     (u_dut.u_root.epoch_r),
+      .i_table_busy(!u_dut.u_root.union_idle),
+      .i_table     (root_table)
   );
 `endif
 
