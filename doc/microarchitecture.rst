@@ -1266,7 +1266,7 @@ amb_root keeps one entry per node in four banks, split by the low two bits of
 the node address. An entry holds the window tag, the parent and, for a root,
 the cluster's size, parity and capped flag. B is not stored. A parent equal
 to B ends a find at B, which is always a root. The root table is built from
-seven modules.
+eight modules.
 
 .. list-table::
    :header-rows: 1
@@ -1274,8 +1274,9 @@ seven modules.
    * - Module
      - Job
    * - amb_root
-     - request intake, correct stage, result register, clear, defect writes
-       and scrubber
+     - request intake, correct stage and result register
+   * - amb_root_maint
+     - clear pass, defect writes and scrubber
    * - amb_root_find
      - the find stage, which walks the ends of up to ``FIND_SLOTS`` requests
        at once, shares walks and captures path compression
@@ -1334,8 +1335,11 @@ same node. An end whose node equals that of an earlier end of its own request
 follows the first such end and copies its root, walk stamp and walk flag when
 that walk ends, which is always before the request leaves the find stage. An
 end of a new request whose node equals that of a finished end of an older
-request in the find stage copies that end's root, stamp and flag when it is
-taken. An end never shares the walk of a request that has left the find stage.
+request in the find stage, which made the walk itself (``end_own_r``), copies
+that end's root, stamp and flag when it is taken. An end never shares the walk
+of a request that has left the find stage. A copy is never copied again,
+because a chain of copies would keep a walk stamp alive after the request that
+walked has left, and the table of touched roots could then overflow.
 
 The correct stage loads only when it was empty at the start of the cycle.
 Request i therefore enters it only after request i-2 has fired, so the record
@@ -1524,9 +1528,9 @@ buffer ``write_r`` moved into ``u_writes``.
    * - ``u_find.end_stamp_r``, ``end_walked_r``
      - the landing counter at the walk's first read, and whether the walk
        has read
-   * - ``u_find.end_leader_r``
+   * - ``u_find.end_leader_r``, ``end_own_r``
      - for an end that follows a walk of its own request, that end's index
-       within the request
+       within the request, and whether the end walked itself
    * - ``correct_valid_r``, ``correct_lane_r``, ``correct_query_r``,
        ``correct_root_r``
      - the correct stage and its looked-up roots
