@@ -55,29 +55,35 @@ module amb_root_banks #(
     return BANK_ADDR_W'(addr >> BANK_W);
   endfunction
 
+  // Set every bit above a set bit, a prefix OR in log2(REQS) levels
+  function automatic logic [REQS-1:0] above_any(logic [REQS-1:0] req);
+    logic [REQS-1:0] seen;
+    seen = req;
+    for (int span = 1; span < REQS; span = 2 * span) begin
+      seen = seen | (seen << span);
+    end
+    return seen << 1;
+  endfunction
+
   // Rank each request among the earlier ones on its bank, saturated at two
-  // A prefix scan keeps the port allocation a few gates deep for any number of requests.
+  // Prefix ORs on whole vectors keep the port allocation a few gates deep for any number of
+  // requests: one ORs the requests, the other the requests that have one before them.
   function automatic logic [REQS-1:0][1:0] bank_rank(logic [REQS-1:0] req,
                                                      logic [REQS-1:0][BANK_W-1:0] bank);
     logic [REQS-1:0][1:0] rank;
-    logic [REQS-1:0][1:0] scan;
-    logic [REQS-1:0][1:0] step;
+    logic [REQS-1:0]      on_bank;
+    logic [REQS-1:0]      one_before;
+    logic [REQS-1:0]      two_before;
     rank = '0;
     for (int b = 0; b < BANKS; b++) begin
       for (int i = 0; i < REQS; i++) begin
-        scan[i] = {1'b0, req[i] && bank[i] == BANK_W'(b)};
+        on_bank[i] = req[i] && bank[i] == BANK_W'(b);
       end
-      for (int span = 1; span < REQS; span = 2 * span) begin
-        step = scan;
-        for (int i = span; i < REQS; i++) begin
-          step[i][0] = scan[i][0] | scan[i-span][0];
-          step[i][1] = scan[i][1] | scan[i-span][1] | (scan[i][0] & scan[i-span][0]);
-        end
-        scan = step;
-      end
-      for (int i = 1; i < REQS; i++) begin
+      one_before = above_any(on_bank);
+      two_before = above_any(on_bank & one_before);
+      for (int i = 0; i < REQS; i++) begin
         if (bank[i] == BANK_W'(b)) begin
-          rank[i] = scan[i-1];
+          rank[i] = {two_before[i], one_before[i] && !two_before[i]};
         end
       end
     end
@@ -93,17 +99,16 @@ module amb_root_banks #(
   function automatic logic [BANKS-1:0][1:0] bank_total(logic [REQS-1:0] req,
                                                        logic [REQS-1:0][BANK_W-1:0] bank);
     logic [BANKS-1:0][1:0] total;
-    logic [ REQS-1:0][1:0] count;
+    logic [ REQS-1:0]      on_bank;
+    logic                  any;
+    logic                  two;
     for (int b = 0; b < BANKS; b++) begin
       for (int i = 0; i < REQS; i++) begin
-        count[i] = {1'b0, req[i] && bank[i] == BANK_W'(b)};
+        on_bank[i] = req[i] && bank[i] == BANK_W'(b);
       end
-      for (int span = 1; span < REQS; span = 2 * span) begin
-        for (int i = 0; i + span < REQS; i = i + 2 * span) begin
-          count[i] = add_saturated(count[i], count[i+span]);
-        end
-      end
-      total[b] = count[0];
+      any      = |on_bank;
+      two      = |(on_bank & above_any(on_bank));
+      total[b] = {two, any && !two};
     end
     return total;
   endfunction
@@ -246,18 +251,17 @@ module amb_root_banks #(
       ram_addr  = i_maint_word;
       ram_wdata = i_maint_data;
     end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        for (int p = 0; p < PORTS; p++) begin
-          ram_en[b][p]   = i_query_en[b][p];
-          ram_addr[b][p] = i_query_word[b][p];
-          for (int i = 0; i < REQS; i++) begin
-            if (alloc_grant[i] && alloc_bank[i] == BANK_W'(b) && alloc_port[i] == p[0]) begin
-              ram_en[b][p]    = 1'b1;
-              ram_we[b][p]    = ram_we[b][p] | (i < READ_BASE || i >= COMPRESS_BASE);
-              ram_addr[b][p]  = ram_addr[b][p] | alloc_word[i];
-              ram_wdata[b][p] = ram_wdata[b][p] | alloc_data[i];
-            end
-          end
+      ram_en   = i_query_en;
+      ram_addr = i_query_word;
+      for (int i = 0; i < REQS; i++) begin
+        if (alloc_grant[i]) begin
+          ram_en[alloc_bank[i]][alloc_port[i]] = 1'b1;
+          ram_we[alloc_bank[i]][alloc_port[i]] = ram_we[alloc_bank[i]][alloc_port[i]]
+              | (i < READ_BASE || i >= COMPRESS_BASE);
+          ram_addr[alloc_bank[i]][alloc_port[i]] = ram_addr[alloc_bank[i]][alloc_port[i]]
+              | alloc_word[i];
+          ram_wdata[alloc_bank[i]][alloc_port[i]] = ram_wdata[alloc_bank[i]][alloc_port[i]]
+              | alloc_data[i];
         end
       end
     end

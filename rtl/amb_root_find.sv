@@ -453,28 +453,41 @@ module amb_root_find
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_leave |-> o_head_done)
   else $error("root table find stage let a request leave before its roots were found");
 
-  for (genvar walk = 0; walk < WALKS; walk++) begin : g_walk_assertions
-    localparam int BASE = (walk / ENDS) * ENDS;
-    a_share_in_find :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-        end_state_r[walk] == END_SHARE |-> find_valid_r[walk/ENDS]
-        && BASE + int'(end_leader_r[walk]) < walk && end_live_r[BASE+int'(end_leader_r[walk])]
-        && end_start_r[BASE+int'(end_leader_r[walk])] == end_start_r[walk])
-    else $error("root table end %0d follows a walk outside its own request", walk);
+  logic shares_own_request;
+  logic walks_in_slots;
+  logic copies_own_walks;
 
-    a_walk_in_slot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-        end_state_r[walk] != END_DONE |-> find_valid_r[walk/ENDS])
-    else $error("root table end %0d walks in an empty slot", walk);
+  always_comb begin
+    shares_own_request = 1'b1;
+    walks_in_slots     = 1'b1;
+    for (int walk = 0; walk < WALKS; walk++) begin
+      int leader;
+      leader = (walk / ENDS) * ENDS + int'(end_leader_r[walk]);
+      if (end_state_r[walk] == END_SHARE && !(find_valid_r[walk/ENDS] && leader < walk
+          && end_live_r[leader] && end_start_r[leader] == end_start_r[walk])) begin
+        shares_own_request = 1'b0;
+      end
+      if (end_state_r[walk] != END_DONE && !find_valid_r[walk/ENDS]) begin
+        walks_in_slots = 1'b0;
+      end
+    end
+    copies_own_walks = 1'b1;
+    for (int side = 0; side < ENDS; side++) begin
+      if (new_copy[side] && !(find_valid_r[int'(new_source[side])/ENDS]
+          && end_state_r[new_source[side]] == END_DONE && end_own_r[new_source[side]])) begin
+        copies_own_walks = 1'b0;
+      end
+    end
   end
 
-  for (genvar side = 0; side < ENDS; side++) begin : g_copy_assertions
-    a_copy_in_find :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-        i_take && new_copy[side] |-> find_valid_r[int'(new_source[side])/ENDS]
-        && end_state_r[new_source[side]] == END_DONE && end_own_r[new_source[side]])
-    else $error("root table end %0d copied a walk that is not finished in the find stage", side);
-  end
+  a_share_in_find :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      shares_own_request && (!i_take || copies_own_walks))
+  else $error("root table end shares a walk that is not in the find stage");
+
+  a_walk_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) walks_in_slots)
+  else $error("root table end walks in an empty slot");
 `endif
 
 endmodule

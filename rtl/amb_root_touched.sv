@@ -247,41 +247,43 @@ module amb_root_touched #(
       record_union |-> !row_valid_r[alloc_row_r])
   else $error("root table record written over a row in use");
 
-  for (genvar row = 0; row < TOUCHED_ROWS; row++) begin : g_row_assertions
-    logic [STAMP_W-1:0] row_age;
-    assign row_age = stamp_r - row_stamp_r[row];
+  logic stamps_in_window;
+  logic lookups_agree;
 
-    a_stamp_window :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-        row_valid_r[row] |-> !row_age[STAMP_W-1])
-    else $error("root table row %0d stamp left the stamp window", row);
+  // Every live stamp lies within half the stamp range behind the counter
+  always_comb begin
+    stamps_in_window = 1'b1;
+    for (int r = 0; r < TOUCHED_ROWS; r++) begin
+      logic [STAMP_W-1:0] age;
+      age = stamp_r - row_stamp_r[r];
+      if (row_valid_r[r] && age[STAMP_W-1]) begin
+        stamps_in_window = 1'b0;
+      end
+    end
+    for (int w = 0; w < WALKS; w++) begin
+      logic [STAMP_W-1:0] age;
+      age = stamp_r - i_walk_stamp[w];
+      if (i_walk_valid[w] && age[STAMP_W-1]) begin
+        stamps_in_window = 1'b0;
+      end
+    end
   end
 
-  for (genvar walk = 0; walk < WALKS; walk++) begin : g_walk_assertions
-    logic [STAMP_W-1:0] walk_age;
-    assign walk_age = stamp_r - i_walk_stamp[walk];
-
-    a_walk_stamp_window :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-        i_walk_valid[walk] |-> !walk_age[STAMP_W-1])
-    else $error("root table walk %0d stamp left the stamp window", walk);
-  end
-
-  for (genvar side = 0; side < ENDS; side++) begin : g_lookup_assertions
-    logic agree;
-    always_comb begin
+  // Rows that hold one key agree on its current root
+  always_comb begin
+    lookups_agree = 1'b1;
+    for (int e = 0; e < ENDS; e++) begin
       logic  seen;
       root_t first;
-      agree = 1'b1;
       seen  = 1'b0;
       first = '0;
       for (int r = 0; r < TOUCHED_ROWS; r++) begin
         for (int j = 0; j < LANES; j++) begin
-          if (row_valid_r[r] && row_link_r[r][j] && (i_found_addr[side] == row_loser_r[r][j]
-              || i_found_addr[side] == row_winner_r[r][j])) begin
+          if (row_valid_r[r] && row_link_r[r][j] && (i_found_addr[e] == row_loser_r[r][j]
+              || i_found_addr[e] == row_winner_r[r][j])) begin
             if (seen && first != {row_root_addr_r[r][j], row_root_size_r[r][j],
                                   row_root_parity_r[r][j], row_root_capped_r[r][j]}) begin
-              agree = 1'b0;
+              lookups_agree = 1'b0;
             end
             seen = 1'b1;
             first = {
@@ -294,11 +296,15 @@ module amb_root_touched #(
         end
       end
     end
-
-    a_lookup_agree :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) agree)
-    else $error("root table rows disagree on the root of %0h", i_found_addr[side]);
   end
+
+  a_stamp_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) stamps_in_window)
+  else $error("root table stamp left the stamp window");
+
+  a_lookup_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) lookups_agree)
+  else $error("root table rows disagree on the current root of a key");
 `endif
 
 endmodule

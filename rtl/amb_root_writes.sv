@@ -153,14 +153,22 @@ module amb_root_writes #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_grant & ~o_valid) == '0)
   else $error("root table granted a write that cannot be granted");
 
-  for (genvar first = 0; first < BUFFER; first++) begin : g_word_assertions
-    for (genvar second = first + 1; second < BUFFER; second++) begin : g_pair
-      a_one_write_per_word :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          o_valid[first] && o_valid[second] |-> o_addr[first] != o_addr[second])
-      else $error("root table write buffer holds two writes of word %0h", o_addr[first]);
+  logic words_distinct;
+
+  always_comb begin
+    words_distinct = 1'b1;
+    for (int first = 0; first < BUFFER; first++) begin
+      for (int second = first + 1; second < BUFFER; second++) begin
+        if (o_valid[first] && o_valid[second] && o_addr[first] == o_addr[second]) begin
+          words_distinct = 1'b0;
+        end
+      end
     end
   end
+
+  a_one_write_per_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) words_distinct)
+  else $error("root table write buffer holds two writes of one word");
 `endif
 
 endmodule
