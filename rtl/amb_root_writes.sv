@@ -72,9 +72,10 @@ module amb_root_writes #(
       o_addr[p]  = write_r[row][p%WRITES].addr;
       o_data[p]  = write_r[row][p%WRITES].data;
     end
-    for (int w = 0; w < WRITES; w++) begin
-      row_grant[!write_young_r][w] = i_grant[w];
-      row_grant[write_young_r][w]  = i_grant[WRITES+w];
+    for (int r = 0; r < ROWS; r++) begin
+      for (int w = 0; w < WRITES; w++) begin
+        row_grant[r][w] = (r[0] == write_young_r) ? i_grant[WRITES+w] : i_grant[w];
+      end
     end
   end
 
