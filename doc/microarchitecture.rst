@@ -1150,12 +1150,10 @@ lanes.
 From take to compute a group needs at least three cycles, so four entries let
 the ring take a group every cycle when the ports allow.
 
-With the root table of version 1.1 the union path bounds the growth scan, not
-the node store. The root table resolves one request of up to four fused edges
-at a time, each after finds that take several cycles, while a 10% window
-reports about two fused edges for every node it grows. The report queue then
-fills and holds the ring back. The growth scans reach 0.25 nodes a cycle in
-1% windows and 0.29 in 10% windows
+The root table resolves at most one request of up to four fused edges every
+two cycles, while a 10% window reports about two fused edges for every node it
+grows. In dense passes the report queue then fills and holds the ring back.
+The growth scans reach 0.43 nodes a cycle in 1% windows and in 10% windows
 (``make test TESTS='decoder_budget_1pct,decoder_budget_10pct'``).
 
 Hazards
@@ -1577,6 +1575,53 @@ Assertions
      - an end that follows a walk names an earlier used end of its own
        request, and an end copies only a finished end of a request in the
        find stage
+
+Figures
+^^^^^^^
+
+The find stage must hold enough requests to cover a walk's latency, which is
+about six cycles from the take to the lookup for an end one step from its
+root. ``FIND_SLOTS`` = 4 is the smallest count at which a stream of requests
+that the growth engine reports back to back reaches the resolve's ceiling of
+one request every two cycles. The unit testbench (``root_lanes4``) takes
+12,913, 10,405, 9,843, 9,680 and 9,658 cycles for its 3,648 groups with 2, 3,
+4, 6 and 8 slots, and the decoder's growth scans give these rates.
+
+.. list-table:: Growth rate by find slots (``make test TESTS='decoder_budget_1pct,decoder_budget_10pct'``)
+   :header-rows: 1
+
+   * - Find slots
+     - Nodes a cycle at 1%
+     - Cycles a pass at 1%
+     - Nodes a cycle at 10%
+     - Cycles a pass at 10%
+   * - one request in flight (version 1.1)
+     - 0.262
+     - 82.8
+     - 0.294
+     - 331.9
+   * - 2
+     - 0.345
+     - 74.0
+     - 0.389
+     - 277.0
+   * - 3
+     - 0.397
+     - 70.1
+     - 0.421
+     - 265.5
+   * - 4
+     - 0.432
+     - 68.9
+     - 0.433
+     - 264.0
+
+With four slots the union stalls of a 10% pass fall from 179.8 to 79.6 cycles,
+and the growth scan (82.6 cycles) is the largest class of the pass profile.
+The growth scans reach 0.43 nodes a cycle at 10%, short of the 0.6 that the
+architecture asks for. The dense passes still wait for the resolve, which
+takes one request every two cycles, and the extra cycles of the correct stage
+lengthen the drain at the end of a pass from 4.0 to 6.8 cycles at 1%.
 
 Timing and proofs
 ^^^^^^^^^^^^^^^^^
