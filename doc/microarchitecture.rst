@@ -1580,8 +1580,8 @@ Figures
 ^^^^^^^
 
 The find stage must hold enough requests to cover a walk's latency, which is
-about six cycles from the take to the lookup for an end one step from its
-root. ``FIND_SLOTS`` = 4 is the smallest count at which a stream of requests
+four cycles from the take to the lookup for an end that is its own root, and
+two more for each step to the root. ``FIND_SLOTS`` = 4 is the smallest count at which a stream of requests
 that the growth engine reports back to back reaches the resolve's ceiling of
 one request every two cycles. The unit testbench (``root_lanes4``) takes
 12,913, 10,405, 9,843, 9,680 and 9,658 cycles for its 3,648 groups with 2, 3,
