@@ -1554,7 +1554,10 @@ Assertions
      - Rule
    * - ``a_touched_no_overflow``
      - amb_root_touched
-     - every record with a union finds a free row
+     - every fire finds a free row for its record
+   * - ``a_record_row_free``
+     - amb_root_touched
+     - a record is never written over a row in use
    * - ``a_stamp_window``
      - amb_root_touched
      - every live row stamp is within half the stamp range of the counter
@@ -1564,9 +1567,15 @@ Assertions
    * - ``a_one_write_per_word``
      - amb_root_writes
      - no two buffered writes that can be granted name one word
+   * - ``a_fire_into_free``, ``a_fresh_granted_never``
+     - amb_root_writes
+     - a fire finds an empty buffer row, and a fresh row is not granted
    * - ``a_no_word_both_ports``
      - amb_root_banks
      - no bank writes one word on both ports in one cycle
+   * - ``a_no_read_during_write``
+     - amb_root_banks
+     - outside maintenance, no bank reads and writes one word in one cycle
    * - ``a_resolve_in_order``
      - amb_root
      - requests fire in the order in which they were taken
@@ -1574,7 +1583,15 @@ Assertions
      - amb_root_find
      - an end that follows a walk names an earlier used end of its own
        request, and an end copies only a finished end of a request in the
-       find stage
+       find stage that walked itself
+   * - ``a_walk_in_slot``, ``a_slots_packed``
+     - amb_root_find
+     - an unfinished end belongs to a valid slot, and the valid slots start
+       at slot 0 without a gap
+   * - ``a_take_room``, ``a_leave_done``
+     - amb_root_find
+     - a request is taken only into a free slot and leaves only with every
+       root found
 
 Figures
 ^^^^^^^
