@@ -241,6 +241,8 @@ module amb_root_banks #(
 
   // Drive the bank ports, maintenance alone while idle
   always_comb begin
+    logic chosen;
+    chosen    = 1'b0;
     ram_en    = '0;
     ram_we    = '0;
     ram_addr  = '0;
@@ -251,17 +253,17 @@ module amb_root_banks #(
       ram_addr  = i_maint_word;
       ram_wdata = i_maint_data;
     end else begin
-      ram_en   = i_query_en;
-      ram_addr = i_query_word;
-      for (int i = 0; i < REQS; i++) begin
-        if (alloc_grant[i]) begin
-          ram_en[alloc_bank[i]][alloc_port[i]] = 1'b1;
-          ram_we[alloc_bank[i]][alloc_port[i]] = ram_we[alloc_bank[i]][alloc_port[i]]
-              | (i < READ_BASE || i >= COMPRESS_BASE);
-          ram_addr[alloc_bank[i]][alloc_port[i]] = ram_addr[alloc_bank[i]][alloc_port[i]]
-              | alloc_word[i];
-          ram_wdata[alloc_bank[i]][alloc_port[i]] = ram_wdata[alloc_bank[i]][alloc_port[i]]
-              | alloc_data[i];
+      for (int b = 0; b < BANKS; b++) begin
+        for (int p = 0; p < PORTS; p++) begin
+          ram_en[b][p]   = i_query_en[b][p];
+          ram_addr[b][p] = i_query_word[b][p];
+          for (int i = 0; i < REQS; i++) begin
+            chosen = alloc_grant[i] && alloc_bank[i] == BANK_W'(b) && alloc_port[i] == p[0];
+            ram_en[b][p] = ram_en[b][p] | chosen;
+            ram_we[b][p] = ram_we[b][p] | (chosen && (i < READ_BASE || i >= COMPRESS_BASE));
+            ram_addr[b][p] = ram_addr[b][p] | ({BANK_ADDR_W{chosen}} & alloc_word[i]);
+            ram_wdata[b][p] = ram_wdata[b][p] | ({ENTRY_W{chosen}} & alloc_data[i]);
+          end
         end
       end
     end

@@ -247,9 +247,14 @@ module amb_root_find
   // shortest.
   always_comb begin
     for (int e = 0; e < ENDS; e++) begin
-      logic              used;
-      logic              follow;
-      logic [ADDR_W-1:0] node;
+      logic                used;
+      logic                follow;
+      logic  [ ADDR_W-1:0] node;
+      logic  [  WALKS-1:0] match;
+      logic  [  WALKS-1:0] younger;
+      root_t               copy_root;
+      logic  [STAMP_W-1:0] copy_stamp;
+      logic                copy_walked;
       node          = (e % 2 == 0) ? i_req_u[e/2] : i_req_v[e/2];
       used          = i_req_lane[e/2] && ((e % 2 == 0) || !i_req_query[e/2]);
       new_start[e]  = node;
@@ -273,12 +278,26 @@ module amb_root_find
         end
       end
       for (int j = 0; j < WALKS; j++) begin
-        if (find_valid_r[j/ENDS] && end_state_r[j] == END_DONE && end_own_r[j]
-            && end_start_r[j] == node) begin
-          new_copy[e]   = 1'b1;
-          new_source[e] = ($clog2(WALKS))'(j);
-        end
+        match[j] = find_valid_r[j/ENDS] && end_state_r[j] == END_DONE && end_own_r[j]
+            && end_start_r[j] == node;
       end
+      younger = match;
+      for (int span = 1; span < WALKS; span = 2 * span) begin
+        younger = younger | (younger >> span);
+      end
+      younger     = younger >> 1;
+      copy_root   = '0;
+      copy_stamp  = '0;
+      copy_walked = 1'b0;
+      for (int j = 0; j < WALKS; j++) begin
+        logic pick;
+        pick          = match[j] && !younger[j];
+        new_source[e] = new_source[e] | ({$clog2(WALKS) {pick}} & ($clog2(WALKS))'(j));
+        copy_root     = copy_root | ({$bits(root_t) {pick}} & end_root_r[j]);
+        copy_stamp    = copy_stamp | ({STAMP_W{pick}} & end_stamp_r[j]);
+        copy_walked   = copy_walked | (pick && end_walked_r[j]);
+      end
+      new_copy[e] = match != '0;
       if (!new_live[e]) begin
         new_state[e] = END_DONE;
         new_copy[e]  = 1'b0;
@@ -287,9 +306,9 @@ module amb_root_find
         new_copy[e]  = 1'b0;
       end else if (new_copy[e]) begin
         new_state[e]  = END_DONE;
-        new_root[e]   = end_root_r[new_source[e]];
-        new_stamp[e]  = end_stamp_r[new_source[e]];
-        new_walked[e] = end_walked_r[new_source[e]];
+        new_root[e]   = copy_root;
+        new_stamp[e]  = copy_stamp;
+        new_walked[e] = copy_walked;
       end else begin
         new_state[e] = END_READ;
         new_own[e]   = 1'b1;

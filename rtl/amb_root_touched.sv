@@ -211,16 +211,13 @@ module amb_root_touched #(
       table_root = '0;
       for (int r = 0; r < TOUCHED_ROWS; r++) begin
         for (int j = 0; j < LANES; j++) begin
-          if (row_valid_r[r] && row_link_r[r][j]
-              && (found.addr == row_loser_r[r][j] || found.addr == row_winner_r[r][j])) begin
-            hit = 1'b1;
-            table_root = table_root | {
-              row_root_addr_r[r][j],
-              row_root_size_r[r][j],
-              row_root_parity_r[r][j],
-              row_root_capped_r[r][j]
-            };
-          end
+          logic key_hit;
+          key_hit = row_valid_r[r] && row_link_r[r][j]
+              && (found.addr == row_loser_r[r][j] || found.addr == row_winner_r[r][j]);
+          hit = hit | key_hit;
+          table_root = table_root |
+              ({$bits(root_t) {key_hit}} & {row_root_addr_r[r][j], row_root_size_r[r][j],
+                                            row_root_parity_r[r][j], row_root_capped_r[r][j]});
         end
       end
       if (hit) begin
