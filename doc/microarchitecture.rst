@@ -1314,7 +1314,7 @@ in the order in which they were taken.
      - the resolve is empty or fires
    * - Resolve
      - one request, for two cycles (first half, then fire)
-     - the result register is free and a write buffer row is empty
+     - the result register is free and the newer write buffer row is empty
    * - Write buffer
      - the winner and loser entries of the last resolved requests
      - every write is granted or replaced by a newer one
@@ -1355,7 +1355,7 @@ followed every union of the first. Within a request, a lane whose root an
 earlier lane has just changed sees that change, so two lanes that merge into
 one root in one cycle give the result of the first lane's union followed by
 the second. When the request fires, its lane results go to the result
-register, its entry writes to an empty write buffer row, and its union record
+register, its entry writes to the newer write buffer row, and its union record
 to ``u_resolve.link_last_r`` and ``u_resolve.closed_last_r``. The record holds,
 for each lane, the loser, the winner and the root that the winner ends at
 after the later lanes of the request. ``record_valid_r`` marks it as not yet
@@ -1445,10 +1445,13 @@ registered in ``correct_root_r``.
 Writes
 ^^^^^^
 
-The write buffer has two rows of 2 × LANES writes. A fire writes the
-request's entries into an empty row, which is fresh and not granted in the
-next cycle. A waiting write in the other row to a word that the younger row
-writes is replaced, so only the newer write reaches the bank. Within one
+The write buffer has two rows of 2 × LANES writes, an older and a newer. A
+fire writes the request's entries into the newer row, which must be empty, so
+the resolve's writes always have one destination. The newer row is fresh in
+the next cycle and is not granted. In that cycle a waiting write of the older
+row to a word that the newer row writes is replaced, so only the newer write
+reaches the bank. Once the older row has emptied, the newer row moves into its
+place. Within one
 request each word is written once, the last lane that touches a root wins.
 The assertion ``a_one_write_per_word`` checks that no two writes that can be
 granted name one word, and ``a_no_word_both_ports`` that no bank writes one
@@ -1538,10 +1541,9 @@ buffer ``write_r`` moved into ``u_writes``.
        applied to the table
    * - ``u_touched.row_*``, ``u_touched.stamp_r``
      - the table of touched roots (fields above)
-   * - ``u_writes.write_r[row][w]``, ``write_fresh_r``, ``write_young_r``,
-       ``write_trow_r``
-     - the write buffer rows, which row is fresh and which is younger, and
-       the table row of each buffer row
+   * - ``u_writes.write_r[row][w]``, ``write_fresh_r``, ``write_trow_r``
+     - the write buffer rows (row 0 older, row 1 newer), whether the newer row
+       is fresh, and the table row of each buffer row
 
 Assertions
 ^^^^^^^^^^
@@ -1569,7 +1571,7 @@ Assertions
      - no two buffered writes that can be granted name one word
    * - ``a_fire_into_free``, ``a_fresh_granted_never``
      - amb_root_writes
-     - a fire finds an empty buffer row, and a fresh row is not granted
+     - a fire finds the newer buffer row empty, and a fresh row is not granted
    * - ``a_no_word_both_ports``
      - amb_root_banks
      - no bank writes one word on both ports in one cycle

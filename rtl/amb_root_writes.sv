@@ -38,43 +38,44 @@ module amb_root_writes #(
     logic [ENTRY_W-1:0] data;
   } write_t;
 
+  localparam int unsigned OLDER = 0;
+  localparam int unsigned NEWER = 1;
+
   write_t [ROWS-1:0][WRITES-1:0] write_r;
-  logic   [ROWS-1:0]             write_fresh_r;
-  logic                          write_young_r;
+  logic                          write_fresh_r;
   logic   [ROWS-1:0][TROW_W-1:0] write_trow_r;
   logic   [ROWS-1:0]             row_busy;
-  logic   [ROWS-1:0][WRITES-1:0] row_grant;
+  logic   [ROWS-1:0]             row_left;
   logic   [ROWS-1:0][WRITES-1:0] row_replaced;
   logic   [ROWS-1:0][WRITES-1:0] row_clear;
-  logic                          fire_row;
+  logic                          move_down;
 
-  // Rows in use
+  // Rows in use, and rows that keep a write after this cycle
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
       row_busy[r] = 1'b0;
+      row_left[r] = 1'b0;
       for (int w = 0; w < WRITES; w++) begin
         row_busy[r] = row_busy[r] | write_r[r][w].valid;
+        row_left[r] = row_left[r] | (write_r[r][w].valid && !row_clear[r][w]);
       end
     end
   end
 
-  assign o_free   = !row_busy[0] || !row_busy[1];
-  assign o_empty  = !row_busy[0] && !row_busy[1];
-  assign fire_row = row_busy[0];
+  // Fire into the newer row, which moves down once the older row has emptied
+  // A fixed destination keeps the row choice off the resolve's path into the buffer.
+  assign o_free    = !row_busy[NEWER];
+  assign o_empty   = !row_busy[OLDER] && !row_busy[NEWER];
+  assign move_down = !row_left[OLDER] && row_left[NEWER];
 
   // Present the older row first
   always_comb begin
-    for (int p = 0; p < BUFFER; p++) begin
-      logic row;
-      row        = (p < WRITES) ? !write_young_r : write_young_r;
-      o_wait[p]  = write_r[row][p%WRITES].valid;
-      o_valid[p] = write_r[row][p%WRITES].valid && !write_fresh_r[row];
-      o_addr[p]  = write_r[row][p%WRITES].addr;
-      o_data[p]  = write_r[row][p%WRITES].data;
-    end
     for (int r = 0; r < ROWS; r++) begin
       for (int w = 0; w < WRITES; w++) begin
-        row_grant[r][w] = (r[0] == write_young_r) ? i_grant[WRITES+w] : i_grant[w];
+        o_wait[r*WRITES+w]  = write_r[r][w].valid;
+        o_valid[r*WRITES+w] = write_r[r][w].valid && !(r == NEWER && write_fresh_r);
+        o_addr[r*WRITES+w]  = write_r[r][w].addr;
+        o_data[r*WRITES+w]  = write_r[r][w].data;
       end
     end
   end
@@ -85,27 +86,23 @@ module amb_root_writes #(
     row_replaced = '0;
     for (int w = 0; w < WRITES; w++) begin
       for (int n = 0; n < WRITES; n++) begin
-        if (write_fresh_r[write_young_r] && write_r[write_young_r][n].valid
-            && write_r[!write_young_r][w].valid
-            && write_r[!write_young_r][w].addr == write_r[write_young_r][n].addr) begin
-          row_replaced[!write_young_r][w] = 1'b1;
+        if (write_fresh_r && write_r[NEWER][n].valid && write_r[OLDER][w].valid
+            && write_r[OLDER][w].addr == write_r[NEWER][n].addr) begin
+          row_replaced[OLDER][w] = 1'b1;
         end
       end
     end
-    row_clear = row_grant | row_replaced;
+    for (int r = 0; r < ROWS; r++) begin
+      row_clear[r] = i_grant[r*WRITES+:WRITES] | row_replaced[r];
+    end
   end
 
   // Landings and emptied rows
   always_comb begin
     o_land = i_grant != '0;
     for (int r = 0; r < ROWS; r++) begin
-      o_land_valid[r] = row_grant[r] != '0;
-      o_done_valid[r] = row_busy[r];
-      for (int w = 0; w < WRITES; w++) begin
-        if (write_r[r][w].valid && !row_clear[r][w]) begin
-          o_done_valid[r] = 1'b0;
-        end
-      end
+      o_land_valid[r] = i_grant[r*WRITES+:WRITES] != '0;
+      o_done_valid[r] = row_busy[r] && !row_left[r];
     end
   end
   assign o_trow = write_trow_r;
@@ -113,8 +110,7 @@ module amb_root_writes #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       write_r       <= '0;
-      write_fresh_r <= '0;
-      write_young_r <= 1'b0;
+      write_fresh_r <= 1'b0;
     end else begin
       for (int r = 0; r < ROWS; r++) begin
         for (int w = 0; w < WRITES; w++) begin
@@ -123,24 +119,33 @@ module amb_root_writes #(
           end
         end
       end
-      write_fresh_r <= '0;
+      if (move_down) begin
+        write_r[OLDER] <= write_r[NEWER];
+        for (int w = 0; w < WRITES; w++) begin
+          write_r[OLDER][w].valid <= write_r[NEWER][w].valid && !row_clear[NEWER][w];
+          write_r[NEWER][w].valid <= 1'b0;
+        end
+      end
+      write_fresh_r <= 1'b0;
       if (i_fire && i_new_valid != '0) begin
         for (int w = 0; w < WRITES; w++) begin
-          write_r[fire_row][w] <= '{
+          write_r[NEWER][w] <= '{
               valid: i_new_valid[w],
               addr: i_new_addr[w],
               data: i_new_data[w]
           };
         end
-        write_fresh_r[fire_row] <= 1'b1;
-        write_young_r           <= fire_row;
+        write_fresh_r <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (move_down) begin
+      write_trow_r[OLDER] <= write_trow_r[NEWER];
+    end
     if (i_fire) begin
-      write_trow_r[fire_row] <= i_new_trow;
+      write_trow_r[NEWER] <= i_new_trow;
     end
   end
 
