@@ -1646,9 +1646,16 @@ Timing and proofs
 ^^^^^^^^^^^^^^^^^
 
 The lookup compares registered roots with registered keys and ends in
-``correct_root_r``, so the resolve's path is that of version 1.1. The layout
-figures below are those of the root table with one request in the find stage.
-The present unit has not been laid out.
+``correct_root_r``, so the resolve's logic is that of version 1.1, and the
+resolve's writes go into one buffer row as before. The layout figures below
+are those of the root table with one request in the find stage. The present
+unit has not been laid out. Its synthesis at the slow corner (the first step
+of ``make pnr-amb_root``) gives about 229,000 cells against 50,000, and an
+estimate before repair of -1.1 to -2.0 ns of setup slack on the resolve's own
+paths in two runs, where version 1.1 had -0.36 ns on the find reads and
+-0.17 ns on the resolve. The find reads into the banks, now from 32 ends, are
+estimated at +0.02 ns. Whether layout closes the resolve paths at this size is
+open.
 
 The resolve's first half chains the size compare and add of two lanes in one
 cycle, which is the worst path with ideal clocks. Laid out alone
