@@ -13,7 +13,7 @@ BANK_WORDS = NODE_COUNT // BANKS
 SCRUB_QUOTA = (BANK_WORDS + EPOCHS - 2) // (EPOCHS - 1)
 GAP_LIMIT = 8
 CAPS = [3, 8, 20, NODE_COUNT]
-CASES = ["random", "same_node", "bank", "queries", "abrupt"]
+CASES = ["random", "same_node", "bank", "queries", "abrupt", "reset"]
 
 # Where each event kind holds the idle flag that the recording saw
 IDLE_FIELD = {
@@ -100,7 +100,7 @@ def convert(events, lanes_in, lanes_out):
     previous = None
     previous_cycle = None
     index = 0
-    stats = {"requests": 0, "unions": 0, "windows": 0, "aborted": 0}
+    stats = {"requests": 0, "unions": 0, "windows": 0, "aborted": 0, "resets": 0}
     hazards = Hazards()
     position = 0
 
@@ -112,8 +112,15 @@ def convert(events, lanes_in, lanes_out):
         kind, cycle, fields = events[position]
         if kind == "X":
             break
+        # Reset with requests in flight, for a number of cycles
         if kind == "Y":
-            raise StreamError(f"cycle {cycle}: a reset inside the stream is not replayed")
+            out.append(f"Y {fields[0] if fields else 4}")
+            table = None
+            stats["resets"] += 1
+            previous = "M"
+            previous_cycle = None
+            position += 1
+            continue
 
         # Request, split into requests of the bench's lanes
         if kind == "R":
@@ -280,10 +287,11 @@ class Builder:
         self.cycle += step
 
     def start(self):
-        self.events.append(("Z", 0, []))
-        self.events.append(("E", 0, [0, 1]))
-        self.events.append(("K", 0, [NODE_COUNT, 1]))
-        self.cycle = 1
+        self.epoch = 0
+        self.events.append(("Z", self.cycle, []))
+        self.events.append(("E", self.cycle, [0, 1]))
+        self.events.append(("K", self.cycle, [NODE_COUNT, 1]))
+        self.cycle += 1
         for word in range(BANK_WORDS // 2):
             self.events.append(("F", self.cycle, [1]))
             self.add("C", word, 1)
@@ -324,6 +332,10 @@ class Builder:
 
     def abort(self, delay):
         self.add("A", delay)
+
+    def reset(self, length):
+        self.add("Y", length)
+        self.start()
 
     def finish(self):
         self.add("X", self.requests)
@@ -486,6 +498,8 @@ def random_stream(options, rng):
         abrupt_before = case == "abrupt"
         if abrupt_before:
             builder.abort(rng.randrange(0, 7))
+        elif case == "reset":
+            builder.reset(rng.randrange(1, 5))
     builder.finish()
     return builder.events
 
@@ -522,7 +536,8 @@ def main():
     with open(options.out, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines) + "\n")
     print(f"gen_root_stream: {stats['windows']} epochs, {stats['requests']} requests "
-          f"({stats['unions']} with unions), {stats['aborted']} flushes in flight, "
+          f"({stats['unions']} with unions), {stats['aborted']} flushes and "
+          f"{stats['resets']} resets in flight, "
           f"{options.lanes} lanes, written to {options.out}", flush=True)
     print("gen_root_stream: cases reached: "
           + ", ".join(f"{name} {stats[name]}" for name in Hazards().counts), flush=True)
@@ -530,7 +545,8 @@ def main():
     # Fail a random stream that misses a case it was asked for
     if not options.stream:
         wanted = {"same_node": "stale_same_node", "bank": "same_winner_one_bank",
-                  "queries": "query_after_union", "abrupt": "aborted", "random": "tree"}
+                  "queries": "query_after_union", "abrupt": "aborted", "random": "tree",
+                  "reset": "resets"}
         missed = [case for case in options.cases if case in wanted and stats[wanted[case]] == 0]
         if missed:
             print(f"gen_root_stream: FAIL: no {', '.join(wanted[case] for case in missed)} "

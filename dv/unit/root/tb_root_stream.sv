@@ -202,7 +202,7 @@ module tb_root_stream;
         fail($sformatf(
              "cycle %0d: result with no request outstanding%s",
              cycles,
-             after_flush ? " (after a flush)" : ""
+             after_flush ? " (after a flush or reset)" : ""
              ));
       end else begin
         item = pending_q.pop_front();
@@ -513,6 +513,26 @@ module tb_root_stream;
         end
         step();
         clear_ports();
+      end else if (tag == "Y") begin
+        // Reset with requests in flight, then take the clear pass in the first cycle after it
+        code      = $fscanf(fd, "%d", value);
+        req_valid = 1'b0;
+        clear_ports();
+        rst_n = 1'b0;
+        repeat (value) step();
+        rst_n = 1'b1;
+        $display("tb_root_stream: reset for %0d cycles at cycle %0d with %0d results outstanding",
+                 value, cycles, pending_q.size());
+        pending_q.delete();
+        run_open      = 1'b0;
+        run_count     = 0;
+        span_requests = 0;
+        span_unions   = 0;
+        after_flush   = 1'b1;
+        if (res_valid !== 1'b0) begin
+          fail($sformatf(
+               "cycle %0d: result valid %b in the first cycle after a reset", cycles, res_valid));
+        end
       end else if (tag == "A") begin
         // Flush with requests in flight, results held off in the flush cycle
         code      = $fscanf(fd, "%d", value);
