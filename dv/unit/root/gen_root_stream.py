@@ -13,7 +13,7 @@ BANK_WORDS = NODE_COUNT // BANKS
 SCRUB_QUOTA = (BANK_WORDS + EPOCHS - 2) // (EPOCHS - 1)
 GAP_LIMIT = 8
 CAPS = [3, 8, 20, NODE_COUNT]
-CASES = ["random", "same_node", "bank", "queries", "abrupt", "reset"]
+CASES = ["random", "same_node", "bank", "queries", "abrupt", "reset", "cap"]
 
 # Where each event kind holds the idle flag that the recording saw
 IDLE_FIELD = {
@@ -100,7 +100,7 @@ def convert(events, lanes_in, lanes_out):
     previous = None
     previous_cycle = None
     index = 0
-    stats = {"requests": 0, "unions": 0, "windows": 0, "aborted": 0, "resets": 0}
+    stats = {"requests": 0, "unions": 0, "windows": 0, "aborted": 0, "resets": 0, "cap_changes": 0}
     hazards = Hazards()
     position = 0
 
@@ -182,6 +182,7 @@ def convert(events, lanes_in, lanes_out):
                 hazards.history = []
                 stats["windows"] += 1
             elif kind == "K":
+                stats["cap_changes"] += int(table is not None and cap != fields[0])
                 cap = fields[0]
                 out.append(f"K {cap}")
                 if table is not None:
@@ -318,6 +319,9 @@ class Builder:
                     fields += [0, 0]
             self.add("D", *fields)
         self.cycle += self.rng.randrange(0, 4)
+
+    def cap(self, cap):
+        self.add("K", cap, 1)
 
     def request(self, group):
         fields = []
@@ -494,6 +498,9 @@ def random_stream(options, rng):
             groups = random_requests(rng, options.lanes, pool, count)
         builder.window(cap, defects, abrupt_before)
         for group in groups:
+            # Change the cap between requests, once the table is idle
+            if case == "cap" and rng.random() < 0.08:
+                builder.cap(rng.choice(CAPS[:3]))
             builder.request(group)
         abrupt_before = case == "abrupt"
         if abrupt_before:
@@ -537,7 +544,7 @@ def main():
         handle.write("\n".join(lines) + "\n")
     print(f"gen_root_stream: {stats['windows']} epochs, {stats['requests']} requests "
           f"({stats['unions']} with unions), {stats['aborted']} flushes and "
-          f"{stats['resets']} resets in flight, "
+          f"{stats['resets']} resets in flight, {stats['cap_changes']} cap changes, "
           f"{options.lanes} lanes, written to {options.out}", flush=True)
     print("gen_root_stream: cases reached: "
           + ", ".join(f"{name} {stats[name]}" for name in Hazards().counts), flush=True)
@@ -546,7 +553,7 @@ def main():
     if not options.stream:
         wanted = {"same_node": "stale_same_node", "bank": "same_winner_one_bank",
                   "queries": "query_after_union", "abrupt": "aborted", "random": "tree",
-                  "reset": "resets"}
+                  "reset": "resets", "cap": "cap_changes"}
         missed = [case for case in options.cases if case in wanted and stats[wanted[case]] == 0]
         if missed:
             print(f"gen_root_stream: FAIL: no {', '.join(wanted[case] for case in missed)} "

@@ -42,6 +42,7 @@ module tb_root_stream;
     bit          run_end;
     int unsigned run_first;
     int          run_count;
+    int unsigned accept;
   } pending_t;
 
   logic                                      clk;
@@ -106,6 +107,7 @@ module tb_root_stream;
   longint                                    run_requests;
   longint                                    run_cycles;
   int                                        runs;
+  int unsigned                               latency_max;
 
   amb_root #(
       .LANES(LANES)
@@ -206,6 +208,9 @@ module tb_root_stream;
              ));
       end else begin
         item = pending_q.pop_front();
+        if (cycles - item.accept > latency_max) begin
+          latency_max = cycles - item.accept;
+        end
         if (item.is_union) begin
           last_union_result = cycles;
           if (item.run_end) begin
@@ -372,6 +377,7 @@ module tb_root_stream;
     run_requests      = 0;
     run_cycles        = 0;
     runs              = 0;
+    latency_max       = 0;
     after_flush       = 1'b0;
     hold_ready        = 1'b0;
     window_open       = 1'b0;
@@ -462,6 +468,7 @@ module tb_root_stream;
         sent++;
         value = accepted;
         do step(); while (accepted == value);
+        pending_q[$].accept = last_accept;
         if (item.is_union) begin
           if (!run_open) begin
             run_open  = 1'b1;
@@ -584,6 +591,7 @@ module tb_root_stream;
     $display(
         "tb_root_stream: %0d union requests in %0d cycles over %0d runs, %0.3f union requests a cycle",
         run_requests, run_cycles, runs, union_rate);
+    $display("tb_root_stream: longest time from a request to its result %0d cycles", latency_max);
     if (figure != "") begin
       line = $sformatf(
           "FIGURE root_requests type=%s requests=%0d cycles=%0d per_cycle=%0.3f windows=%0d union_requests=%0d union_cycles=%0d union_per_cycle=%0.3f union_runs=%0d",
