@@ -13,7 +13,7 @@ BANK_WORDS = NODE_COUNT // BANKS
 SCRUB_QUOTA = (BANK_WORDS + EPOCHS - 2) // (EPOCHS - 1)
 GAP_LIMIT = 8
 CAPS = [3, 8, 20, NODE_COUNT]
-CASES = ["random", "same_node", "bank", "queries", "abrupt", "reset", "cap"]
+CASES = ["random", "same_node", "bank", "queries", "abrupt", "reset", "cap", "load", "prompt"]
 
 # Where each event kind holds the idle flag that the recording saw
 IDLE_FIELD = {
@@ -33,11 +33,15 @@ class StreamError(Exception):
 class Table(UnionFind):
     def __init__(self, cap):
         super().__init__(set(), cap)
+        self.load_writes = 0
 
     def set_defect(self, node):
-        if node in self.parent:
-            raise StreamError(f"defect write to node {node}, which a request has already reached")
+        if node in self.parent and (self.parent[node] != node or self.size[node] != 1):
+            raise StreamError(f"defect write to node {node}, which a union has already reached")
         self.defects.add(node)
+        if node in self.parent:
+            self.parity[node] = 1
+        self.load_writes += 1
 
 
 # Stream files
@@ -98,9 +102,11 @@ def convert(events, lanes_in, lanes_out):
     table = None
     cap = NODE_COUNT
     previous = None
+    window_requests = 0
     previous_cycle = None
     index = 0
-    stats = {"requests": 0, "unions": 0, "windows": 0, "aborted": 0, "resets": 0, "cap_changes": 0}
+    stats = {"requests": 0, "unions": 0, "windows": 0, "aborted": 0, "resets": 0, "cap_changes": 0,
+             "late_loads": 0, "prompt_requests": 0}
     hazards = Hazards()
     position = 0
 
@@ -127,6 +133,7 @@ def convert(events, lanes_in, lanes_out):
             if table is None:
                 raise StreamError(f"cycle {cycle}: request before the first epoch")
             if previous != "R":
+                stats["prompt_requests"] += int(previous_cycle is not None and cycle == previous_cycle + 1)
                 gap_to(cycle)
             entries = [fields[5 * lane:5 * lane + 5] for lane in range(lanes_in)]
             chunks = [entries[k:k + lanes_out] for k in range(0, lanes_in, lanes_out)]
@@ -144,6 +151,7 @@ def convert(events, lanes_in, lanes_out):
                 stats["unions"] += int(any(entry[0] and not entry[1] for entry in chunk))
             index += 1
             previous = "R"
+            window_requests += 1
             previous_cycle = cycle
             position += 1
             continue
@@ -179,10 +187,11 @@ def convert(events, lanes_in, lanes_out):
             if kind == "E":
                 out.append(f"E {fields[0]}")
                 table = Table(cap)
+                window_requests = 0
                 hazards.history = []
                 stats["windows"] += 1
             elif kind == "K":
-                stats["cap_changes"] += int(table is not None and cap != fields[0])
+                stats["cap_changes"] += int(window_requests > 0 and cap != fields[0])
                 cap = fields[0]
                 out.append(f"K {cap}")
                 if table is not None:
@@ -199,6 +208,7 @@ def convert(events, lanes_in, lanes_out):
                     if valid:
                         if table is None:
                             raise StreamError(f"cycle {cycle}: defect write before the first epoch")
+                        stats["late_loads"] += int(window_requests > 0)
                         table.set_defect(node)
         sets = " ".join(f"{valid} {node}" for valid, node in port["set"])
         out.append(f"P {port['flush']} {port['clear'][0]} {port['clear'][1]} "
@@ -298,7 +308,7 @@ class Builder:
             self.add("C", word, 1)
         self.add("F", 1)
 
-    def window(self, cap, defects, abrupt_before):
+    def window(self, cap, defects, abrupt_before, gap):
         if not abrupt_before:
             self.add("F", 1)
         # The epoch changes in the cycle after a flush in flight, without waiting for idle
@@ -318,10 +328,18 @@ class Builder:
                 else:
                     fields += [0, 0]
             self.add("D", *fields)
-        self.cycle += self.rng.randrange(0, 4)
+        self.cycle += gap
 
     def cap(self, cap):
         self.add("K", cap, 1)
+
+    def load(self, nodes):
+        by_bank = [[n for n in nodes if n % BANKS == bank] for bank in range(BANKS)]
+        while any(by_bank):
+            fields = [1]
+            for bank in range(BANKS):
+                fields += [1, by_bank[bank].pop()] if by_bank[bank] else [0, 0]
+            self.add("D", *fields)
 
     def request(self, group):
         fields = []
@@ -472,6 +490,23 @@ def query_requests(rng, lanes, pool, count):
     return groups[:count]
 
 
+def load_requests(rng, lanes, pool, count, builder):
+    """Queries of lone nodes, defect writes to some of them while idle, and the same queries again."""
+    groups = []
+    lone = list(pool)
+    rng.shuffle(lone)
+    while len(groups) < count and len(lone) >= 2 * lanes + 2:
+        nodes = [lone.pop() for _ in range(lanes)]
+        queries = [(1, n, 0, 0) for n in nodes]
+        loaded = [n for n in nodes if rng.random() < 0.5] or nodes[:1]
+        groups += [queries, ("load", loaded), queries]
+        u, v = lone.pop(), lone.pop()
+        groups += [[(0, u, v, 1)] + [None] * (lanes - 1), [(1, u, 0, 0)] + [None] * (lanes - 1)]
+        groups.append(("load", [rng.choice(lone)]))
+        groups.append([(1, u, 0, 0)] + [None] * (lanes - 1))
+    return groups
+
+
 def random_stream(options, rng):
     builder = Builder(rng, options.lanes)
     builder.start()
@@ -494,14 +529,30 @@ def random_stream(options, rng):
             groups = bank_requests(rng, options.lanes, nodes, count)
         elif case == "queries":
             groups = query_requests(rng, options.lanes, pool, count)
+        elif case == "load":
+            defects = set()
+            groups = load_requests(rng, options.lanes, pool, count, builder)
         else:
             groups = random_requests(rng, options.lanes, pool, count)
-        builder.window(cap, defects, abrupt_before)
+        # Only the prompt case sends a request in the first cycle after the maintenance
+        if case == "prompt":
+            if window == 0 or rng.random() < 0.5:
+                defects = set()
+            first = pool[:options.lanes]
+            if window == 0 or rng.random() < 0.5:
+                groups[0] = [(1, n, 0, 0) for n in first]
+            gap = 0
+        else:
+            gap = rng.randrange(1, 4)
+        builder.window(cap, defects, abrupt_before, gap)
         for group in groups:
             # Change the cap between requests, once the table is idle
             if case == "cap" and rng.random() < 0.08:
                 builder.cap(rng.choice(CAPS[:3]))
-            builder.request(group)
+            if group[0] == "load":
+                builder.load(group[1])
+            else:
+                builder.request(group)
         abrupt_before = case == "abrupt"
         if abrupt_before:
             builder.abort(rng.randrange(0, 7))
@@ -543,7 +594,8 @@ def main():
     with open(options.out, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines) + "\n")
     print(f"gen_root_stream: {stats['windows']} epochs, {stats['requests']} requests "
-          f"({stats['unions']} with unions), {stats['aborted']} flushes and "
+          f"({stats['unions']} with unions, {stats['prompt_requests']} in the first cycle after "
+          f"maintenance), {stats['aborted']} flushes and "
           f"{stats['resets']} resets in flight, {stats['cap_changes']} cap changes, "
           f"{options.lanes} lanes, written to {options.out}", flush=True)
     print("gen_root_stream: cases reached: "
@@ -553,7 +605,8 @@ def main():
     if not options.stream:
         wanted = {"same_node": "stale_same_node", "bank": "same_winner_one_bank",
                   "queries": "query_after_union", "abrupt": "aborted", "random": "tree",
-                  "reset": "resets", "cap": "cap_changes"}
+                  "reset": "resets", "cap": "cap_changes", "load": "late_loads",
+                  "prompt": "prompt_requests"}
         missed = [case for case in options.cases if case in wanted and stats[wanted[case]] == 0]
         if missed:
             print(f"gen_root_stream: FAIL: no {', '.join(wanted[case] for case in missed)} "
