@@ -396,6 +396,19 @@ def same_node_requests(rng, lanes, pool, count):
     groups = []
     recent = []
     while len(groups) < count:
+        if rng.random() < 0.25 and len(pool) >= 10:
+            # The root of x loses to a larger cluster, then unrelated requests, then two walks of x
+            x, x2, r, w1, w2, w3, y1, y2, z1, z2 = rng.sample(pool, 10)
+            steps = [[(0, x, r, 0)], [(0, x2, x, 1)], [(0, w1, w2, 2)], [(0, w3, w1, 3)],
+                     [(0, rng.choice([w1, w2, w3]), w3, 4)], [(0, z1, w1, 6)],
+                     [(0, w2, rng.choice([r, x, x2]), 5)]]
+            steps += [[(0, z1, z2, 6)]] * rng.randrange(0, 3)
+            end = rng.choice([x, x2])
+            steps += [[(0, end, y1, 1)], [(0, end, y2, 2)], [(1, end, 0, 0)]]
+            for step in steps:
+                groups.append(step + [None] * (lanes - 1))
+            recent = [x, x2, r, w1, y1, y2]
+            continue
         if rng.random() < 0.3 and len(pool) >= 6:
             # A root loses to a larger cluster, then two requests walk one end of it
             x, r, w1, w2, y1, y2 = rng.sample(pool, 6)
