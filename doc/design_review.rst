@@ -317,3 +317,67 @@ has the feature.
      - The rule in the reference model: ``model.test_correlate``
        (``test_boundary_slot_marks``, both weight orders). The instance's
        test waits for the feature.
+
+Root table throughput
+---------------------
+
+The plan to walk several root table requests at once was reviewed in the same
+way before its design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Request A walks end x to root R, and R then loses a union whose write
+       lands. Request B takes x and shares A's walk. Once A resolves, R leaves
+       the table of touched roots, and B resolves with R as a root.
+     - high
+     - Each end carries the stamp of its walk's first read, a row of the
+       table leaves only when no end in the find stage has an earlier or
+       equal stamp, and an end shares only a walk whose own request is still
+       in the find stage.
+     - ``root_lanes*`` and ``root_harness_random`` against their lane-order
+       references, the assertions ``a_touched_no_overflow`` and
+       ``a_share_in_find``. A copy that takes its own stamp gives 8
+       mismatches in ``root_lanes4``, and a chain of copies overflows the
+       table in ``root_harness_random``.
+   * - T2
+     - Requests i and i+1 both join into cluster W while W's bank is busy.
+       Both writes wait, and they leave in one cycle or the older lands last.
+     - high
+     - The newer write replaces a waiting write of its word, and no bank
+       writes one word on both ports in a cycle.
+     - The assertions ``a_one_write_per_word`` and ``a_no_word_both_ports``
+       in every simulation. Without the replacement ``root_lanes4`` fails
+       ``a_one_write_per_word``.
+   * - T3
+     - A lookup of about 40 entries before the resolve's two-lane size compare
+       breaks the 12.5 ns path.
+     - high
+     - A correct stage looks the found roots up and registers them. The
+       resolve corrects only for the previous request, and the table applies
+       each union record from its register.
+     - Not yet covered by a layout. The synthesis estimate is in the
+       microarchitecture's Root table section.
+   * - T4
+     - One request every two cycles is the resolve's ceiling, and six
+       distinct ends need about 18 bank accesses against 16.
+     - medium
+     - The figure is the decoder's need, and the find slots are sized from
+       the measured walk latency.
+     - ``decoder_budget_1pct``, ``decoder_budget_10pct`` (0.43 nodes a cycle
+       at 10%, short of the 0.6 asked for)
+   * - T5
+     - The whole-table proof at depth 8 reaches one union group, and the new
+       hazard needs three requests and a landing.
+     - medium
+     - A harness with two find slots proves the table's invariant by
+       induction.
+     - Not built yet. ``handoff.sby`` passes by induction and ``root.sby``
+       passes at depth 8 with four find slots.
