@@ -363,8 +363,8 @@ way before its design.
      - A correct stage looks the found roots up and registers them. The
        resolve corrects only for the previous request, and the table applies
        each union record from its register.
-     - Not yet covered by a layout. The synthesis estimate is in the
-       microarchitecture's Root table section.
+     - Not yet covered by a layout. The synthesis estimate is given in
+       *Ambert-QEC microarchitecture*, Root table.
    * - T4
      - One request every two cycles is the resolve's ceiling, and six
        distinct ends need about 18 bank accesses against 16.
