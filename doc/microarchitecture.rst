@@ -1405,8 +1405,8 @@ the record.
 In the cycle after a fire the record is applied. Every valid lane of every
 row whose current root is the loser or the winner of a lane k of the record
 takes the root that lane k ends at, the lowest such k first, and the record
-becomes a new row, in the row that was the first free one at the fire. The same key can then be held by two
-rows, and both give the same current root.
+becomes a new row, in the row that was the first free one at the fire. The
+same key can then be held by two rows, and both give the same current root.
 
 The landing counter ``stamp_r`` counts the cycles in which a buffered write is
 granted. A write granted in a cycle stamps its row with the counter's value in
