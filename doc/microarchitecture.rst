@@ -1531,7 +1531,10 @@ that has a buffered write in either row waits for the write, and a
 compression also waits for a read of its word and for an earlier compression
 of it, because a read and a write of one word in one cycle return unknown
 data. The clear pass, the defect writes and the scrubber take every port, and
-they run only while no request is in flight.
+they run only while no request is in flight, queries included. A scrub step
+holds the ports for two more cycles, its read and its rewrite, so
+``o_req_ready`` stays low until they end. A query taken in those cycles would
+otherwise read the scrubber's word in place of its own.
 
 Unions change only roots, so a compression, which sets a node two or more
 steps from its found root to that root, never targets a root and always

@@ -237,8 +237,11 @@ module amb_root
   // Send groups of queries alone to the query finds, and only while no union is in flight
   assign req_query_group = (i_req_lane & ~i_req_query) == '0;
   assign union_idle = find_empty && !correct_valid_r && !resolve_valid_r && write_empty;
-  assign query_valid = i_req_valid && req_query_group && union_idle;
-  assign o_req_ready = req_query_group ? (union_idle && query_ready) : (query_empty && find_room);
+  assign query_valid = i_req_valid && req_query_group && union_idle && !maintenance;
+  // Hold requests while the scrubber's read and rewrite own the bank ports. A query read granted
+  // in those cycles would capture the scrubber's word instead of its own.
+  assign o_req_ready = !maintenance
+      && (req_query_group ? (union_idle && query_ready) : (query_empty && find_room));
   assign find_take = i_req_valid && o_req_ready && !req_query_group;
 
   amb_root_find #(
@@ -678,7 +681,7 @@ module amb_root
   a_maintenance_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_clear_valid || i_scrub_valid || (|i_set_valid))
-      |-> (union_idle && !i_req_valid))
+      |-> (union_idle && query_empty && !i_req_valid))
   else $error("root table maintenance while requests are in flight");
 
   a_epoch_steady :
