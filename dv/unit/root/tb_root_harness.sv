@@ -36,6 +36,27 @@ module tb_root_harness;
   int unsigned                           deep_finds;
   int unsigned                           boundary_trees;
 
+`ifdef ROOT_FLIGHT
+  amb_root_flight_harness #(
+      .LANES     (LANES),
+      .NODES     (NODES),
+      .FIND_SLOTS(2),
+      .QUERIES   (1'b1)
+  ) u_flight (
+      .i_clk        (clk),
+      .i_start_n    (start_n),
+      .i_epoch      (epoch),
+      .i_cluster_cap(cluster_cap),
+      .i_req_valid  (req_valid),
+      .i_req_lane   (req_lane),
+      .i_req_query  (req_query),
+      .i_req_u      (req_u),
+      .i_req_v      (req_v),
+      .i_req_slot   (req_slot),
+      .i_res_ready  (res_ready)
+  );
+`endif
+
   amb_root_harness #(
       .LANES(LANES),
       .NODES(NODES)
@@ -58,13 +79,33 @@ module tb_root_harness;
     forever #5 clk = !clk;
   end
 
-  // Write one table word in its bank
+  // Write one table word in its bank, in each harness
   task automatic write_entry(int node, entry_t entry);
     case (node % BANKS)
-      0:       u_harness.u_root.u_banks.g_bank[0].u_ram.g_array.memory_r[node/BANKS] = entry;
-      1:       u_harness.u_root.u_banks.g_bank[1].u_ram.g_array.memory_r[node/BANKS] = entry;
-      2:       u_harness.u_root.u_banks.g_bank[2].u_ram.g_array.memory_r[node/BANKS] = entry;
-      default: u_harness.u_root.u_banks.g_bank[3].u_ram.g_array.memory_r[node/BANKS] = entry;
+      0: begin
+        u_harness.u_root.u_banks.g_bank[0].u_ram.g_array.memory_r[node/BANKS] = entry;
+`ifdef ROOT_FLIGHT
+        u_flight.u_root.u_banks.g_bank[0].u_ram.g_array.memory_r[node/BANKS] = entry;
+`endif
+      end
+      1: begin
+        u_harness.u_root.u_banks.g_bank[1].u_ram.g_array.memory_r[node/BANKS] = entry;
+`ifdef ROOT_FLIGHT
+        u_flight.u_root.u_banks.g_bank[1].u_ram.g_array.memory_r[node/BANKS] = entry;
+`endif
+      end
+      2: begin
+        u_harness.u_root.u_banks.g_bank[2].u_ram.g_array.memory_r[node/BANKS] = entry;
+`ifdef ROOT_FLIGHT
+        u_flight.u_root.u_banks.g_bank[2].u_ram.g_array.memory_r[node/BANKS] = entry;
+`endif
+      end
+      default: begin
+        u_harness.u_root.u_banks.g_bank[3].u_ram.g_array.memory_r[node/BANKS] = entry;
+`ifdef ROOT_FLIGHT
+        u_flight.u_root.u_banks.g_bank[3].u_ram.g_array.memory_r[node/BANKS] = entry;
+`endif
+      end
     endcase
   endtask
 
@@ -80,6 +121,7 @@ module tb_root_harness;
   task automatic load_forest();
     int     parent [NODES+1];
     int     size   [NODES+1];
+    int     rank   [NODES+1];
     int     unions;
     int     root_a;
     int     root_b;
@@ -91,6 +133,7 @@ module tb_root_harness;
     for (int n = 0; n <= NODES; n++) begin
       parent[n] = n;
       size[n]   = 1;
+      rank[n]   = 0;
     end
 
     // Merge random pairs, B among them, and compress some paths
@@ -109,6 +152,9 @@ module tb_root_harness;
         end
         parent[loser] = winner;
         size[winner]  = size[winner] + size[loser];
+        if (rank[winner] <= rank[loser]) begin
+          rank[winner] = rank[loser] + 1;
+        end
       end
     end
     for (int n = 0; n < NODES; n++) begin
@@ -140,7 +186,21 @@ module tb_root_harness;
         boundary_trees++;
       end
       write_entry(n, entry);
+
+      // Give the lane-order reference of the induction harness the same clusters
+`ifdef ROOT_FLIGHT
+      u_flight.u_reference.root_r[n] = ADDR_W'(find_root(parent, n));
+      u_flight.rank_r[n] = 3'(rank[n]);
+      if (parent[n] == n) begin
+        u_flight.u_reference.size_r[n]   = ADDR_W'(size[n]);
+        u_flight.u_reference.parity_r[n] = (entry.epoch == epoch) ? entry.parity : 1'b0;
+        u_flight.u_reference.capped_r[n] = (entry.epoch == epoch) ? entry.capped : 1'b0;
+      end
+`endif
     end
+`ifdef ROOT_FLIGHT
+    u_flight.u_reference.root_r[NODES] = BOUNDARY;
+`endif
   endtask
 
   // Drive random requests; the harness compares every result with its reference

@@ -1,0 +1,28 @@
+# Root table by induction, two lanes, two find slots and 16 nodes
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL amb_pkg.sv amb_ram_2p.sv amb_root_query.sv amb_root_resolve.sv amb_root_banks.sv amb_root_find.sv amb_root_touched.sv amb_root_writes.sv amb_root_maint.sv amb_root.sv amb_root_reference.sv amb_root_flight_harness.sv --top amb_root_flight_harness
+prep -top amb_root_flight_harness
+flatten
+memory_map
+opt -fast
+
+[files]
+../../rtl/amb_pkg.sv
+../../rtl/amb_ram_2p.sv
+../../rtl/amb_root_query.sv
+../../rtl/amb_root_resolve.sv
+../../rtl/amb_root_banks.sv
+../../rtl/amb_root_find.sv
+../../rtl/amb_root_touched.sv
+../../rtl/amb_root_writes.sv
+../../rtl/amb_root_maint.sv
+../../rtl/amb_root.sv
+amb_root_reference.sv
+amb_root_flight_harness.sv
