@@ -5,6 +5,7 @@ module amb_root_handoff_harness
 #(
     parameter  int unsigned LANES       = 2,
     parameter  int unsigned NODES       = 16,
+    parameter  int unsigned FIND_SLOTS  = 2,
     localparam int unsigned ADDR_W      = $clog2(NODES) + 1,
     localparam int unsigned ENDS        = 2 * LANES,
     localparam int unsigned BANKS       = 4,
@@ -80,7 +81,8 @@ module amb_root_handoff_harness
       .LANES         (LANES),
       .ADDR_W        (ADDR_W),
       .NODES         (NODES),
-      .BOUNDARY_INDEX(NODES)
+      .BOUNDARY_INDEX(NODES),
+      .FIND_SLOTS    (FIND_SLOTS)
   ) u_root (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
