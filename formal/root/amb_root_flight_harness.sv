@@ -496,13 +496,27 @@ module amb_root_flight_harness
 
   // A root found in the find stage is current, or it is a key of the record not yet applied or
   // of a row that holds it for this walk, and the row gives the current root
-  function automatic logic touched_ok(int w, logic [ADDR_W-1:0] start, root_t found);
+  root_t [TOUCHED_ROWS-1:0][LANES-1:0] row_current;
+  root_t [WALKS-1:0]                   walk_current;
+
+  always_comb begin
+    for (int r = 0; r < TOUCHED_ROWS; r++) begin
+      for (int j = 0; j < LANES; j++) begin
+        row_current[r][j] = row_now(row_root[r][j]);
+      end
+    end
+    for (int w = 0; w < WALKS; w++) begin
+      walk_current[w] = ref_root_of(walk_start[w]);
+    end
+  end
+
+  function automatic logic touched_ok(int w, root_t found);
     logic ok;
-    ok = same_root(found, ref_root_of(start));
+    ok = same_root(found, walk_current[w]);
     if (record_valid) begin
       for (int j = 0; j < LANES; j++) begin
         if (last_tree_r[j] && (found.addr == last_loser_r[j] || found.addr == last_winner_r[j])
-            && ref_root[start] == last_closed_r[j].addr) begin
+            && walk_current[w].addr == last_closed_r[j].addr) begin
           ok = 1'b1;
         end
       end
@@ -511,7 +525,7 @@ module amb_root_flight_harness
       for (int j = 0; j < LANES; j++) begin
         if (row_valid[r] && row_link[r][j]
             && (found.addr == row_loser[r][j] || found.addr == row_winner[r][j])
-            && same_root(row_now(row_root[r][j]), ref_root_of(start))
+            && row_current[r][j].addr == walk_current[w].addr
             && (!row_landed[r] || (walk_walked[w] && stamp_before(walk_stamp[w], row_stamp[r]))))
         begin
           ok = 1'b1;
@@ -520,6 +534,18 @@ module amb_root_flight_harness
     end
     return ok;
   endfunction
+
+  // A request leaving the find stage with a root that missed a union, which the table corrects
+  logic touched_hit;
+
+  always_comb begin
+    touched_hit = 1'b0;
+    for (int e = 0; e < ENDS; e++) begin
+      if (u_root.correct_load && walk_live[e] && !same_root(walk_root[e], walk_current[e])) begin
+        touched_hit = 1'b1;
+      end
+    end
+  end
 
   // Ghost ranks: a parent always ranks above its child, so walks never meet their start again
   localparam int unsigned RANK_W = $clog2($clog2(NODES) + 2);
@@ -701,7 +727,7 @@ module amb_root_flight_harness
         if (seen.parent == walk_ptr[w]) begin
           found = '{addr: walk_ptr[w], size: seen.size, parity: seen.parity,
                     capped: seen.capped};
-          if (!touched_ok(w, walk_start[w], found)) begin
+          if (!touched_ok(w, found)) begin
             walk_ok[w] = 1'b0;
           end
         end
@@ -716,7 +742,7 @@ module amb_root_flight_harness
       // A finished end holds a root that is current or touched, and a walk of its own never
       // ends at its start after a step
       if (slot_valid[q] && walk_live[w] && walk_state[w] == END_DONE) begin
-        if (!walk_walked[w] || !touched_ok(w, walk_start[w], walk_root[w])) begin
+        if (!walk_walked[w] || !touched_ok(w, walk_root[w])) begin
           walk_ok[w] = 1'b0;
         end
         if (walk_own[w] && (walk_hop[w] ? !ranks_above(walk_root[w].addr, walk_start[w])
@@ -791,7 +817,7 @@ module amb_root_flight_harness
         if (row_valid[r] && row_link[r][j] && (row_loser[r][j] >= BOUNDARY
             || row_winner[r][j] > BOUNDARY
             || ref_root[row_winner[r][j]] != ref_root[row_loser[r][j]]
-            || !same_root(row_now(row_root[r][j]), ref_root_of(row_loser[r][j])))) begin
+            || !same_root(row_current[r][j], ref_root_of(row_loser[r][j])))) begin
           rows_ok = 1'b0;
         end
       end

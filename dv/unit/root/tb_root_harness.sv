@@ -35,6 +35,8 @@ module tb_root_harness;
   int unsigned                           retired;
   int unsigned                           deep_finds;
   int unsigned                           boundary_trees;
+  int unsigned                           touched_hits;
+  logic                                  passed;
 
 `ifdef ROOT_FLIGHT
   amb_root_flight_harness #(
@@ -222,6 +224,15 @@ module tb_root_harness;
     end
   end
 
+`ifdef ROOT_FLIGHT
+  // Count the requests whose found roots the table of touched roots corrected
+  always @(posedge clk) begin
+    if (u_flight.rst_n && u_flight.touched_hit) begin
+      touched_hits <= touched_hits + 1;
+    end
+  end
+`endif
+
   // Start every run from a new table
   // The start input is held low for three cycles, so that writes still buffered when the run
   // before it stopped have reached the banks before the new table is written.
@@ -229,6 +240,7 @@ module tb_root_harness;
     retired        = 0;
     deep_finds     = 0;
     boundary_trees = 0;
+    touched_hits   = 0;
     start_n        = 1'b0;
     for (int run = 0; run < RUNS; run++) begin
       @(negedge clk);
@@ -248,7 +260,13 @@ module tb_root_harness;
     $display(
         "tb_root_harness: %0d runs, %0d result groups checked, %0d nodes 2 or more deep, %0d under B",
         RUNS, retired, deep_finds, boundary_trees);
-    if (retired > RUNS * RUN_CYCLES / 10 && deep_finds > RUNS && boundary_trees > RUNS / 2) begin
+    passed = retired > RUNS * RUN_CYCLES / 10 && deep_finds > RUNS && boundary_trees > RUNS / 2;
+`ifdef ROOT_FLIGHT
+    $display("tb_root_harness: %0d requests left the find stage with a root that missed a union",
+             touched_hits);
+    passed = passed && touched_hits > 0;
+`endif
+    if (passed) begin
       $display("PASS");
     end else begin
       $display("FAIL");
