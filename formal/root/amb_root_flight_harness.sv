@@ -8,6 +8,7 @@ module amb_root_flight_harness
     parameter  int unsigned              QUERY_GROUPS = 2,
     parameter  int unsigned              FIND_SLOTS   = 2,
     parameter  bit                       QUERIES      = 1'b0,
+    parameter  int unsigned              GOALS        = '1,
     localparam int unsigned              ADDR_W       = $clog2(NODES) + 1,
     localparam int unsigned              BANKS        = 4,
     localparam int unsigned              BANK_WORDS   = NODES / BANKS,
@@ -825,6 +826,9 @@ module amb_root_flight_harness
         rows_ok = 1'b0;
       end
     end
+    if (record_valid && last_tree_r != '0 && row_valid[u_root.u_touched.alloc_row_r]) begin
+      rows_ok = 1'b0;
+    end
   end
 
   // Landings: a walk in slot q sees at most the landings of the writes waiting and of the
@@ -981,25 +985,38 @@ module amb_root_flight_harness
   end
 
   // Properties for the formal tools
+  // GOALS selects the groups to prove. The others are then taken as held in the cycle before,
+  // so that a job can prove the groups one by one, each from all of them.
+  localparam int unsigned GROUPS = 6;
+
+  logic [GROUPS-1:0] group_ok;
+  logic [GROUPS-1:0] group_ok_r;
+  logic              checked_r;
+
+  assign group_ok = {
+    match && half_ok && kept_ok,
+    &correct_ok && &resolve_ok && stages_ok,
+    rows_ok && landing_ok && &stamp_ok,
+    &walk_ok && slots_ok && &compress_ok,
+    &table_ok && buffer_ok,
+    ref_ok && u_root.epoch_r == i_epoch && query_ok
+  };
+
+  always_ff @(posedge i_clk) begin
+    checked_r  <= rst_n;
+    group_ok_r <= group_ok;
+  end
+
   always @(posedge i_clk) begin
     if (rst_n) begin
-      assert (ref_ok);
-      assert (u_root.epoch_r == i_epoch);
-      assert (&table_ok);
-      assert (buffer_ok);
-      assert (slots_ok);
-      assert (&walk_ok);
-      assert (&compress_ok);
-      assert (stages_ok);
-      assert (&correct_ok);
-      assert (&resolve_ok);
-      assert (kept_ok);
-      assert (rows_ok);
-      assert (half_ok);
-      assert (query_ok);
-      assert (&stamp_ok);
-      assert (landing_ok);
-      assert (match);
+      for (int g = 0; g < GROUPS; g++) begin
+        if (GOALS[g]) begin
+          assert (group_ok[g]);
+        end
+      end
+      if (~GOALS[GROUPS-1:0] != '0) begin
+        assume (!checked_r || &group_ok_r);
+      end
     end
   end
 

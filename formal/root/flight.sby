@@ -1,13 +1,21 @@
 # Root table by induction, two lanes, two find slots and 16 nodes
+# Each task proves some of the harness's invariant groups by induction and takes the others as
+# held in the cycle before, so the two tasks together prove every group. A fire that finds no
+# free row of touched roots is assumed away (a_touched_no_overflow checks it in simulation).
+[tasks]
+table
+order
+
 [options]
 mode prove
-depth 3
+depth 2
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL amb_pkg.sv amb_ram_2p.sv amb_root_query.sv amb_root_resolve.sv amb_root_banks.sv amb_root_find.sv amb_root_touched.sv amb_root_writes.sv amb_root_maint.sv amb_root.sv amb_root_reference.sv amb_root_flight_harness.sv --top amb_root_flight_harness
+table: read_slang -DSYNTHESIS -DFORMAL -G GOALS=31 amb_pkg.sv amb_ram_2p.sv amb_root_query.sv amb_root_resolve.sv amb_root_banks.sv amb_root_find.sv amb_root_touched.sv amb_root_writes.sv amb_root_maint.sv amb_root.sv amb_root_reference.sv amb_root_flight_harness.sv --top amb_root_flight_harness
+order: read_slang -DSYNTHESIS -DFORMAL -G GOALS=32 amb_pkg.sv amb_ram_2p.sv amb_root_query.sv amb_root_resolve.sv amb_root_banks.sv amb_root_find.sv amb_root_touched.sv amb_root_writes.sv amb_root_maint.sv amb_root.sv amb_root_reference.sv amb_root_flight_harness.sv --top amb_root_flight_harness
 prep -top amb_root_flight_harness
 flatten
 memory_map
