@@ -1341,8 +1341,10 @@ The unit is synthesized with its registers kept by name, so that the
 equivalence check can pair them and prove the routed netlist. The layout
 guide in ``syn/`` gives the figures.
 
-The root table has three proofs in ``formal/root`` (``make formal``), each with
-two lanes and 16 nodes. Two of them are unbounded and one is bounded.
+The root table has four proofs in ``formal/root`` (``make formal``), each with
+two lanes and 16 nodes, and the two that take the whole of amb_root have two
+find slots (``FIND_SLOTS`` = 2). Three of them are unbounded and one is
+bounded. ``make formal`` prints each job's mode and depth.
 
 .. list-table::
    :header-rows: 1
@@ -1352,13 +1354,16 @@ two lanes and 16 nodes. Two of them are unbounded and one is bounded.
      - Scope
    * - Resolve (``resolve.sby``)
      - amb_root_resolve
-     - unbounded (induction), with a cover task
+     - unbounded (induction, depth 2), with a cover task to depth 6
    * - Handoff (``handoff.sby``)
-     - amb_root
-     - unbounded (induction)
+     - amb_root, two find slots
+     - unbounded (induction, depth 2)
+   * - Touched roots (``flight.sby``)
+     - amb_root, two find slots
+     - unbounded (induction, depth 2, two tasks), under the conditions below
    * - Whole table (``root.sby``)
-     - amb_root
-     - bounded at depth 8
+     - amb_root, four find slots
+     - bounded at depth 7
 
 The resolve proof checks amb_root_resolve against a reference that applies the
 requests of each group one at a time in lane order: union by size, a tie to
@@ -1401,18 +1406,89 @@ capped odd query.
    * - Found
      - A found root is the current root, or a root that a union of the last
        group joined, when the current root is the one that union ended at.
-     - the whole-table harness in simulation
+     - the touched-roots proof, and the whole-table harness in simulation
 
 The handoff proof takes amb_root with free requests, maintenance, flushes and
-table contents. The last five conditions concern the find stage and the table,
-so only the whole-table harness can check them. It asserts them every time a
-group reaches the resolve, against the roots that its reference saw when the
-group was accepted and the unions of the group resolved before. Within 8
-cycles they would reach only the first union group, and with them the bounded
-proof did not finish within 4 minutes with any of the three solvers, so
-``root.sby`` runs without them (``FIND_CHECK=0``). They are checked in
-simulation (``make test TESTS=root_harness_random``), where about 2,000 groups
-are handed a found root that the last group changed.
+table contents, and shows that the first half and the fire alternate and that
+the request in the resolve does not change between them.
+
+The touched-roots proof shows by induction that a walk can miss any number of
+unions and the request still resolves as if the requests were applied one at a
+time in lane order. Its harness keeps a lane-order reference of the clusters,
+which takes every request when the resolve fires it, and ghost ranks that grow
+with each union as union by size allows (a parent always ranks above its
+child). A state that satisfies the invariants below is followed by one that
+satisfies them too, and the state after reset satisfies them from any table
+that the reference agrees with. The harness names the registers in the list
+of internal names above. The invariants fall into six groups, and each of the
+job's two tasks proves some groups by induction from all groups held in the
+cycle before, so the two tasks together prove every group.
+
+.. list-table:: Invariants of the touched-roots proof
+   :header-rows: 1
+
+   * - Invariant
+     - Rule
+   * - Table
+     - The banks with the buffered writes applied, the younger buffer row
+       last, give every node a parent in its own cluster that ranks above it,
+       and every root its size, parity and capped flag. A stale window tag
+       reads as a lone root without a defect.
+   * - Write buffer
+     - A row holds one write per word, and the older row holds none of the
+       words of the younger unless the younger is fresh.
+   * - Walks
+     - Every node that a walk has reached or read, or is reading, is in the
+       cluster of its start node and ranks above the node before it. A
+       compression writes a non-root's parent with a node of its cluster that
+       ranks above it.
+   * - Found roots
+     - The root of every finished end in the find stage, and every root that
+       a walk reads, is the current root with its current data, or a key of
+       the record not yet applied, or a key of a row that is not landed or
+       whose stamp is not older than the end's walk stamp. That row gives the
+       end's current root.
+   * - Correct and resolve
+     - The roots in ``correct_root_r`` are current while the resolve holds the
+       request before, and the roots in the resolve meet the Found condition
+       of the resolve proof.
+   * - Rows and record
+     - Every key of a row belongs to the cluster that the row gives, with its
+       current data once the record not yet applied has moved it. The record
+       equals the unions of the last request that the reference took, and its
+       row is free.
+   * - Stamps
+     - For an end in slot q, the landings since its walk stamp, plus the
+       writes waiting, plus four for each request ahead of it, stay within
+       20 for an end that walked and 24 for a copy, which is
+       less than half the stamp range. Every busy buffer row names a row that is
+       not landed.
+   * - Lane order
+     - Every result equals the reference's, and the first half of the resolve
+       holds the unions and results of its lanes.
+
+The proof rests on these conditions, which it assumes:
+
+.. list-table:: Conditions of the touched-roots proof
+   :header-rows: 1
+
+   * - Condition
+     - Checked by
+   * - Every fire finds a free row of touched roots.
+     - ``a_touched_no_overflow`` in every simulation, and ``p_touched_room``
+       in ``root_harness_flight``
+   * - Requests are union requests (at least one lane that is not a query),
+       and the window tag, the cap, flush and maintenance are held.
+     - activity-only groups in the whole-table proof and in
+       ``root_harness_flight``, which sends them
+
+It proves no progress bound, because a walk's length and the port grants are
+not among its invariants. The same properties are concurrent assertions in
+``root_harness_flight`` (``make test TESTS=root_harness_flight``), which runs the
+harness beside the whole-table harness from 1,000 tables built by union by size,
+with activity-only groups and the free-row condition as assertions. In it, about
+3,800 requests leave the find stage with a root that missed a union and is
+corrected from the table.
 
 The whole-table proof checks amb_root against a reference that applies every
 group in lane order. It starts from any table that union by size can leave: a
@@ -1437,24 +1513,18 @@ sequence of its length from any such table, not only from a cleared one.
    * - Progress
      - a result follows within 24 cycles while ``i_res_ready`` is held
 
-The whole-table proof is bounded at depth 8, because the solver time grows
-several times over with each further cycle. The proof tool registers the
-harness checks, so a check sees the cycle before, and the depth covers the
-reset cycle and 6 cycles of requests. That reaches the first union group's result and the query groups
-around it, but not a second union group behind it or the 24-cycle progress
-bound. The same properties are concurrent assertions in the random testbench
-of the harness (``make test TESTS=root_harness_random``), which builds 1,000
-tables by union by size and checks about 42,000 result groups from them.
-
-Two more testbenches drive amb_root_resolve alone. ``root_resolve_random``
-runs four lanes against its own lane-order reference. It hands each end either
-its current root or, as a find that read the entry before the last group's
-writes would, the root from before that group, and checks the lane results,
-the write set and the kept unions of every group.
-``root_resolve_proof_lanes2`` and ``root_resolve_proof_lanes4`` run the
-resolve proof's harness itself from a table model in the same way, with cap
-changes and flushes, so its conditions and properties are checked as
-concurrent assertions in the simulator.
+The whole-table proof is bounded at depth 7, because the solver did not finish
+the next step within 5 minutes. The proof tool registers the harness checks, so
+a check sees the cycle before, and the depth covers the reset cycle and 5 cycles
+of requests. That reaches the first results of activity-only groups and union
+requests through the find stage, but no union result, no second request
+behind it and not the 24-cycle progress bound. Union results are proved by the
+touched-roots proof instead. The find stage's conditions of the resolve proof
+are checked only where a request reaches the resolve, so ``root.sby`` runs
+without them (``FIND_CHECK=0``), and they are checked in simulation
+(``make test TESTS=root_harness_random``). The same properties are concurrent
+assertions in that testbench, which builds 1,000 tables by union by size and
+checks about 86,000 result groups from them with four find slots.
 
 Frame tracker
 -------------

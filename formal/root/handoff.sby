@@ -1,4 +1,4 @@
-# Root table handoff from the find stage to the resolve, two lanes and 16 nodes
+# Root table handoff from the find stage to the resolve, two lanes, two find slots and 16 nodes
 # Unbounded by induction, from any table, requests and maintenance
 [options]
 mode prove

@@ -1,12 +1,13 @@
 # Root table against a lane-order reference, from any table that union by size can leave
-# Bounded at depth 8. The harness checks are registered, so they cover the reset cycle and 6
-# cycles of requests. Depth 9 did not finish within 5 minutes of solver time. The find stage's
-# conditions of the resolve proof (FIND_CHECK) are left out, because with them depth 8 did not
-# finish within 4 minutes with any of the three solvers. Bitwuzla takes about 3 minutes, where yices
-# took 6.5 and boolector 5.
+# Bounded at depth 7 with four find slots. The harness checks are registered, so they cover the
+# reset cycle and 5 cycles of requests: the first results of activity-only groups, and union
+# requests through the find stage, but no union result, which comes later.
+# Step 7 took more than 5 minutes of solver time. The find stage's conditions of the resolve
+# proof (FIND_CHECK) are left out, because they are checked only where a request reaches the
+# resolve, which this depth does not reach. Union results are proved by flight.sby.
 [options]
 mode bmc
-depth 8
+depth 7
 
 [engines]
 smtbmc bitwuzla
