@@ -80,20 +80,20 @@ module amb_root_flight_harness
 `endif
 
   // Root table
-  logic                                 req_valid;
-  logic                                 req_ready;
-  logic                                 res_valid;
-  logic    [LANES-1:0]                  res_lane;
-  logic    [LANES-1:0]                  res_query;
-  logic    [LANES-1:0]                  res_tree;
-  logic    [LANES-1:0][ ADDR_W-1:0]     res_node;
-  logic    [LANES-1:0][ ADDR_W-1:0]     res_other;
-  logic    [LANES-1:0][ SLOT_W-1:0]     res_slot;
-  logic    [LANES-1:0]                  res_active;
-  logic    [LANES-1:0]                  res_capped_odd;
-  logic    [LANES-1:0][ ADDR_W-1:0]     res_root;
-  joined_t [LANES-1:0]                  res_joined;
-  logic                                 idle;
+  logic                            req_valid;
+  logic                            req_ready;
+  logic                            res_valid;
+  logic    [LANES-1:0]             res_lane;
+  logic    [LANES-1:0]             res_query;
+  logic    [LANES-1:0]             res_tree;
+  logic    [LANES-1:0][ADDR_W-1:0] res_node;
+  logic    [LANES-1:0][ADDR_W-1:0] res_other;
+  logic    [LANES-1:0][SLOT_W-1:0] res_slot;
+  logic    [LANES-1:0]             res_active;
+  logic    [LANES-1:0]             res_capped_odd;
+  logic    [LANES-1:0][ADDR_W-1:0] res_root;
+  joined_t [LANES-1:0]             res_joined;
+  logic                            idle;
 
   assign req_valid = i_req_valid && rst_n;
 
@@ -149,73 +149,73 @@ module amb_root_flight_harness
   localparam logic [2:0] END_CHECK = 3'd3;
   localparam logic [2:0] END_SHARE = 3'd4;
 
-  entry_t [BANKS-1:0][BANK_WORDS-1:0]             bank_word;
-  write_t [BUFFER_ROWS-1:0][WRITES-1:0]           buffer;
-  logic   [BUFFER_ROWS-1:0]                       buffer_fresh;
-  logic                                           buffer_young;
-  logic                                           load;
-  logic   [LANES-1:0]                             load_lane;
-  logic   [LANES-1:0]                             load_query;
-  logic   [LANES-1:0][ADDR_W-1:0]                 load_u;
-  logic   [LANES-1:0][ADDR_W-1:0]                 load_v;
-  logic                                           fire;
-  logic   [FIND_SLOTS-1:0]                        slot_valid;
-  logic   [FIND_SLOTS-1:0][LANES-1:0]             slot_lane;
-  logic   [FIND_SLOTS-1:0][LANES-1:0]             slot_query;
-  logic   [FIND_SLOTS-1:0][LANES-1:0][ADDR_W-1:0] slot_node;
-  logic   [FIND_SLOTS-1:0][LANES-1:0][ADDR_W-1:0] slot_other;
-  logic   [WALKS-1:0][2:0]                        walk_state;
-  logic   [WALKS-1:0]                             walk_live;
-  logic   [WALKS-1:0]                             walk_own;
-  logic   [WALKS-1:0][ADDR_W-1:0]                 walk_start;
-  logic   [WALKS-1:0][ADDR_W-1:0]                 walk_ptr;
-  logic   [WALKS-1:0]                             walk_hop;
-  logic   [WALKS-1:0]                             walk_deep;
-  entry_t [WALKS-1:0]                             walk_entry;
-  entry_t [WALKS-1:0]                             walk_read;
-  root_t  [WALKS-1:0]                             walk_root;
-  logic   [WALKS-1:0][STAMP_W-1:0]                walk_stamp;
-  logic   [WALKS-1:0]                             walk_walked;
-  logic   [WALKS-1:0][$clog2(ENDS)-1:0]           walk_leader;
-  logic   [WALKS-1:0]                             compress_valid;
-  logic   [WALKS-1:0][ADDR_W-1:0]                 compress_addr;
-  logic   [WALKS-1:0][ADDR_W-1:0]                 compress_root;
-  logic                                           correct_valid;
-  logic   [LANES-1:0]                             correct_lane;
-  logic   [LANES-1:0]                             correct_query;
-  logic   [LANES-1:0][ADDR_W-1:0]                 correct_node;
-  logic   [LANES-1:0][ADDR_W-1:0]                 correct_other;
-  root_t  [ENDS-1:0]                              correct_root;
-  logic                                           resolve_valid;
-  logic   [LANES-1:0]                             resolve_lane;
-  logic   [LANES-1:0]                             resolve_query;
-  logic   [LANES-1:0][ADDR_W-1:0]                 resolve_node;
-  logic   [LANES-1:0][ADDR_W-1:0]                 resolve_other;
-  root_t  [ENDS-1:0]                              resolve_root;
-  logic                                           half;
-  logic   [HALF-1:0]                              half_valid;
-  logic   [HALF-1:0][ADDR_W-1:0]                  half_loser;
-  root_t  [HALF-1:0]                              half_winner;
-  logic   [HALF-1:0]                              half_tree;
-  logic   [HALF-1:0][ADDR_W-1:0]                  half_root;
-  logic   [HALF-1:0]                              half_active;
-  logic   [HALF-1:0]                              half_capped_odd;
-  logic   [HALF-1:0]                              half_joined_active;
-  logic   [HALF-1:0]                              half_joined_inactive;
-  root_t  [ENDS-1:0]                              half_start;
-  logic   [LANES-1:0]                             kept_valid;
-  logic   [LANES-1:0][ADDR_W-1:0]                 kept_loser;
-  logic   [LANES-1:0][ADDR_W-1:0]                 kept_winner;
-  root_t  [LANES-1:0]                             kept_closed;
-  logic                                           record_valid;
-  logic   [TOUCHED_ROWS-1:0]                      row_valid;
-  logic   [TOUCHED_ROWS-1:0][LANES-1:0]           row_link;
-  logic   [TOUCHED_ROWS-1:0][LANES-1:0][ADDR_W-1:0] row_loser;
-  logic   [TOUCHED_ROWS-1:0][LANES-1:0][ADDR_W-1:0] row_winner;
-  root_t  [TOUCHED_ROWS-1:0][LANES-1:0]           row_root;
-  logic   [TOUCHED_ROWS-1:0]                      row_landed;
-  logic   [TOUCHED_ROWS-1:0][STAMP_W-1:0]         row_stamp;
-  logic   [STAMP_W-1:0]                           stamp;
+  entry_t [       BANKS-1:0][  BANK_WORDS-1:0]             bank_word;
+  write_t [ BUFFER_ROWS-1:0][      WRITES-1:0]             buffer;
+  logic   [ BUFFER_ROWS-1:0]                               buffer_fresh;
+  logic                                                    buffer_young;
+  logic                                                    load;
+  logic   [       LANES-1:0]                               load_lane;
+  logic   [       LANES-1:0]                               load_query;
+  logic   [       LANES-1:0][      ADDR_W-1:0]             load_u;
+  logic   [       LANES-1:0][      ADDR_W-1:0]             load_v;
+  logic                                                    fire;
+  logic   [  FIND_SLOTS-1:0]                               slot_valid;
+  logic   [  FIND_SLOTS-1:0][       LANES-1:0]             slot_lane;
+  logic   [  FIND_SLOTS-1:0][       LANES-1:0]             slot_query;
+  logic   [  FIND_SLOTS-1:0][       LANES-1:0][ADDR_W-1:0] slot_node;
+  logic   [  FIND_SLOTS-1:0][       LANES-1:0][ADDR_W-1:0] slot_other;
+  logic   [       WALKS-1:0][             2:0]             walk_state;
+  logic   [       WALKS-1:0]                               walk_live;
+  logic   [       WALKS-1:0]                               walk_own;
+  logic   [       WALKS-1:0][      ADDR_W-1:0]             walk_start;
+  logic   [       WALKS-1:0][      ADDR_W-1:0]             walk_ptr;
+  logic   [       WALKS-1:0]                               walk_hop;
+  logic   [       WALKS-1:0]                               walk_deep;
+  entry_t [       WALKS-1:0]                               walk_entry;
+  entry_t [       WALKS-1:0]                               walk_read;
+  root_t  [       WALKS-1:0]                               walk_root;
+  logic   [       WALKS-1:0][     STAMP_W-1:0]             walk_stamp;
+  logic   [       WALKS-1:0]                               walk_walked;
+  logic   [       WALKS-1:0][$clog2(ENDS)-1:0]             walk_leader;
+  logic   [       WALKS-1:0]                               compress_valid;
+  logic   [       WALKS-1:0][      ADDR_W-1:0]             compress_addr;
+  logic   [       WALKS-1:0][      ADDR_W-1:0]             compress_root;
+  logic                                                    correct_valid;
+  logic   [       LANES-1:0]                               correct_lane;
+  logic   [       LANES-1:0]                               correct_query;
+  logic   [       LANES-1:0][      ADDR_W-1:0]             correct_node;
+  logic   [       LANES-1:0][      ADDR_W-1:0]             correct_other;
+  root_t  [        ENDS-1:0]                               correct_root;
+  logic                                                    resolve_valid;
+  logic   [       LANES-1:0]                               resolve_lane;
+  logic   [       LANES-1:0]                               resolve_query;
+  logic   [       LANES-1:0][      ADDR_W-1:0]             resolve_node;
+  logic   [       LANES-1:0][      ADDR_W-1:0]             resolve_other;
+  root_t  [        ENDS-1:0]                               resolve_root;
+  logic                                                    half;
+  logic   [        HALF-1:0]                               half_valid;
+  logic   [        HALF-1:0][      ADDR_W-1:0]             half_loser;
+  root_t  [        HALF-1:0]                               half_winner;
+  logic   [        HALF-1:0]                               half_tree;
+  logic   [        HALF-1:0][      ADDR_W-1:0]             half_root;
+  logic   [        HALF-1:0]                               half_active;
+  logic   [        HALF-1:0]                               half_capped_odd;
+  logic   [        HALF-1:0]                               half_joined_active;
+  logic   [        HALF-1:0]                               half_joined_inactive;
+  root_t  [        ENDS-1:0]                               half_start;
+  logic   [       LANES-1:0]                               kept_valid;
+  logic   [       LANES-1:0][      ADDR_W-1:0]             kept_loser;
+  logic   [       LANES-1:0][      ADDR_W-1:0]             kept_winner;
+  root_t  [       LANES-1:0]                               kept_closed;
+  logic                                                    record_valid;
+  logic   [TOUCHED_ROWS-1:0]                               row_valid;
+  logic   [TOUCHED_ROWS-1:0][       LANES-1:0]             row_link;
+  logic   [TOUCHED_ROWS-1:0][       LANES-1:0][ADDR_W-1:0] row_loser;
+  logic   [TOUCHED_ROWS-1:0][       LANES-1:0][ADDR_W-1:0] row_winner;
+  root_t  [TOUCHED_ROWS-1:0][       LANES-1:0]             row_root;
+  logic   [TOUCHED_ROWS-1:0]                               row_landed;
+  logic   [TOUCHED_ROWS-1:0][     STAMP_W-1:0]             row_stamp;
+  logic   [     STAMP_W-1:0]                               stamp;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bind_bank
     for (genvar word = 0; word < BANK_WORDS; word++) begin : g_bind_word
@@ -272,22 +272,22 @@ module amb_root_flight_harness
     slot_node  = u_root.u_find.find_node_r;
     slot_other = u_root.u_find.find_other_r;
     for (int w = 0; w < WALKS; w++) begin
-      walk_state[w]     = u_root.u_find.end_state_r[w];
-      walk_live[w]      = u_root.u_find.end_live_r[w];
-      walk_own[w]       = u_root.u_find.end_own_r[w];
-      walk_start[w]     = u_root.u_find.end_start_r[w];
-      walk_ptr[w]       = u_root.u_find.end_ptr_r[w];
-      walk_hop[w]       = u_root.u_find.end_hop_r[w];
-      walk_deep[w]      = u_root.u_find.end_deep_r[w];
-      walk_entry[w]     = u_root.u_find.end_data_r[w];
-      walk_read[w]      = u_root.ram_rdata[u_root.u_find.end_bank_r[w]][u_root.u_find.end_port_r[w]];
-      walk_root[w]      = u_root.u_find.end_root_r[w];
-      walk_stamp[w]     = u_root.u_find.end_stamp_r[w];
-      walk_walked[w]    = u_root.u_find.end_walked_r[w];
-      walk_leader[w]    = u_root.u_find.end_leader_r[w];
+      walk_state[w] = u_root.u_find.end_state_r[w];
+      walk_live[w] = u_root.u_find.end_live_r[w];
+      walk_own[w] = u_root.u_find.end_own_r[w];
+      walk_start[w] = u_root.u_find.end_start_r[w];
+      walk_ptr[w] = u_root.u_find.end_ptr_r[w];
+      walk_hop[w] = u_root.u_find.end_hop_r[w];
+      walk_deep[w] = u_root.u_find.end_deep_r[w];
+      walk_entry[w] = u_root.u_find.end_data_r[w];
+      walk_read[w] = u_root.ram_rdata[u_root.u_find.end_bank_r[w]][u_root.u_find.end_port_r[w]];
+      walk_root[w] = u_root.u_find.end_root_r[w];
+      walk_stamp[w] = u_root.u_find.end_stamp_r[w];
+      walk_walked[w] = u_root.u_find.end_walked_r[w];
+      walk_leader[w] = u_root.u_find.end_leader_r[w];
       compress_valid[w] = u_root.u_find.compress_valid_r[w];
-      compress_addr[w]  = u_root.u_find.compress_addr_r[w];
-      compress_root[w]  = u_root.u_find.compress_root_r[w];
+      compress_addr[w] = u_root.u_find.compress_addr_r[w];
+      compress_root[w] = u_root.u_find.compress_root_r[w];
     end
     record_valid = u_root.record_valid_r;
     row_valid    = u_root.u_touched.row_valid_r;
@@ -314,29 +314,29 @@ module amb_root_flight_harness
   logic [ENTRIES-1:0][ADDR_W-1:0] ref_size;
   logic [ENTRIES-1:0]             ref_parity;
   logic [ENTRIES-1:0]             ref_capped;
-  logic [ENDS-1:0][ADDR_W-1:0]    ref_current_addr;
-  logic [ENDS-1:0][ADDR_W-1:0]    ref_current_size;
-  logic [ENDS-1:0]                ref_current_parity;
-  logic [ENDS-1:0]                ref_current_capped;
-  logic [LANES-1:0]               ref_tree;
-  logic [LANES-1:0]               ref_active;
-  logic [LANES-1:0]               ref_capped_odd;
-  logic [LANES-1:0][ADDR_W-1:0]   ref_res_root;
-  logic [LANES-1:0]               ref_joined_active;
-  logic [LANES-1:0]               ref_joined_inactive;
-  logic [ENDS-1:0][ADDR_W-1:0]    ref_midway_addr;
-  logic [ENDS-1:0][ADDR_W-1:0]    ref_midway_size;
-  logic [ENDS-1:0]                ref_midway_parity;
-  logic [ENDS-1:0]                ref_midway_capped;
-  logic [LANES-1:0][ADDR_W-1:0]   ref_joined_size;
-  logic [LANES-1:0]               ref_joined_parity;
-  logic [LANES-1:0]               ref_joined_capped;
-  logic [LANES-1:0][ADDR_W-1:0]   ref_loser;
-  logic [LANES-1:0][ADDR_W-1:0]   ref_winner;
-  logic [LANES-1:0][ADDR_W-1:0]   ref_closed_addr;
-  logic [LANES-1:0][ADDR_W-1:0]   ref_closed_size;
-  logic [LANES-1:0]               ref_closed_parity;
-  logic [LANES-1:0]               ref_closed_capped;
+  logic [   ENDS-1:0][ADDR_W-1:0] ref_current_addr;
+  logic [   ENDS-1:0][ADDR_W-1:0] ref_current_size;
+  logic [   ENDS-1:0]             ref_current_parity;
+  logic [   ENDS-1:0]             ref_current_capped;
+  logic [  LANES-1:0]             ref_tree;
+  logic [  LANES-1:0]             ref_active;
+  logic [  LANES-1:0]             ref_capped_odd;
+  logic [  LANES-1:0][ADDR_W-1:0] ref_res_root;
+  logic [  LANES-1:0]             ref_joined_active;
+  logic [  LANES-1:0]             ref_joined_inactive;
+  logic [   ENDS-1:0][ADDR_W-1:0] ref_midway_addr;
+  logic [   ENDS-1:0][ADDR_W-1:0] ref_midway_size;
+  logic [   ENDS-1:0]             ref_midway_parity;
+  logic [   ENDS-1:0]             ref_midway_capped;
+  logic [  LANES-1:0][ADDR_W-1:0] ref_joined_size;
+  logic [  LANES-1:0]             ref_joined_parity;
+  logic [  LANES-1:0]             ref_joined_capped;
+  logic [  LANES-1:0][ADDR_W-1:0] ref_loser;
+  logic [  LANES-1:0][ADDR_W-1:0] ref_winner;
+  logic [  LANES-1:0][ADDR_W-1:0] ref_closed_addr;
+  logic [  LANES-1:0][ADDR_W-1:0] ref_closed_size;
+  logic [  LANES-1:0]             ref_closed_parity;
+  logic [  LANES-1:0]             ref_closed_capped;
 
   amb_root_reference #(
       .LANES(LANES),
@@ -379,19 +379,19 @@ module amb_root_flight_harness
   );
 
   // Expected result and the last group applied
-  logic                         expect_valid_r;
-  logic [LANES-1:0]             expect_lane_r;
-  logic [LANES-1:0]             expect_tree_r;
-  logic [LANES-1:0]             expect_active_r;
-  logic [LANES-1:0]             expect_capped_odd_r;
-  logic [LANES-1:0][ADDR_W-1:0] expect_root_r;
-  logic [LANES-1:0][ADDR_W-1:0] expect_node_r;
-  logic [LANES-1:0]             expect_joined_active_r;
-  logic [LANES-1:0]             expect_joined_inactive_r;
-  logic [LANES-1:0]             last_tree_r;
-  logic [LANES-1:0][ADDR_W-1:0] last_loser_r;
-  logic [LANES-1:0][ADDR_W-1:0] last_winner_r;
-  root_t [LANES-1:0]            last_closed_r;
+  logic                          expect_valid_r;
+  logic  [LANES-1:0]             expect_lane_r;
+  logic  [LANES-1:0]             expect_tree_r;
+  logic  [LANES-1:0]             expect_active_r;
+  logic  [LANES-1:0]             expect_capped_odd_r;
+  logic  [LANES-1:0][ADDR_W-1:0] expect_root_r;
+  logic  [LANES-1:0][ADDR_W-1:0] expect_node_r;
+  logic  [LANES-1:0]             expect_joined_active_r;
+  logic  [LANES-1:0]             expect_joined_inactive_r;
+  logic  [LANES-1:0]             last_tree_r;
+  logic  [LANES-1:0][ADDR_W-1:0] last_loser_r;
+  logic  [LANES-1:0][ADDR_W-1:0] last_winner_r;
+  root_t [LANES-1:0]             last_closed_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -498,7 +498,7 @@ module amb_root_flight_harness
   // A root found in the find stage is current, or it is a key of the record not yet applied or
   // of a row that holds it for this walk, and the row gives the current root
   root_t [TOUCHED_ROWS-1:0][LANES-1:0] row_current;
-  root_t [WALKS-1:0]                   walk_current;
+  root_t [       WALKS-1:0]            walk_current;
 
   always_comb begin
     for (int r = 0; r < TOUCHED_ROWS; r++) begin
@@ -527,8 +527,9 @@ module amb_root_flight_harness
         if (row_valid[r] && row_link[r][j]
             && (found.addr == row_loser[r][j] || found.addr == row_winner[r][j])
             && row_current[r][j].addr == walk_current[w].addr
-            && (!row_landed[r] || (walk_walked[w] && stamp_before(walk_stamp[w], row_stamp[r]))))
-        begin
+            && (!row_landed[r] || (walk_walked[w] && stamp_before(
+                walk_stamp[w], row_stamp[r]
+            )))) begin
           ok = 1'b1;
         end
       end
@@ -617,7 +618,9 @@ module amb_root_flight_harness
       return same_root(root, ref_root_of(node));
     end
     return seen.parent <= BOUNDARY && ref_root[node] != node
-        && ref_root[seen.parent] == ref_root[node] && ranks_above(seen.parent, node);
+        && ref_root[seen.parent] == ref_root[node] && ranks_above(
+        seen.parent, node
+    );
   endfunction
 
   always_comb begin
@@ -664,7 +667,7 @@ module amb_root_flight_harness
   end
 
   // Find stage: slots packed from slot 0, union requests on nodes, walks in their own slot
-  logic            slots_ok;
+  logic             slots_ok;
   logic [WALKS-1:0] walk_ok;
   logic [WALKS-1:0] compress_ok;
 
@@ -684,11 +687,11 @@ module amb_root_flight_harness
   end
 
   always_comb begin
-    entry_t            seen;
-    root_t             found;
-    int                q;
-    int                leader;
-    logic [ADDR_W-1:0] node;
+    entry_t              seen;
+    root_t               found;
+    int                  q;
+    int                  leader;
+    logic   [ADDR_W-1:0] node;
     for (int w = 0; w < WALKS; w++) begin
       q          = w / ENDS;
       leader     = q * ENDS + int'(walk_leader[w]);
@@ -697,8 +700,9 @@ module amb_root_flight_harness
       if (!slot_valid[q] || !walk_live[w]) begin
         walk_ok[w] = walk_state[w] == END_DONE;
       end
-      if (slot_valid[q] && (walk_start[w] != node || walk_live[w]
-          != (end_used(slot_lane[q], slot_query[q], w % ENDS) && node != BOUNDARY))) begin
+      if (slot_valid[q] && (walk_start[w] != node || walk_live[w] != (end_used(
+              slot_lane[q], slot_query[q], w % ENDS
+          ) && node != BOUNDARY))) begin
         walk_ok[w] = 1'b0;
       end
       if (walk_state[w] > END_SHARE) begin
@@ -709,25 +713,37 @@ module amb_root_flight_harness
       if (walk_state[w] != END_DONE && walk_state[w] != END_SHARE) begin
         if (!walk_own[w] || walk_ptr[w] >= BOUNDARY
             || ref_root[walk_ptr[w]] != ref_root[walk_start[w]]
-            || !(walk_hop[w] ? ranks_above(walk_ptr[w], walk_start[w])
-                             : walk_ptr[w] == walk_start[w])
-            || (walk_deep[w] && !walk_hop[w]) || (walk_state[w] != 3'd1 && !walk_walked[w])) begin
+            || !(walk_hop[w] ? ranks_above(
+                walk_ptr[w], walk_start[w]
+            ) : walk_ptr[w] == walk_start[w]) || (walk_deep[w] && !walk_hop[w]) ||
+                (walk_state[w] != 3'd1 && !walk_walked[w])) begin
           walk_ok[w] = 1'b0;
         end
       end
       if (walk_state[w] == END_CHECK || walk_state[w] == 3'd2) begin
         seen = (walk_state[w] == END_CHECK) ? walk_entry[w] : walk_read[w];
         if (seen.epoch != i_epoch) begin
-          seen = '{epoch: i_epoch, parent: walk_ptr[w], size: ADDR_W'(1), parity: 1'b0,
-                   capped: 1'b0};
+          seen = '{
+              epoch: i_epoch,
+              parent: walk_ptr[w],
+              size: ADDR_W'(1),
+              parity: 1'b0,
+              capped: 1'b0
+          };
         end
         if (seen.parent > BOUNDARY || ref_root[seen.parent] != ref_root[walk_start[w]]
-            || (seen.parent != walk_ptr[w] && !ranks_above(seen.parent, walk_ptr[w]))) begin
+            || (seen.parent != walk_ptr[w] && !ranks_above(
+                seen.parent, walk_ptr[w]
+            ))) begin
           walk_ok[w] = 1'b0;
         end
         if (seen.parent == walk_ptr[w]) begin
-          found = '{addr: walk_ptr[w], size: seen.size, parity: seen.parity,
-                    capped: seen.capped};
+          found = '{
+              addr: walk_ptr[w],
+              size: seen.size,
+              parity: seen.parity,
+              capped: seen.capped
+          };
           if (!touched_ok(w, found)) begin
             walk_ok[w] = 1'b0;
           end
@@ -735,8 +751,10 @@ module amb_root_flight_harness
       end
 
       // An end that follows a walk of its own request names an earlier end with its node
-      if (walk_state[w] == END_SHARE && (walk_leader[w] >= ($clog2(ENDS))'(w % ENDS)
-          || !walk_live[leader] || walk_start[leader] != walk_start[w] || walk_own[w])) begin
+      if (walk_state[w] == END_SHARE && (walk_leader[w] >= ($clog2(
+              ENDS
+          ))'(w % ENDS) || !walk_live[leader] || walk_start[leader] != walk_start[w] ||
+              walk_own[w])) begin
         walk_ok[w] = 1'b0;
       end
 
@@ -746,9 +764,9 @@ module amb_root_flight_harness
         if (!walk_walked[w] || !touched_ok(w, walk_root[w])) begin
           walk_ok[w] = 1'b0;
         end
-        if (walk_own[w] && (walk_hop[w] ? !ranks_above(walk_root[w].addr, walk_start[w])
-                                        : (walk_root[w].addr != walk_start[w]
-                                           && walk_root[w].addr != BOUNDARY))) begin
+        if (walk_own[w] && (walk_hop[w] ? !ranks_above(
+                walk_root[w].addr, walk_start[w]
+            ) : (walk_root[w].addr != walk_start[w] && walk_root[w].addr != BOUNDARY))) begin
           walk_ok[w] = 1'b0;
         end
       end
@@ -777,10 +795,10 @@ module amb_root_flight_harness
       end
     end
     for (int e = 0; e < ENDS; e++) begin
-      correct_ok[e] = !correct_valid || !end_used(correct_lane, correct_query, e)
-          || found_ok(end_node(correct_node, correct_other, e), correct_root[e], resolve_valid);
-      resolve_ok[e] = !resolve_valid || !end_used(resolve_lane, resolve_query, e)
-          || found_ok(end_node(resolve_node, resolve_other, e), resolve_root[e], 1'b0);
+      correct_ok[e] = !correct_valid || !end_used(correct_lane, correct_query, e) ||
+          found_ok(end_node(correct_node, correct_other, e), correct_root[e], resolve_valid);
+      resolve_ok[e] = !resolve_valid || !end_used(resolve_lane, resolve_query, e) ||
+          found_ok(end_node(resolve_node, resolve_other, e), resolve_root[e], 1'b0);
     end
   end
 
@@ -796,13 +814,17 @@ module amb_root_flight_harness
       end
       if (kept_valid[lane] && (kept_loser[lane] != last_loser_r[lane]
           || kept_winner[lane] != last_winner_r[lane]
-          || !same_root(kept_closed[lane], last_closed_r[lane]))) begin
+          || !same_root(
+              kept_closed[lane], last_closed_r[lane]
+          ))) begin
         kept_ok = 1'b0;
       end
       if (last_tree_r[lane] && (last_loser_r[lane] >= BOUNDARY
           || ref_root[last_loser_r[lane]] != last_closed_r[lane].addr
           || ref_root[last_winner_r[lane]] != last_closed_r[lane].addr
-          || !same_root(last_closed_r[lane], ref_root_of(last_closed_r[lane].addr)))) begin
+          || !same_root(
+              last_closed_r[lane], ref_root_of(last_closed_r[lane].addr)
+          ))) begin
         kept_ok = 1'b0;
       end
     end
@@ -818,7 +840,9 @@ module amb_root_flight_harness
         if (row_valid[r] && row_link[r][j] && (row_loser[r][j] >= BOUNDARY
             || row_winner[r][j] > BOUNDARY
             || ref_root[row_winner[r][j]] != ref_root[row_loser[r][j]]
-            || !same_root(row_current[r][j], ref_root_of(row_loser[r][j])))) begin
+            || !same_root(
+                row_current[r][j], ref_root_of(row_loser[r][j])
+            ))) begin
           rows_ok = 1'b0;
         end
       end
@@ -837,7 +861,7 @@ module amb_root_flight_harness
   localparam int unsigned LIMIT_COPY = LIMIT_OWN + WRITES * (FIND_SLOTS - 1);
 
   logic [$clog2(BUFFER_ROWS * WRITES + 1)-1:0] pending;
-  logic [WALKS-1:0]                            stamp_ok;
+  logic [                           WALKS-1:0] stamp_ok;
   logic                                        landing_ok;
 
   always_comb begin
@@ -851,7 +875,7 @@ module amb_root_flight_harness
       end
     end
     for (int w = 0; w < WALKS; w++) begin
-      q       = w / ENDS;
+      q = w / ENDS;
       elapsed = stamp - walk_stamp[w];
       total   = (STAMP_W + 2)'(elapsed) + (STAMP_W + 2)'(pending)
           + (STAMP_W + 2)'(WRITES * (q + int'(correct_valid) + int'(resolve_valid)));
@@ -891,10 +915,16 @@ module amb_root_flight_harness
     half_ok = resolve_valid || !half;
     if (resolve_valid && half) begin
       for (int lane = 0; lane < HALF; lane++) begin
-        joined = '{addr: ref_winner[lane], size: ref_joined_size[lane],
-                   parity: ref_joined_parity[lane], capped: ref_joined_capped[lane]};
+        joined = '{
+            addr: ref_winner[lane],
+            size: ref_joined_size[lane],
+            parity: ref_joined_parity[lane],
+            capped: ref_joined_capped[lane]
+        };
         if (half_valid[lane] != ref_tree[lane] || (ref_tree[lane]
-            && (half_loser[lane] != ref_loser[lane] || !same_root(half_winner[lane], joined)))) begin
+            && (half_loser[lane] != ref_loser[lane] || !same_root(
+                half_winner[lane], joined
+            )))) begin
           half_ok = 1'b0;
         end
         if (resolve_lane[lane] && (half_tree[lane] != ref_tree[lane]
@@ -906,8 +936,12 @@ module amb_root_flight_harness
         end
       end
       for (int e = 2 * HALF; e < ENDS; e++) begin
-        midway = '{addr: ref_midway_addr[e], size: ref_midway_size[e],
-                   parity: ref_midway_parity[e], capped: ref_midway_capped[e]};
+        midway = '{
+            addr: ref_midway_addr[e],
+            size: ref_midway_size[e],
+            parity: ref_midway_parity[e],
+            capped: ref_midway_capped[e]
+        };
         if (end_used(resolve_lane, resolve_query, e) && !same_root(half_start[e], midway)) begin
           half_ok = 1'b0;
         end

@@ -9,46 +9,46 @@ module amb_root_reference #(
     localparam int unsigned              ENDS     = 2 * LANES,
     localparam logic        [ADDR_W-1:0] BOUNDARY = ADDR_W'(NODES)
 ) (
-    input  logic                              i_clk,
+    input  logic                           i_clk,
     // Request applied in this cycle
-    input  logic                              i_apply,
-    input  logic [  LANES-1:0]                i_lane,
-    input  logic [  LANES-1:0]                i_query,
-    input  logic [  LANES-1:0][ ADDR_W-1:0]   i_u,
-    input  logic [  LANES-1:0][ ADDR_W-1:0]   i_v,
-    input  logic [ ADDR_W-1:0]                i_cluster_cap,
+    input  logic                           i_apply,
+    input  logic [  LANES-1:0]             i_lane,
+    input  logic [  LANES-1:0]             i_query,
+    input  logic [  LANES-1:0][ADDR_W-1:0] i_u,
+    input  logic [  LANES-1:0][ADDR_W-1:0] i_v,
+    input  logic [ ADDR_W-1:0]             i_cluster_cap,
     // Clusters before the request: the root of every node and the fields of every root
-    output logic [ENTRIES-1:0][ ADDR_W-1:0]   o_root,
-    output logic [ENTRIES-1:0][ ADDR_W-1:0]   o_size,
-    output logic [ENTRIES-1:0]                o_parity,
-    output logic [ENTRIES-1:0]                o_capped,
+    output logic [ENTRIES-1:0][ADDR_W-1:0] o_root,
+    output logic [ENTRIES-1:0][ADDR_W-1:0] o_size,
+    output logic [ENTRIES-1:0]             o_parity,
+    output logic [ENTRIES-1:0]             o_capped,
     // Roots of the request's ends before it
-    output logic [   ENDS-1:0][ ADDR_W-1:0]   o_current_addr,
-    output logic [   ENDS-1:0][ ADDR_W-1:0]   o_current_size,
-    output logic [   ENDS-1:0]                o_current_parity,
-    output logic [   ENDS-1:0]                o_current_capped,
+    output logic [   ENDS-1:0][ADDR_W-1:0] o_current_addr,
+    output logic [   ENDS-1:0][ADDR_W-1:0] o_current_size,
+    output logic [   ENDS-1:0]             o_current_parity,
+    output logic [   ENDS-1:0]             o_current_capped,
     // Lane results of the request
-    output logic [  LANES-1:0]                o_tree,
-    output logic [  LANES-1:0]                o_active,
-    output logic [  LANES-1:0]                o_capped_odd,
-    output logic [  LANES-1:0][ ADDR_W-1:0]   o_res_root,
-    output logic [  LANES-1:0]                o_joined_active,
-    output logic [  LANES-1:0]                o_joined_inactive,
+    output logic [  LANES-1:0]             o_tree,
+    output logic [  LANES-1:0]             o_active,
+    output logic [  LANES-1:0]             o_capped_odd,
+    output logic [  LANES-1:0][ADDR_W-1:0] o_res_root,
+    output logic [  LANES-1:0]             o_joined_active,
+    output logic [  LANES-1:0]             o_joined_inactive,
     // Roots of the ends after the lanes before HALF, and each union's winner as it left it
-    output logic [   ENDS-1:0][ ADDR_W-1:0]   o_midway_addr,
-    output logic [   ENDS-1:0][ ADDR_W-1:0]   o_midway_size,
-    output logic [   ENDS-1:0]                o_midway_parity,
-    output logic [   ENDS-1:0]                o_midway_capped,
-    output logic [  LANES-1:0][ ADDR_W-1:0]   o_joined_size,
-    output logic [  LANES-1:0]                o_joined_parity,
-    output logic [  LANES-1:0]                o_joined_capped,
+    output logic [   ENDS-1:0][ADDR_W-1:0] o_midway_addr,
+    output logic [   ENDS-1:0][ADDR_W-1:0] o_midway_size,
+    output logic [   ENDS-1:0]             o_midway_parity,
+    output logic [   ENDS-1:0]             o_midway_capped,
+    output logic [  LANES-1:0][ADDR_W-1:0] o_joined_size,
+    output logic [  LANES-1:0]             o_joined_parity,
+    output logic [  LANES-1:0]             o_joined_capped,
     // Unions of the request, and the root where each winner ended after it
-    output logic [  LANES-1:0][ ADDR_W-1:0]   o_loser,
-    output logic [  LANES-1:0][ ADDR_W-1:0]   o_winner,
-    output logic [  LANES-1:0][ ADDR_W-1:0]   o_closed_addr,
-    output logic [  LANES-1:0][ ADDR_W-1:0]   o_closed_size,
-    output logic [  LANES-1:0]                o_closed_parity,
-    output logic [  LANES-1:0]                o_closed_capped
+    output logic [  LANES-1:0][ADDR_W-1:0] o_loser,
+    output logic [  LANES-1:0][ADDR_W-1:0] o_winner,
+    output logic [  LANES-1:0][ADDR_W-1:0] o_closed_addr,
+    output logic [  LANES-1:0][ADDR_W-1:0] o_closed_size,
+    output logic [  LANES-1:0]             o_closed_parity,
+    output logic [  LANES-1:0]             o_closed_capped
 );
 
   logic [ENTRIES-1:0][ADDR_W-1:0] root_r;
@@ -151,13 +151,13 @@ module amb_root_reference #(
             root_nxt[n] = winner;
           end
         end
-        size_nxt[winner]   = size_nxt[winner] + size_nxt[loser];
-        parity_nxt[winner] = parity_nxt[winner] ^ parity_nxt[loser];
-        capped_nxt[winner] = (winner != BOUNDARY) && (size_nxt[winner] > i_cluster_cap);
-        o_tree[lane]       = 1'b1;
-        o_res_root[lane]   = winner;
-        o_loser[lane]      = loser;
-        o_winner[lane]     = winner;
+        size_nxt[winner]      = size_nxt[winner] + size_nxt[loser];
+        parity_nxt[winner]    = parity_nxt[winner] ^ parity_nxt[loser];
+        capped_nxt[winner]    = (winner != BOUNDARY) && (size_nxt[winner] > i_cluster_cap);
+        o_tree[lane]          = 1'b1;
+        o_res_root[lane]      = winner;
+        o_loser[lane]         = loser;
+        o_winner[lane]        = winner;
         o_joined_size[lane]   = size_nxt[winner];
         o_joined_parity[lane] = parity_nxt[winner];
         o_joined_capped[lane] = capped_nxt[winner];
