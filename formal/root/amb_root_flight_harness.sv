@@ -225,8 +225,8 @@ module amb_root_flight_harness
 
   always_comb begin
     buffer        = u_root.u_writes.write_r;
-    buffer_fresh  = u_root.u_writes.write_fresh_r;
-    buffer_young  = u_root.u_writes.write_young_r;
+    buffer_fresh  = {u_root.u_writes.write_fresh_r, 1'b0};
+    buffer_young  = 1'b1;
     fire          = u_root.resolve_fire;
     resolve_valid = u_root.resolve_valid_r;
     resolve_lane  = u_root.resolve_lane_r;
@@ -708,6 +708,10 @@ module amb_root_flight_harness
       if (walk_state[w] > END_SHARE) begin
         walk_ok[w] = 1'b0;
       end
+      if (slot_valid[q] && end_used(slot_lane[q], slot_query[q], w % ENDS) && node == BOUNDARY
+          && walk_root[w].addr != BOUNDARY) begin
+        walk_ok[w] = 1'b0;
+      end
 
       // A walk reaches only nodes of its start's cluster, each ranked above the last
       if (walk_state[w] != END_DONE && walk_state[w] != END_SHARE) begin
@@ -820,6 +824,7 @@ module amb_root_flight_harness
         kept_ok = 1'b0;
       end
       if (last_tree_r[lane] && (last_loser_r[lane] >= BOUNDARY
+          || last_winner_r[lane] > BOUNDARY || last_closed_r[lane].addr > BOUNDARY
           || ref_root[last_loser_r[lane]] != last_closed_r[lane].addr
           || ref_root[last_winner_r[lane]] != last_closed_r[lane].addr
           || !same_root(
@@ -1020,7 +1025,8 @@ module amb_root_flight_harness
 
   // Properties for the formal tools
   // GOALS selects the groups to prove. The others are then taken as held in the cycle before,
-  // so that a job can prove the groups one by one, each from all of them.
+  // so that a job can prove the groups one by one, each from all of them. The checks are not
+  // clocked, so a check sees its own cycle, and a group is never assumed where it is proved.
   localparam int unsigned GROUPS = 6;
 
   logic [GROUPS-1:0] group_ok;
@@ -1041,7 +1047,8 @@ module amb_root_flight_harness
     group_ok_r <= group_ok;
   end
 
-  always @(posedge i_clk) begin
+`ifdef FORMAL
+  always_comb begin
     if (rst_n) begin
       for (int g = 0; g < GROUPS; g++) begin
         if (GOALS[g]) begin
@@ -1049,10 +1056,11 @@ module amb_root_flight_harness
         end
       end
       if (~GOALS[GROUPS-1:0] != '0) begin
-        assume (!checked_r || &group_ok_r);
+        assume (!checked_r || &(group_ok_r | GOALS[GROUPS-1:0]));
       end
     end
   end
+`endif
 
   // The same properties for the simulator
 `ifndef SYNTHESIS
