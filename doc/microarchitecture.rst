@@ -1341,10 +1341,10 @@ The unit is synthesized with its registers kept by name, so that the
 equivalence check can pair them and prove the routed netlist. The layout
 guide in ``syn/`` gives the figures.
 
-The root table has four proofs in ``formal/root`` (``make formal``), each with
-two lanes and 16 nodes, and the two that take the whole of amb_root have two
-find slots (``FIND_SLOTS`` = 2). Three of them are unbounded and one is
-bounded. ``make formal`` prints each job's mode and depth.
+The root table has four proof jobs in ``formal/root`` (``make formal``), each
+with two lanes and 16 nodes. Two are unbounded, one is bounded, and the
+touched-roots job is not closed, so ``make formal`` reports it as failed.
+``make formal`` prints each job's mode and depth.
 
 .. list-table::
    :header-rows: 1
@@ -1360,7 +1360,8 @@ bounded. ``make formal`` prints each job's mode and depth.
      - unbounded (induction, depth 2)
    * - Touched roots (``flight.sby``)
      - amb_root, two find slots
-     - unbounded (induction, depth 2, two tasks), under the conditions below
+     - induction at depth 2 in two tasks, not closed: each task stops at its
+       60-second limit undecided
    * - Whole table (``root.sby``)
      - amb_root, four find slots
      - bounded at depth 7
@@ -1406,23 +1407,24 @@ capped odd query.
    * - Found
      - A found root is the current root, or a root that a union of the last
        group joined, when the current root is the one that union ended at.
-     - the touched-roots proof, and the whole-table harness in simulation
+     - the whole-table harness and the touched-roots harness in simulation
 
 The handoff proof takes amb_root with free requests, maintenance, flushes and
 table contents, and shows that the first half and the fire alternate and that
 the request in the resolve does not change between them.
 
-The touched-roots proof shows by induction that a walk can miss any number of
-unions and the request still resolves as if the requests were applied one at a
-time in lane order. Its harness keeps a lane-order reference of the clusters,
-which takes every request when the resolve fires it, and ghost ranks that grow
-with each union as union by size allows (a parent always ranks above its
-child). A state that satisfies the invariants below is followed by one that
-satisfies them too, and the state after reset satisfies them from any table
-that the reference agrees with. The harness names the registers in the list
-of internal names above. The invariants fall into six groups, and each of the
-job's two tasks proves some groups by induction from all groups held in the
-cycle before, so the two tasks together prove every group.
+The touched-roots harness (``amb_root_flight_harness``) states why a walk can
+miss any number of unions and the request still resolves as if the requests
+were applied one at a time in lane order. It keeps a lane-order reference of
+the clusters, which takes every request when the resolve fires it, and ghost
+ranks that grow with each union as union by size allows (a parent always ranks
+above its child). Its invariants below are meant to be inductive: a state that
+satisfies them is followed by one that satisfies them too, and the state after
+reset satisfies them from any table that the reference agrees with. The
+harness names the registers in the list of internal names above. The
+invariants fall into six groups, and each of the job's two tasks proves some
+groups from all groups held in the cycle before, so the two tasks together
+would prove every group.
 
 .. list-table:: Invariants of the touched-roots proof
    :header-rows: 1
@@ -1467,9 +1469,9 @@ cycle before, so the two tasks together prove every group.
      - Every result equals the reference's, and the first half of the resolve
        holds the unions and results of its lanes.
 
-The proof rests on these conditions, which it assumes:
+The harness assumes these conditions:
 
-.. list-table:: Conditions of the touched-roots proof
+.. list-table:: Conditions of the touched-roots harness
    :header-rows: 1
 
    * - Condition
@@ -1482,13 +1484,19 @@ The proof rests on these conditions, which it assumes:
      - activity-only groups in the whole-table proof and in
        ``root_harness_flight``, which sends them
 
-It proves no progress bound, because a walk's length and the port grants are
-not among its invariants. The same properties are concurrent assertions in
-``root_harness_flight`` (``make test TESTS=root_harness_flight``), which runs the
-harness beside the whole-table harness from 1,000 tables built by union by size,
-with activity-only groups and the free-row condition as assertions. In it, about
-3,800 requests leave the find stage with a root that missed a union and is
-corrected from the table.
+Neither task is decided. The solver did not finish either induction step, or
+the table task's base case, within 5 minutes, so the job runs with a limit of
+60 seconds a task and fails. Closing it needs more of the invariants that an
+induction step needs (or a cheaper form of them), and is open. A progress
+bound is not among the invariants either, because a walk's length and the port
+grants are not. The same properties are concurrent assertions in
+``root_harness_flight`` (``make test TESTS=root_harness_flight``), which runs
+the harness beside the whole-table harness from 1,000 tables built by union by
+size, with activity-only groups, and checks the free-row condition. There, 3,783
+requests leave the find stage with a root that missed a union and is corrected
+from the table, and every invariant and result holds. A copy of the design whose
+rows leave as soon as their writes land (the fault of the design review's
+first finding) fails that test.
 
 The whole-table proof checks amb_root against a reference that applies every
 group in lane order. It starts from any table that union by size can leave: a

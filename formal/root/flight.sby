@@ -1,7 +1,9 @@
 # Root table by induction, two lanes, two find slots and 16 nodes
 # Each task proves some of the harness's invariant groups by induction and takes the others as
-# held in the cycle before, so the two tasks together prove every group. A fire that finds no
-# free row of touched roots is assumed away (a_touched_no_overflow checks it in simulation).
+# held in the cycle before, so the two tasks together would prove every group. A fire that finds
+# no free row of touched roots is assumed away (a_touched_no_overflow checks it in simulation).
+# Not closed: neither task's induction step, nor the table task's base case, finished within
+# 5 minutes of solver time, so each task stops at 60 seconds undecided and the job fails.
 [tasks]
 table
 order
@@ -9,6 +11,7 @@ order
 [options]
 mode prove
 depth 2
+timeout 60
 
 [engines]
 smtbmc yices
