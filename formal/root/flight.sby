@@ -3,7 +3,8 @@
 # held in the cycle before, so the two tasks together would prove every group. A fire that finds
 # no free row of touched roots is assumed away (a_touched_no_overflow checks it in simulation).
 # Not closed: neither task's induction step, nor the table task's base case, finished within
-# 5 minutes of solver time, so each task stops at 60 seconds undecided and the job fails.
+# 5 minutes of solver time, so each task stops at 60 seconds of wall clock (the model's preparation
+# included) undecided, and the job fails.
 [tasks]
 table
 order
