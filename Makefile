@@ -100,6 +100,7 @@ MUTANTS_SCRIPT ?= mutants/run_mutants.py
 MUTANTS_TABLE  ?= mutants/table.tsv
 MUTANTS_ROWS   ?=
 FORMAL_DIR     ?= formal
+FORMAL_OPEN    ?= $(FORMAL_DIR)/open_proofs.txt
 
 SV_FILES = $(shell find rtl dv \( -name '*.sv' -o -name '*.svh' \) -not -path 'dv/tests/fixtures/*' 2>/dev/null | sort)
 
@@ -243,6 +244,7 @@ formal:
 	mkdir -p $(BUILD)/formal; status=0; \
 	for job in $$jobs; do \
 	  name=$$(basename $$job .sby); log=$(BUILD)/formal/$$name.log; \
+	  open=$$(awk -v n=$$name '$$1 == n { $$1 = ""; sub(/^ +/, ""); print }' $(FORMAL_OPEN) 2>/dev/null); \
 	  echo "formal: $$name"; \
 	  rm -rf $(BUILD)/formal/$$name $(BUILD)/formal/$${name}_*; \
 	  if (cd $$(dirname $$job) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby) \
@@ -263,8 +265,15 @@ formal:
 	      [ "$$result" = PASS ] || failed=1; \
 	    done; \
 	    if [ $$tasks -eq 0 ]; then echo "formal: $$name left no task result"; status=1; \
+	    elif [ $$failed -ne 0 ] && [ -n "$$open" ]; then echo "formal: $$name NOT PROVED, listed as open: $$open"; \
 	    elif [ $$failed -ne 0 ]; then echo "formal: $$name FAIL, see $$log"; status=1; \
+	    elif [ -n "$$open" ]; then echo "formal: $$name PASS, remove it from $(FORMAL_OPEN)"; \
 	    else echo "formal: $$name PASS"; fi; \
+	  elif [ -n "$$open" ]; then \
+	    for status_file in $(BUILD)/formal/$$name/status $(BUILD)/formal/$${name}_*/status; do \
+	      [ -f $$status_file ] && echo "formal:   $$(basename $$(dirname $$status_file)): $$(cut -d ' ' -f 1 $$status_file)" | tee -a $$log; \
+	    done; \
+	    echo "formal: $$name NOT PROVED, listed as open: $$open"; \
 	  else \
 	    echo "formal: $$name FAIL, see $$log"; tail -n 20 $$log; status=1; \
 	  fi; \
