@@ -342,9 +342,12 @@ way before its design.
        table leaves only when no end in the find stage has an earlier or
        equal stamp, and an end shares only a walk whose own request is still
        in the find stage.
-     - ``root_lanes*`` and ``root_harness_random`` against their lane-order
-       references, the assertions ``a_touched_no_overflow`` and
-       ``a_share_in_find``. A copy that takes its own stamp gives 8
+     - ``root_stream_same_node_lanes1``, ``root_stream_same_node_lanes2``
+       and ``root_stream_same_node_lanes4`` (same-node ends in consecutive
+       requests while a union of their root lands), ``root_lanes*``,
+       ``root_harness_random`` and ``root_harness_flight`` against their
+       lane-order references, and the assertions ``a_touched_no_overflow``
+       and ``a_share_in_find``. A copy that takes its own stamp gives 8
        mismatches in ``root_lanes4``, and a chain of copies overflows the
        table in ``root_harness_random``.
    * - T2
@@ -353,8 +356,10 @@ way before its design.
      - high
      - The newer write replaces a waiting write of its word, and no bank
        writes one word on both ports in a cycle.
-     - The assertions ``a_one_write_per_word`` and ``a_no_word_both_ports``
-       in every simulation. Without the replacement ``root_lanes4`` fails
+     - ``root_stream_bank_lanes1`` and ``root_stream_bank_lanes4`` (one
+       large cluster winning back to back, every end in one bank), and the
+       assertions ``a_one_write_per_word`` and ``a_no_word_both_ports`` in
+       every simulation. Without the replacement ``root_lanes4`` fails
        ``a_one_write_per_word``.
    * - T3
      - A lookup of about 40 entries before the resolve's two-lane size compare
@@ -363,21 +368,29 @@ way before its design.
      - A correct stage looks the found roots up and registers them. The
        resolve corrects only for the previous request, and the table applies
        each union record from its register.
-     - Not yet covered by a layout. The synthesis estimate is given in
-       *Ambert-QEC microarchitecture*, Root table.
+     - The root table laid out alone at both corners (``make pnr
+       PNR_UNITS=amb_root``), whose figures are in the README. The synthesis
+       estimate is given in *Ambert-QEC microarchitecture*, Root table.
    * - T4
      - One request every two cycles is the resolve's ceiling, and six
        distinct ends need about 18 bank accesses against 16.
      - medium
      - The figure is the decoder's need, and the find slots are sized from
        the measured walk latency.
-     - ``decoder_budget_1pct``, ``decoder_budget_10pct`` (0.43 nodes a cycle
-       at 10%, short of the 0.6 asked for)
+     - ``root_stream_10pct_rate`` (0.52 requests a cycle on the recorded 10%
+       stream, against one every three cycles), ``decoder_budget_1pct`` and
+       ``decoder_budget_10pct`` (0.43 nodes a cycle at 10%, short of the 0.6
+       asked for, see Known issues in the README)
    * - T5
      - The whole-table proof at depth 8 reaches one union group, and the new
        hazard needs three requests and a landing.
      - medium
      - A harness with two find slots proves the table's invariant by
-       induction.
-     - Not built yet. ``handoff.sby`` passes by induction and ``root.sby``
-       passes at depth 8 with four find slots.
+       induction. A proof that stays bounded states its depth and reach.
+     - ``flight.sby`` (``make formal``) holds the harness, and its induction
+       does not close within its limit, so it is listed as an open proof.
+       Its properties run as concurrent assertions in
+       ``root_harness_flight``, where about 3,800 requests leave the find
+       stage with a root that missed a union. ``handoff.sby`` passes by
+       induction with two find slots, and ``root.sby`` passes bounded at
+       depth 7 with four.
