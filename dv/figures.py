@@ -21,6 +21,8 @@ FIGURES = {
     "decoder_budget_calibrated_1pct": [("decode", "x"), ("growth", "x")],
     "decoder.timing_1pct": [("decode_timing_1", "x"), ("growth", "x")],
     "decoder.timing_10pct": [("decode_timing_10", "z"), ("growth", "z")],
+    "root_stream_1pct": [("root_requests", "1pct")],
+    "root_stream_10pct_rate": [("root_requests", "10pct_rate")],
 }
 
 FIGURE_LINE = re.compile(r"^FIGURE (\S+)((?: \S+=\S+)*)\s*$")
@@ -59,6 +61,14 @@ def describe(name, fields):
                     f"{number(fields['cycles_per_pass']):.1f} cycles a pass, "
                     f"{fields['passes']} passes")
         return measured, "", None
+    if name == "root_requests":
+        measured = (f"{number(fields['per_cycle']):.3f} requests a cycle, "
+                    f"{number(fields['union_per_cycle']):.3f} over the union runs "
+                    f"({fields['windows']} windows)")
+        if "target_min" not in fields:
+            return measured, "", None
+        target = number(fields["target_min"])
+        return measured, f"at least {target}", number(fields["union_per_cycle"]) >= target
     if name == "queue_peak":
         rounds = number(fields["rounds"])
         target = number(fields["target_below"])
