@@ -27,57 +27,58 @@ module tb_sequencer
 );
 
   // Requests and expected responses
-  int            request_count = 0;
-  int            after_frame             [$];
-  int            request_round           [$];
-  logic          request_basis           [$];
-  logic          request_raw             [$];
-  logic   [ 7:0] request_tag             [$];
-  logic   [ 7:0] expect_tag              [$];
-  logic          expect_outcome          [$];
-  logic   [ 1:0] expect_status           [$];
+  int             request_count = 0;
+  int             after_frame             [$];
+  int             request_round           [$];
+  logic           request_basis           [$];
+  logic           request_raw             [$];
+  logic    [ 7:0] request_tag             [$];
+  logic    [ 7:0] expect_tag              [$];
+  logic           expect_outcome          [$];
+  logic    [ 1:0] expect_status           [$];
 
   // Results
-  longint        request_accept          [$];
-  longint        response_first_valid    [$];
-  longint        response_cycle          [$];
-  logic   [ 1:0] response_status         [$];
-  int            responses = 0;
-  int            issued = 0;
-  longint        grants = 0;
-  longint        stall_with_request = 0;
-  longint        stall_cycles = 0;
+  longint         request_accept          [$];
+  longint         response_first_valid    [$];
+  longint         response_cycle          [$];
+  logic    [ 1:0] response_status         [$];
+  int             responses = 0;
+  int             issued = 0;
+  longint         grants = 0;
+  longint         stall_with_request = 0;
+  longint         stall_cycles = 0;
 
   // Settings
-  logic          running = 1'b0;
-  logic          checking = 1'b0;
-  logic          tinj_enable = 1'b0;
-  logic          withdraw = 1'b0;
-  logic          final_gate = 1'b0;
-  logic          enabled = 1'b0;
-  logic          lost_allowed = 1'b0;
-  logic          check_outcome = 1'b1;
-  int            dump_fd = 0;
-  int            tinj_idle_max = 40;
-  int            ready_stall_percent = 0;
-  int            spacing                 [5] = '{0, 80, 160, 320, 640};
+  logic           running = 1'b0;
+  logic           checking = 1'b0;
+  logic           tinj_enable = 1'b0;
+  logic           withdraw = 1'b0;
+  logic           final_gate = 1'b0;
+  logic           enabled = 1'b0;
+  logic           lost_allowed = 1'b0;
+  logic           check_outcome = 1'b1;
+  int             dump_fd = 0;
+  int             tinj_idle_max = 40;
+  int             ready_stall_percent = 0;
+  int             spacing                 [5] = '{0, 80, 160, 320, 640};
 
   // T-injection state
-  int            tinj_wait = 0;
-  longint        last_grant = -1000000;
-  logic   [ 2:0] level_before = 3'd0;
-  logic          request_before = 1'b0;
+  int             tinj_wait = 0;
+  longint         last_grant = -1000000;
+  logic    [ 2:0] level_before = 3'd0;
+  logic           request_before = 1'b0;
 
   // Single request outside an experiment
-  logic          lone_active = 1'b0;
-  logic          lone_valid = 1'b0;
-  logic   [31:0] lone_round = '0;
-  logic   [ 7:0] lone_tag = '0;
+  logic           lone_active = 1'b0;
+  logic           lone_valid = 1'b0;
+  logic    [31:0] lone_round = '0;
+  logic    [ 7:0] lone_tag = '0;
 
   // Response state
-  logic          rsp_pending = 1'b0;
-  logic   [10:0] rsp_held = '0;
-  longint        rsp_valid_since = -1;
+  logic           rsp_pending = 1'b0;
+  logic    [10:0] rsp_held = '0;
+  longint         rsp_valid_since = -1;
+  realtime        abort_time = -1.0;
 
   initial begin
     tinj_req     = 1'b0;
@@ -202,6 +203,7 @@ module tb_sequencer
     expect_outcome.delete();
     expect_status.delete();
     rsp_pending = 1'b0;
+    abort_time  = $realtime;
   endtask
 
   // Send one request and wait for its response, with no experiment running
@@ -327,7 +329,10 @@ module tb_sequencer
       rsp_held    = {ff_rsp_tag, ff_rsp_outcome, ff_rsp_status};
 
       if (ff_rsp_ready) begin
-        if (responses >= expect_tag.size()) begin
+        if (responses >= expect_tag.size() && $realtime == abort_time) begin
+          // The abort at the reset's first edge may run ahead of this check in the same time
+          // step. A response taken at that edge answers a request that the reset discards.
+        end else if (responses >= expect_tag.size()) begin
           error(NAME, $sformatf(
                 "cycle %0d: response tag %0d beyond the %0d expected",
                 cycle,

@@ -192,7 +192,7 @@ module tb_root_harness;
       // Give the lane-order reference of the induction harness the same clusters
 `ifdef ROOT_FLIGHT
       u_flight.u_reference.root_r[n] = ADDR_W'(find_root(parent, n));
-      u_flight.rank_r[n] = 3'(rank[n]);
+      u_flight.rank_r[n]             = 3'(rank[n]);
       if (parent[n] == n) begin
         u_flight.u_reference.size_r[n]   = ADDR_W'(size[n]);
         u_flight.u_reference.parity_r[n] = (entry.epoch == epoch) ? entry.parity : 1'b0;
