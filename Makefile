@@ -65,6 +65,7 @@ SYNTH_SDC      ?= syn/$(TOP).sdc
 PNR_CONFIG     ?= syn/config.mk
 PNR_SDC        ?= syn/amb_qec.sdc
 PNR_CHECK      ?= syn/check_layout.py
+PNR_ABSTRACT_CHECK ?= syn/check_abstract.tcl
 PNR_DIR         = $(BUILD)/pnr
 PNR_UNITS      ?= amb_ingest amb_detect amb_synq amb_window amb_graph amb_grow amb_root amb_peel \
                   amb_frame amb_monitor amb_regs amb_apb_bridge amb_calib
@@ -72,6 +73,7 @@ PNR_BLOCKS     ?= amb_decoder amb_qec
 PNR_JOBS       ?= 2
 PNR_CORES      ?= 4
 PNR_EQUIV_WALL ?= 3600
+PNR_ABSTRACTS  ?= amb_decoder
 PNR_SYNTH      ?= yes
 PNR_TIME       ?= /usr/bin/time -f '%e %M'
 PNR_PERIODS    ?= core_clk=12.5 apb_clk=40
@@ -118,6 +120,7 @@ help:
 	@echo "make pnr         synthesis, place and route, checks and equivalence of each unit (PNR_UNITS=...),"
 	@echo "                 then of the decoder and the instance (PNR_BLOCKS=...)"
 	@echo "make pnr-check   the layout figures again from the reports"
+	@echo "make pnr-abstract-NAME  abstract and timing models of a routed block (PNR_ABSTRACTS get them in make pnr)"
 	@echo "make format      Verible format check (format-fix rewrites the files)"
 	@echo "make versions    versions of the tools"
 	@echo "make clean       remove $(BUILD)/"
@@ -339,6 +342,7 @@ pnr: check-kit
 pnr-check:
 	@mkdir -p $(PNR_DIR)
 	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) \
+	  $(addprefix --abstract ,$(filter $(PNR_ABSTRACTS),$(PNR_UNITS) $(PNR_BLOCKS))) \
 	  $(addprefix $(PNR_DIR)/,$(PNR_UNITS) $(PNR_BLOCKS)) | tee $(PNR_DIR)/summary.txt
 
 # Synthesize, lay out, prove and check one unit or block
@@ -379,6 +383,7 @@ pnr-%: check-kit
 	    SYNTH_NETLIST_FILES=$$netlist) > $$dir/flow.log 2>&1 \
 	    || echo "pnr: $$unit: layout failed"; \
 	fi; \
+	$(if $(filter $*,$(PNR_ABSTRACTS)),$(MAKE) --no-print-directory pnr-abstract-$$unit || true;) \
 	routed=$$(find $$dir/results -name 6_final.v 2>/dev/null | head -n 1); \
 	if [ -n "$$routed" ]; then \
 	  clocks=; for clock in $(EQUIV_CLOCKS); do \
@@ -387,7 +392,27 @@ pnr-%: check-kit
 	  $(PNR_TIME) -o $$dir/time_equiv.txt $(EQUIV_HOOK) $$unit $$filelist $$routed $$dir/synth/stages \
 	    $$dir/equiv $$clocks -- $(SYNTH_LIBS) > $$dir/equiv.log 2>&1 || true; \
 	fi; \
-	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) $$dir | tee $$dir/check.txt
+	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) \
+	  $(if $(filter $*,$(PNR_ABSTRACTS)),--abstract $*) $$dir | tee $$dir/check.txt
+
+# Write the abstract and timing models of a routed block
+# The flow's own abstract step reads the final layout and its parasitics. The
+# check then times the port paths of the routed block and of a wrapper around
+# the models at each corner, for check_layout.py to compare.
+pnr-abstract-%: ABSTRACT_FLOW = $(PNR_FLOW) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) TOP=$* \
+  NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$*/synth/$*.v)
+
+pnr-abstract-%: check-kit
+	@unit=$*; dir=$(abspath $(PNR_DIR)/$*); \
+	if [ -z "$$(find $$dir/results -name 6_final.odb 2>/dev/null)" ]; then \
+	  echo "pnr: $$unit: no routed layout in $$dir for the abstract"; exit 1; fi; \
+	echo "pnr: $$unit: abstract and timing models, log in $$dir/abstract.log"; \
+	cd $$dir && MAKEFLAGS= $(PNR_TIME) -o $$dir/time_abstract.txt sh -c '$(ABSTRACT_FLOW) do-generate_abstract \
+	  && ABSTRACT_CHECK_SIDE=block $(ABSTRACT_FLOW) run RUN_SCRIPT=$(abspath $(PNR_ABSTRACT_CHECK)) \
+	    RUN_LOG_NAME_STEM=check_abstract_block \
+	  && ABSTRACT_CHECK_SIDE=model $(ABSTRACT_FLOW) run RUN_SCRIPT=$(abspath $(PNR_ABSTRACT_CHECK)) \
+	    RUN_LOG_NAME_STEM=check_abstract_model' > $$dir/abstract.log 2>&1 \
+	  || { echo "pnr: $$unit: abstract failed"; exit 1; }
 
 # Format
 

@@ -9,6 +9,8 @@ from pathlib import Path
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
 SHOWN_FAILING = 20
+STEPS = ("synth", "layout", "abstract", "equiv")
+MODEL_TOLERANCE = 0.02
 
 
 class Unit:
@@ -20,6 +22,7 @@ class Unit:
         self.figures = {}
         self.between = []
         self.failing = []
+        self.abstract = []
 
     def stage_folder(self, kind):
         return self.folder / kind / self.platform / self.name / "base"
@@ -183,8 +186,145 @@ def read_equivalence(unit):
         unit.problems.append(f"equivalence {verdicts[-1].removeprefix('equiv: ')}")
 
 
+def lef_macro(text, name):
+    escaped = re.escape(name)
+    match = re.search(rf"^MACRO\s+{escaped}\s*$(.*?)^END\s+{escaped}\s*$", text, re.MULTILINE | re.DOTALL)
+    if not match:
+        return None
+    body = match.group(1)
+    size = re.search(r"^\s*SIZE\s+([\d.]+)\s+BY\s+([\d.]+)\s*;", body, re.MULTILINE)
+    pins = {}
+    for pin, pin_body in re.findall(r"^\s*PIN\s+(\S+)\s*$(.*?)^\s*END\s+\1\s*$", body, re.MULTILINE | re.DOTALL):
+        use = re.search(r"^\s*USE\s+(\w+)", pin_body, re.MULTILINE)
+        pins[pin] = use.group(1) if use else "SIGNAL"
+    return (float(size.group(1)), float(size.group(2))) if size else None, pins
+
+
+def liberty_cell(text, name):
+    start = re.search(rf"^\s*cell\s*\(\s*\"?{re.escape(name)}\"?\s*\)\s*\{{", text, re.MULTILINE)
+    if not start:
+        return None
+    body = text[start.end():]
+    pins = {}
+    current = None
+    for line in body.splitlines():
+        found = re.match(r"\s*pin\s*\(\s*\"?([^\")]+)\"?\s*\)", line)
+        if found:
+            current = pins.setdefault(found.group(1), set())
+            continue
+        found = re.match(r"\s*timing_type\s*:\s*(\w+)", line)
+        if found and current is not None:
+            current.add(found.group(1))
+    return pins
+
+
+def read_abstract(unit):
+    results = unit.stage_folder("results")
+    lef = unit.read(results / f"{unit.name}.lef", "abstract LEF")
+    netlist = unit.read(results / "6_final.v", "routed netlist")
+    def_text = unit.read(results / "6_final.def", "routed DEF")
+    if lef is None or netlist is None or def_text is None:
+        return
+    ports = port_bits(netlist, unit.name) or {}
+
+    # Check the outline and pins of the abstract
+    macro = lef_macro(lef, unit.name)
+    if macro is None:
+        unit.problems.append(f"abstract LEF has no macro {unit.name}")
+        return
+    size, pins = macro
+    units = re.search(r"UNITS\s+DISTANCE\s+MICRONS\s+(\d+)", def_text)
+    die = re.search(r"DIEAREA\s+\(\s*(-?\d+)\s+(-?\d+)\s*\)\s+\(\s*(-?\d+)\s+(-?\d+)\s*\)", def_text)
+    if not units or not die or size is None:
+        unit.problems.append("die or abstract size not found")
+    else:
+        scale = int(units.group(1))
+        x0, y0, x1, y1 = (int(value) for value in die.groups())
+        die_size = ((x1 - x0) / scale, (y1 - y0) / scale)
+        if any(abs(a - b) > 0.001 for a, b in zip(size, die_size)):
+            unit.problems.append(f"abstract is {size[0]} by {size[1]} um, the die {die_size[0]} by {die_size[1]} um")
+    signals = {pin for pin, use in pins.items() if use not in ("POWER", "GROUND")}
+    if signals != set(ports):
+        unit.problems.append(
+            f"abstract pins differ from the routed ports: {len(set(ports) - signals)} missing, "
+            f"{len(signals - set(ports))} extra"
+        )
+    for use in ("POWER", "GROUND"):
+        if use not in pins.values():
+            unit.problems.append(f"abstract has no {use.lower()} pin")
+    if size:
+        unit.abstract.append(f"abstract outline {size[0]:.1f} by {size[1]:.1f} um, {len(signals)} signal pins")
+
+    # Check each corner's timing model
+    for corner in CORNERS:
+        text = unit.read(results / f"{unit.name}_{corner}.lib", f"{corner} timing model")
+        if text is None:
+            continue
+        model = liberty_cell(text, unit.name)
+        if model is None:
+            unit.problems.append(f"{corner} timing model has no cell {unit.name}")
+            continue
+        if set(model) != set(ports):
+            unit.problems.append(
+                f"{corner} timing model pins differ from the routed ports: "
+                f"{len(set(ports) - set(model))} missing, {len(set(model) - set(ports))} extra"
+            )
+        outputs = [port for port, direction in ports.items() if direction == "output"]
+        inputs = [port for port, direction in ports.items() if direction == "input"]
+        silent = [port for port in outputs if not model.get(port)]
+        if silent:
+            unit.problems.append(f"{corner} timing model has no arc to {len(silent)} outputs, such as {silent[0]}")
+        unchecked = [
+            port for port in inputs if not model.get(port) or not {"setup_rising", "hold_rising"} <= model[port]
+        ]
+        clocks = [port for port in inputs if "min_pulse_width" in model.get(port, set())]
+        unchecked = [port for port in unchecked if port not in clocks]
+        unit.abstract.append(
+            f"{corner} model: {len(inputs) - len(clocks) - len(unchecked)} inputs with setup and hold checks, "
+            f"{len(unchecked)} without, {len(outputs) - len(silent)} outputs with arcs"
+        )
+
+    # Compare the port slacks of the models with those of the routed block
+    reports = unit.stage_folder("reports")
+    timed = {}
+    for side in ("block", "model"):
+        text = unit.read(reports / f"abstract_{side}.rpt", f"port timing of the {side}")
+        if text is None:
+            return
+        timed[side] = {}
+        for line in text.splitlines():
+            words = line.split()
+            if words[:1] == ["slack"] and len(words) == 5 and words[4] == "none":
+                timed[side][tuple(words[1:4])] = None
+            elif words[:1] == ["slack"] and len(words) == 7:
+                timed[side][tuple(words[1:4])] = (float(words[4]), words[5], words[6])
+            elif words[:1] != ["ports"]:
+                unit.problems.append(f"port timing of the {side} line not understood: {line}")
+    for corner in CORNERS:
+        for kind in CHECKS:
+            shown = []
+            for direction, label in (("in", "into"), ("out", "out of")):
+                key = (kind, corner, direction)
+                block, model = timed["block"].get(key, "missing"), timed["model"].get(key, "missing")
+                if block is None and model is None:
+                    shown.append(f"no path {label} the block")
+                    continue
+                if block in (None, "missing") or model in (None, "missing"):
+                    unit.problems.append(f"{kind} {corner} {label} the block: routed {block}, model {model}")
+                    continue
+                shown.append(f"{label} the block {model[0]:.3f} ns (routed {block[0]:.3f} ns)")
+                if abs(model[0] - block[0]) > MODEL_TOLERANCE:
+                    unit.problems.append(
+                        f"{kind} {corner} {label} the block: model slack {model[0]:.3f} ns, "
+                        f"routed {block[0]:.3f} ns, {block[1]} -> {block[2]}"
+                    )
+            unit.abstract.append(f"model {kind} {corner}: " + ", ".join(shown))
+    if len(timed["block"]) != 2 * len(CORNERS) * len(CHECKS):
+        unit.problems.append("port timing of the block lacks a corner or check")
+
+
 def read_run(unit):
-    for step in ("synth", "layout", "equiv"):
+    for step in STEPS:
         path = unit.folder / f"time_{step}.txt"
         if not path.is_file():
             continue
@@ -247,6 +387,9 @@ def main():
     parser = argparse.ArgumentParser(description="Check the routed units against the sign-off criteria.")
     parser.add_argument("--platform", default="ihp-sg13g2")
     parser.add_argument("--period", action="append", default=[], metavar="CLOCK=NS", help="stated clock period")
+    parser.add_argument(
+        "--abstract", action="append", default=[], metavar="NAME", help="unit that must have an abstract"
+    )
     parser.add_argument("units", nargs="+", help="layout folder of each unit")
     args = parser.parse_args()
     periods = {}
@@ -272,11 +415,13 @@ def main():
             read_drc(unit)
             check_port_delays(unit)
             read_equivalence(unit)
+            if unit.name in args.abstract:
+                read_abstract(unit)
         figures = unit.figures
         area = figures.get("cell_area", 0) + figures.get("macro_area", 0) if "cell_area" in figures else None
         result = "FAIL" if unit.problems else "PASS"
-        minutes = sum(figures.get(f"{step}_time", 0) for step in ("synth", "layout", "equiv")) / 60
-        memory = max((figures.get(f"{step}_memory", 0) for step in ("synth", "layout", "equiv")), default=0)
+        minutes = sum(figures.get(f"{step}_time", 0) for step in STEPS) / 60
+        memory = max((figures.get(f"{step}_memory", 0) for step in STEPS), default=0)
         print(
             f"layout: {unit.name:<16} {number(figures.get('cells'), '{:7d}')} "
             f"{number(area, '{:11.0f}')} {number(figures.get('macros'), '{:6d}')} "
@@ -286,7 +431,7 @@ def main():
             f"{figures.get('equiv', '-'):>5} {number(minutes or None, '{:5.1f}')} {number(memory or None, '{:5.1f}')}"
             f"  {result}"
         )
-        for step in ("synth", "layout", "equiv"):
+        for step in STEPS:
             if f"{step}_time" in figures:
                 print(
                     f"layout:   {unit.name}: {step} {figures[f'{step}_time'] / 60:.1f} min, "
@@ -298,6 +443,8 @@ def main():
                 f"{figures['stages_time'] / 60:.1f} min in the stages before it, peak {figures['stages_memory']:.1f} GB"
             )
         show_paths(unit)
+        for line in unit.abstract:
+            print(f"layout:   {unit.name}: {line}")
         for problem in unit.problems:
             print(f"layout:   {unit.name}: {problem}")
         failed += bool(unit.problems)
