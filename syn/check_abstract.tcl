@@ -1,6 +1,6 @@
 # Abstract timing check
 
-# Time the port paths of the routed block or of its timing models
+# Time the paths through each port of the routed block or of its timing models
 # ABSTRACT_CHECK_SIDE picks the view. The routed block is timed as the abstract
 # step times it, with the routed parasitics and no source latency, so the two
 # reports differ only by what the models leave out.
@@ -51,7 +51,7 @@ if {$side eq "block"} {
   error "check_abstract: ABSTRACT_CHECK_SIDE must be block or model, not $side"
 }
 
-# Record the worst slack into and out of the block
+# Record the worst slack through each port
 set report [open $report_path w]
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
@@ -60,21 +60,17 @@ foreach corner $::env(CORNERS) {
   foreach check {max min} {
     set kind [expr {$check eq "max" ? "setup" : "hold"}]
     foreach direction {in out} {
-      if {$direction eq "in"} {
-        set paths [find_timing_paths -from $inputs -path_delay $check -corner $corner \
-          -group_path_count 1 -sort_by_slack]
-      } else {
-        set paths [find_timing_paths -to $outputs -path_delay $check -corner $corner \
-          -group_path_count 1 -sort_by_slack]
+      set ports [expr {$direction eq "in" ? $inputs : $outputs}]
+      set side_option [expr {$direction eq "in" ? "-from" : "-to"}]
+      foreach port $ports {
+        set paths [find_timing_paths $side_option $port -path_delay $check -corner $corner \
+          -group_path_count 1]
+        set slack none
+        if {[llength $paths] > 0} {
+          set slack [format %.4f [get_property [lindex $paths 0] slack]]
+        }
+        puts $report "port [get_full_name $port] $direction $kind $corner $slack"
       }
-      if {[llength $paths] == 0} {
-        puts $report "slack $kind $corner $direction none"
-        continue
-      }
-      set path [lindex $paths 0]
-      puts $report [format "slack %s %s %s %.4f %s %s" $kind $corner $direction \
-        [get_property $path slack] [get_full_name [get_property $path startpoint]] \
-        [get_full_name [get_property $path endpoint]]]
     }
   }
 }

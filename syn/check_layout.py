@@ -10,7 +10,7 @@ CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
 SHOWN_FAILING = 20
 STEPS = ("synth", "layout", "abstract", "equiv")
-MODEL_TOLERANCE = 0.02
+MODEL_TOLERANCE = 0.01
 
 
 class Unit:
@@ -256,6 +256,7 @@ def read_abstract(unit):
         unit.abstract.append(f"abstract outline {size[0]:.1f} by {size[1]:.1f} um, {len(signals)} signal pins")
 
     # Check each corner's timing model
+    clock_ports = set()
     for corner in CORNERS:
         text = unit.read(results / f"{unit.name}_{corner}.lib", f"{corner} timing model")
         if text is None:
@@ -278,13 +279,14 @@ def read_abstract(unit):
             port for port in inputs if not model.get(port) or not {"setup_rising", "hold_rising"} <= model[port]
         ]
         clocks = [port for port in inputs if "min_pulse_width" in model.get(port, set())]
+        clock_ports.update(clocks)
         unchecked = [port for port in unchecked if port not in clocks]
         unit.abstract.append(
             f"{corner} model: {len(inputs) - len(clocks) - len(unchecked)} inputs with setup and hold checks, "
             f"{len(unchecked)} without, {len(outputs) - len(silent)} outputs with arcs"
         )
 
-    # Compare the port slacks of the models with those of the routed block
+    # Compare the slack through each port of the models with the routed block
     reports = unit.stage_folder("reports")
     timed = {}
     for side in ("block", "model"):
@@ -294,33 +296,58 @@ def read_abstract(unit):
         timed[side] = {}
         for line in text.splitlines():
             words = line.split()
-            if words[:1] == ["slack"] and len(words) == 5 and words[4] == "none":
-                timed[side][tuple(words[1:4])] = None
-            elif words[:1] == ["slack"] and len(words) == 7:
-                timed[side][tuple(words[1:4])] = (float(words[4]), words[5], words[6])
+            if words[:1] == ["port"] and len(words) == 6:
+                timed[side][tuple(words[1:5])] = None if words[5] == "none" else float(words[5])
             elif words[:1] != ["ports"]:
                 unit.problems.append(f"port timing of the {side} line not understood: {line}")
+    expected = set()
+    for port, direction in ports.items():
+        if port in clock_ports:
+            continue
+        for kind in CHECKS:
+            for corner in CORNERS:
+                expected.add((port, "in" if direction == "input" else "out", kind, corner))
+    for side in ("block", "model"):
+        if set(timed[side]) != expected:
+            unit.problems.append(
+                f"port timing of the {side} has {len(timed[side])} port checks, not the {len(expected)} of the ports"
+            )
+            return
+    optimistic = []
+    pessimism = (0.0, None)
     for corner in CORNERS:
         for kind in CHECKS:
             shown = []
             for direction, label in (("in", "into"), ("out", "out of")):
-                key = (kind, corner, direction)
-                block, model = timed["block"].get(key, "missing"), timed["model"].get(key, "missing")
-                if block is None and model is None:
+                keys = [key for key in expected if key[1:] == (direction, kind, corner)]
+                worst = {}
+                for key in keys:
+                    block, model = timed["block"][key], timed["model"][key]
+                    if block is None and model is None:
+                        continue
+                    if block is not None and (model is None or model > block + MODEL_TOLERANCE):
+                        optimistic.append((key, block, model))
+                    if block is not None and model is not None and block - model > pessimism[0]:
+                        pessimism = (block - model, key)
+                    for side, slack in (("block", block), ("model", model)):
+                        if slack is not None and (side not in worst or slack < worst[side][0]):
+                            worst[side] = (slack, key[0])
+                if "model" not in worst:
                     shown.append(f"no path {label} the block")
                     continue
-                if block in (None, "missing") or model in (None, "missing"):
-                    unit.problems.append(f"{kind} {corner} {label} the block: routed {block}, model {model}")
-                    continue
-                shown.append(f"{label} the block {model[0]:.3f} ns (routed {block[0]:.3f} ns)")
-                if abs(model[0] - block[0]) > MODEL_TOLERANCE:
-                    unit.problems.append(
-                        f"{kind} {corner} {label} the block: model slack {model[0]:.3f} ns, "
-                        f"routed {block[0]:.3f} ns, {block[1]} -> {block[2]}"
-                    )
+                routed = f"{worst['block'][0]:.3f}" if "block" in worst else "none"
+                shown.append(
+                    f"{label} the block {worst['model'][0]:.3f} ns at {worst['model'][1]} (routed {routed} ns)"
+                )
             unit.abstract.append(f"model {kind} {corner}: " + ", ".join(shown))
-    if len(timed["block"]) != 2 * len(CORNERS) * len(CHECKS):
-        unit.problems.append("port timing of the block lacks a corner or check")
+    if pessimism[1]:
+        port, direction, kind, corner = pessimism[1]
+        unit.abstract.append(f"models at most {pessimism[0]:.3f} ns below the routed block ({kind} {corner} at {port})")
+    for (port, direction, kind, corner), block, model in optimistic[:SHOWN_FAILING]:
+        model_text = "no path" if model is None else f"{model:.3f} ns"
+        unit.problems.append(f"model {kind} {corner} at {port}: {model_text}, routed block {block:.3f} ns")
+    if len(optimistic) > SHOWN_FAILING:
+        unit.problems.append(f"{len(optimistic) - SHOWN_FAILING} more port checks where a model is optimistic")
 
 
 def read_run(unit):
