@@ -218,6 +218,18 @@ def liberty_cell(text, name):
     return pins
 
 
+def untimed_outputs(unit, ports):
+    path = unit.stage_folder("reports") / "abstract_block.rpt"
+    if not path.is_file():
+        return set()
+    timed = set()
+    for line in path.read_text(errors="replace").splitlines():
+        words = line.split()
+        if words[:1] == ["port"] and len(words) == 6 and words[5] != "none":
+            timed.add(words[1])
+    return {port for port, direction in ports.items() if direction == "output" and port not in timed}
+
+
 def read_abstract(unit):
     results = unit.stage_folder("results")
     lef = unit.read(results / f"{unit.name}.lef", "abstract LEF")
@@ -272,9 +284,12 @@ def read_abstract(unit):
             )
         outputs = [port for port, direction in ports.items() if direction == "output"]
         inputs = [port for port, direction in ports.items() if direction == "input"]
+        # An output that the routed block does not time either, such as a tied one, needs no arc
         silent = [port for port in outputs if not model.get(port)]
-        if silent:
-            unit.problems.append(f"{corner} timing model has no arc to {len(silent)} outputs, such as {silent[0]}")
+        untimed = untimed_outputs(unit, ports)
+        arcless = [port for port in silent if port not in untimed]
+        if arcless:
+            unit.problems.append(f"{corner} timing model has no arc to {len(arcless)} outputs, such as {arcless[0]}")
         unchecked = [
             port for port in inputs if not model.get(port) or not {"setup_rising", "hold_rising"} <= model[port]
         ]
@@ -283,7 +298,8 @@ def read_abstract(unit):
         unchecked = [port for port in unchecked if port not in clocks]
         unit.abstract.append(
             f"{corner} model: {len(inputs) - len(clocks) - len(unchecked)} inputs with setup and hold checks, "
-            f"{len(unchecked)} without, {len(outputs) - len(silent)} outputs with arcs"
+            f"{len(unchecked)} without, {len(outputs) - len(silent)} outputs with arcs, "
+            f"{len(silent) - len(arcless)} untimed outputs without"
         )
 
     # Compare the slack through each port of the models with the routed block
