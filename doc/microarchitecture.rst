@@ -1714,20 +1714,22 @@ Timing and proofs
 
 The lookup compares registered roots with registered keys and ends in
 ``correct_root_r``, so the resolve's logic is that of version 1.1, and the
-resolve's writes go into one buffer row as before. The layout figures below
-are those of the root table with one request in the find stage. The present
-unit has not been laid out. Its synthesis at the slow corner (the first step
-of ``make pnr-amb_root``) gives about 229,000 cells against 50,000, and an
-estimate before repair of -1.1 to -2.0 ns of setup slack on the resolve's own
-paths in two runs, where version 1.1 had -0.36 ns on the find reads and
--0.17 ns on the resolve. The find reads into the banks, now from 32 ends, are
-estimated at +0.02 ns. Whether layout closes the resolve paths at this size is
-open.
+resolve's writes go into one buffer row as before. Its synthesis at the
+slow corner (the first step of ``make pnr-amb_root``) gives about 229,000
+cells against 50,000, and an estimate before repair of -1.1 to -2.0 ns of
+setup slack on the resolve's own paths. Laid out alone, the unit (274,961
+cells) misses setup at the slow corner by 0.706 ns from the request port
+``i_req_u`` into ``u_find.end_root_r``, where a new request's nodes are
+compared with the ends in flight, and by 0.40 ns from a registered
+compression address into a bank. In the decoder's layout the failing paths
+inside the root table run from the write buffer's registered writes and the
+registered window tag into the bank ports (-0.598 and -0.428 ns) and from the
+find stage's roots into the correct stage (-0.326 ns).
 
 The resolve's first half chains the size compare and add of two lanes in one
-cycle, which is the worst path with ideal clocks. Laid out alone
-(``make pnr PNR_UNITS=amb_root``), the unit meets the clock at both corners
-with more than 0.9 ns of setup slack, and the resolve is not its worst path.
+cycle, which is the worst path with ideal clocks. With one request in the
+find stage, the unit laid out alone met the clock at both corners with more
+than 0.9 ns of setup slack, and the resolve was not its worst path.
 The unit is synthesized with its registers kept by name, so that the
 equivalence check can pair them and prove the routed netlist. The layout
 guide in ``syn/`` gives the figures.
