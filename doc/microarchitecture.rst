@@ -634,6 +634,126 @@ next stage, where a stale word reads as the default entry.
      - 1
      - patch-lost event pulses
 
+Correlated decoding
+~~~~~~~~~~~~~~~~~~~
+
+This section fixes the signals and field layouts of correlated Y decoding
+(CONFIG.CORRELATE, see the interface specification's Decode order) ahead of the
+units that implement it. Version 1.2 is being built to it, and the README's
+Known issues say which parts are not yet in the RTL.
+
+With correlation on, each decoder decodes a window twice from one load. Pass 1
+runs as with correlation off, but its corrections leave with ``o_corr_first``
+set and go to the other type's decoder as marks, never to the commit filter.
+The decoder then starts pass 2 by itself once its own pass 1 has ended,
+``i_marks_end`` has been seen and every accepted mark has landed in the node
+store. Only pass 2's corrections reach the commit filter. With correlation
+off, ``o_corr_first`` is never set, no mark is accepted and every port behaves
+as in version 1.1.
+
+.. list-table:: amb_decoder ports added for correlated decoding
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_correlate``
+     - in
+     - 1
+     - decode the next launched window in two passes, sampled at
+       ``i_launch``
+   * - ``i_corr_weight``
+     - in
+     - WEIGHT_W
+     - W_c of the type, from the active table, stable while a window decodes
+   * - ``o_corr_first``
+     - out
+     - 1
+     - with ``o_corr``: a pass-1 correction. Its ``index`` is then the
+       qubit that the correction marks (for a boundary slot with two qubits
+       the one whose weight after its flags set the slot's weight, the
+       canonical one on a tie), and a TIME correction marks nothing
+   * - ``i_mark_valid``, ``i_mark``
+     - in
+     - mark_t
+     - a mark for this type, from the other type's pass-1 corrections, one a
+       cycle, never held back
+   * - ``i_marks_end``
+     - in
+     - 1
+     - pulse: every mark of the window has been sent
+   * - ``o_first_done``
+     - out
+     - 1
+     - pulse after the last pass-1 correction, with ``o_status`` of pass 1
+   * - ``o_done``, ``o_status``
+     - out
+     - 
+     - as before, after the last correction of the committed pass (pass 2
+       with correlation on)
+   * - ``o_mark_status``
+     - out
+     - mark_status_t
+     - held from ``o_done`` until the next launch: the pass applied marks,
+       the list overflowed
+   * - ``o_mark_cycles``
+     - out
+     - 16
+     - cycles from the end of pass 1 to the start of pass 2, held like
+       ``o_passes``
+
+``amb_pkg`` gains these types:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Fields
+   * - ``mark_t``
+     - ``layer`` (LAYER_W), ``qubit`` (DATA_W)
+   * - ``mark_status_t``
+     - ``overflow``, ``applied`` (1 each, ``applied`` at the bottom)
+   * - ``trace_t``
+     - gains ``marks`` (mark_status_t) above ``generation``, zero except on a
+       marker with correlation on
+   * - ``cal_table_t``
+     - gains ``correlated[2]`` (WEIGHT_W each, index the stabilizer type) at
+       its top, reset value 1
+   * - ``node_entry_t``
+     - gains ``pass`` (1), ``mark[5]`` (slots NW, NE, SW, SE and BOUND) and
+       ``mark2`` (the second boundary qubit), 62 bits in all
+
+The node entry is, from the top: ``epoch`` (61:59), ``pass`` (58), ``mark2``
+(57), ``mark[5]`` (56:52), ``defect`` (51), ``code[7]`` (50:37), ``code2``
+(36:35), ``count[7]`` (34:7) and ``fused[7]`` (6:0). The low 55 bits keep their
+places. ``count`` and ``fused`` read as zero unless ``pass`` equals the pass
+in progress (0 in pass 1, 1 in pass 2), so pass 2 starts without a clear
+pass, and every write of a growth field sets ``pass`` to the pass in progress.
+A mark write keeps every other field. The mark bits of a stale entry read as
+zero. A marked slot end weighs min(w, W_c), with w its weight after the table
+and its flag, in pass 2 only and only when the type's list did not overflow.
+For BOUND the slot weighs the lower of its two qubits' weights after their
+marks.
+
+Each decoder keeps a mark list of MARK_LIST_SIZE (256) entries. A mark whose
+layer holds no node of the type (layer 0 when ``bottom_open`` is set, or a
+layer at or above ``layers``) is dropped and not counted. A mark accepted
+beyond the 256th sets the overflow flag, after which the list takes no more
+and pass 2 ignores every mark bit. Marks wait in the list until the decoder's
+own pass-1 growth has ended and are then written by read-modify-write through
+the node store's ports. The qubit-to-node map is a constant table by
+distance (``amb_mark_geom``, generated), which gives for a qubit of type t
+its one or two ancillas, the slot of each, and for a boundary qubit whether
+it is the canonical or the second one.
+
+The window manager sends each pass-1 SPACE correction of type s as a mark to
+the decoder of the other type and pulses that decoder's ``i_marks_end`` when
+it has sent the mark of the last correction before ``o_first_done`` of type
+s, or at launch when type s has no graph. A pass-1 status of capped raises
+patch lost as a final status does. The window budget runs from launch to the
+later ``o_done``.
+
 Graph store
 ~~~~~~~~~~~
 
