@@ -573,14 +573,20 @@ def run_ordered(slots, items):
         more = []
         try:
             more = function() or []
-        except Exception:
-            traceback.print_exc()
-        with condition:
-            for item in more:
-                push(item)
-            state["free"] += weight
-            state["active"] -= 1
-            condition.notify()
+        except BaseException:
+            # Report the crash where the output can still be written. The item's tests then
+            # have no result, which the summary counts as failures.
+            try:
+                traceback.print_exc()
+            except OSError:
+                pass
+        finally:
+            with condition:
+                for item in more:
+                    push(item)
+                state["free"] += weight
+                state["active"] -= 1
+                condition.notify()
 
     with condition:
         for item in items:
@@ -1133,7 +1139,13 @@ def main():
     if stale and not options.filter and not options.coverage:
         print(f"\n{mode}: {options.known_failures} names tests that do not exist: {', '.join(stale)}")
 
-    failed = len(failures) + len(errors)
+    # Count every test that a crashed worker left without a result as failed
+    finished = {result.test.name for result in results}
+    lost = sorted(test.name for test in tests if test.name not in finished)
+    if lost:
+        print(f"\n{mode}: {len(lost)} tests left no result (a runner crash): {', '.join(lost)}")
+
+    failed = len(failures) + len(errors) + len(lost)
     print(f"\n{mode}: {len(known_failures)} known failures, {len(fixed)} fixed, "
           f"{failed} unexpected failures")
     summary = f"{len(passed)} passed, {failed} failed"

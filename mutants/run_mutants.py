@@ -203,8 +203,9 @@ def run_row(row, base_seconds, work_root, skipped, keep):
         outcome, detail = "survived", "test passed"
     else:
         outcome, detail = classify(reason, log, runner, test, work)
+    # Drop the copy and its build once the outcome is known, to bound the disk a run needs
     if not keep:
-        shutil.rmtree(tree, ignore_errors=True)
+        shutil.rmtree(work, ignore_errors=True)
     return outcome, detail, elapsed
 
 
