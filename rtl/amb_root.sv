@@ -172,10 +172,10 @@ module amb_root
   logic                                                write_free;
   logic                                                write_empty;
   logic    [ BUFFER-1:0]                               write_wait;
-  logic    [ BUFFER-1:0]                               write_valid;
   logic    [ BUFFER-1:0][ ADDR_W-1:0]                  write_addr;
-  logic    [ BUFFER-1:0][ENTRY_W-1:0]                  write_data;
-  logic    [ BUFFER-1:0]                               write_grant;
+  logic    [  BANKS-1:0][  PORTS-1:0]                  write_port_en;
+  logic    [  BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] write_port_word;
+  logic    [  BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] write_port_data;
   logic                                                land;
   logic    [        1:0]                               land_valid;
   logic    [        1:0]                               land_done;
@@ -382,10 +382,10 @@ module amb_root
       .i_maint_word    (maint_word),
       .i_maint_data    (maint_data),
       .i_write_wait    (write_wait),
-      .i_write_valid   (write_valid),
       .i_write_addr    (write_addr),
-      .i_write_data    (write_data),
-      .o_write_grant   (write_grant),
+      .i_write_en      (write_port_en),
+      .i_write_word    (write_port_word),
+      .i_write_data    (write_port_data),
       .i_find_valid    (1'b1),
       .i_read_want     (read_want),
       .i_read_addr     (read_addr),
@@ -508,7 +508,8 @@ module amb_root
       .ADDR_W (ADDR_W),
       .ENTRY_W(ENTRY_W),
       .WRITES (WRITES),
-      .TROW_W (TROW_W)
+      .TROW_W (TROW_W),
+      .WORD_W (BANK_ADDR_W)
   ) u_writes (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -521,10 +522,10 @@ module amb_root
       .o_free      (write_free),
       .o_empty     (write_empty),
       .o_wait      (write_wait),
-      .o_valid     (write_valid),
       .o_addr      (write_addr),
-      .o_data      (write_data),
-      .i_grant     (write_grant),
+      .o_port_en   (write_port_en),
+      .o_port_word (write_port_word),
+      .o_port_data (write_port_data),
       .o_land      (land),
       .o_land_valid(land_valid),
       .o_done_valid(land_done),

@@ -20,12 +20,12 @@ module amb_root_banks #(
     input  logic [ BANKS-1:0][  PORTS-1:0]                  i_maint_we,
     input  logic [ BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] i_maint_word,
     input  logic [ BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] i_maint_data,
-    // Buffered root writes, those that wait and those that can be granted
+    // Buffered root writes that wait, and the ports of those granted in this cycle
     input  logic [WRITES-1:0]                               i_write_wait,
-    input  logic [WRITES-1:0]                               i_write_valid,
     input  logic [WRITES-1:0][ ADDR_W-1:0]                  i_write_addr,
-    input  logic [WRITES-1:0][ENTRY_W-1:0]                  i_write_data,
-    output logic [WRITES-1:0]                               o_write_grant,
+    input  logic [ BANKS-1:0][  PORTS-1:0]                  i_write_en,
+    input  logic [ BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] i_write_word,
+    input  logic [ BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] i_write_data,
     // Find reads
     input  logic                                            i_find_valid,
     input  logic [  ENDS-1:0]                               i_read_want,
@@ -44,10 +44,9 @@ module amb_root_banks #(
     output logic [ BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] o_rdata
 );
 
-  localparam int unsigned REQS = WRITES + 2 * ENDS;
-  localparam int unsigned READ_BASE = WRITES;
-  localparam int unsigned COMPRESS_BASE = WRITES + ENDS;
-  localparam logic [REQS-1:0] WRITE_SET = (REQS'(1) << WRITES) - 1'b1;
+  localparam int unsigned REQS = 2 * ENDS;
+  localparam int unsigned READ_BASE = 0;
+  localparam int unsigned COMPRESS_BASE = ENDS;
   localparam logic [REQS-1:0] READ_SET = ((REQS'(1) << ENDS) - 1'b1) << READ_BASE;
   localparam logic [REQS-1:0] COMPRESS_SET = ((REQS'(1) << ENDS) - 1'b1) << COMPRESS_BASE;
 
@@ -122,7 +121,6 @@ module amb_root_banks #(
   logic [ REQS-1:0][BANK_ADDR_W-1:0]                  alloc_word;
   logic [ REQS-1:0][    ENTRY_W-1:0]                  alloc_data;
   logic [ REQS-1:0][            1:0]                  alloc_rank;
-  logic [ REQS-1:0][            1:0]                  write_rank;
   logic [ REQS-1:0][            1:0]                  read_rank;
   logic [ REQS-1:0][            1:0]                  compress_rank;
   logic [BANKS-1:0][            1:0]                  write_total;
@@ -161,12 +159,6 @@ module amb_root_banks #(
     alloc_bank = '0;
     alloc_word = '0;
     alloc_data = '0;
-    for (int w = 0; w < WRITES; w++) begin
-      alloc_req[w]  = i_write_valid[w];
-      alloc_bank[w] = i_write_addr[w][BANK_W-1:0];
-      alloc_word[w] = word_of(i_write_addr[w]);
-      alloc_data[w] = i_write_data[w];
-    end
 
     for (int e = 0; e < ENDS; e++) begin
       read_blocked[e] = 1'b0;
@@ -202,20 +194,22 @@ module amb_root_banks #(
     end
   end
 
-  // Grant the first two requests of each bank
+  // Grant the first two requests of each bank after the writes, which hold the first ports
   // Each class is ranked on its own and offset by the counts of the classes ahead of it, so
-  // the late read requests do not ripple through the writes' scan.
-  assign write_rank    = bank_rank(alloc_req & WRITE_SET, alloc_bank);
+  // the late read requests do not ripple through the compressions' scan.
   assign read_rank     = bank_rank(alloc_req & READ_SET, alloc_bank);
   assign compress_rank = bank_rank(alloc_req & COMPRESS_SET, alloc_bank);
-  assign write_total   = bank_total(alloc_req & WRITE_SET, alloc_bank);
   assign read_total    = bank_total(alloc_req & READ_SET, alloc_bank);
 
   always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      write_total[b] = {i_write_en[b][1], i_write_en[b][0] && !i_write_en[b][1]};
+    end
+  end
+
+  always_comb begin
     for (int i = 0; i < REQS; i++) begin
-      if (i < READ_BASE) begin
-        alloc_rank[i] = write_rank[i];
-      end else if (i < COMPRESS_BASE) begin
+      if (i < COMPRESS_BASE) begin
         alloc_rank[i] = add_saturated(write_total[alloc_bank[i]], read_rank[i]);
       end else begin
         alloc_rank[i] = add_saturated(
@@ -228,9 +222,6 @@ module amb_root_banks #(
     for (int i = 0; i < REQS; i++) begin
       alloc_grant[i] = alloc_req[i] && !alloc_rank[i][1];
       alloc_port[i]  = alloc_rank[i][0];
-    end
-    for (int w = 0; w < WRITES; w++) begin
-      o_write_grant[w] = alloc_grant[w] && !i_maintenance;
     end
     for (int e = 0; e < ENDS; e++) begin
       o_read_grant[e] = alloc_grant[READ_BASE+e] && !i_maintenance;
@@ -260,9 +251,16 @@ module amb_root_banks #(
           for (int i = 0; i < REQS; i++) begin
             chosen = alloc_grant[i] && alloc_bank[i] == BANK_W'(b) && alloc_port[i] == p[0];
             ram_en[b][p] = ram_en[b][p] | chosen;
-            ram_we[b][p] = ram_we[b][p] | (chosen && (i < READ_BASE || i >= COMPRESS_BASE));
+            ram_we[b][p] = ram_we[b][p] | (chosen && i >= COMPRESS_BASE);
             ram_addr[b][p] = ram_addr[b][p] | ({BANK_ADDR_W{chosen}} & alloc_word[i]);
             ram_wdata[b][p] = ram_wdata[b][p] | ({ENTRY_W{chosen}} & alloc_data[i]);
+          end
+          // The writes were given their ports in the cycle before, so the pins see their registers
+          if (i_write_en[b][p]) begin
+            ram_en[b][p]    = 1'b1;
+            ram_we[b][p]    = 1'b1;
+            ram_addr[b][p]  = i_write_word[b][p];
+            ram_wdata[b][p] = i_write_data[b][p];
           end
         end
       end
@@ -288,7 +286,7 @@ module amb_root_banks #(
     for (genvar port = 0; port < PORTS; port++) begin : g_port_assertions
       a_one_access_per_port :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_maintenance |-> $onehot0(
-          {i_query_en[bank][port], port_grants[bank][port]}
+          {i_query_en[bank][port], i_write_en[bank][port], port_grants[bank][port]}
       ))
       else $error("root table bank %0d port %0d given to two accesses", bank, port);
     end

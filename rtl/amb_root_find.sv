@@ -91,6 +91,15 @@ module amb_root_find
     return entry;
   endfunction
 
+  // Request taken, before it enters a slot
+  logic                                                       enter_valid_r;
+  logic       [     LANES-1:0]                                enter_lane_r;
+  logic       [     LANES-1:0]                                enter_query_r;
+  logic       [     LANES-1:0][       ADDR_W-1:0]             enter_u_r;
+  logic       [     LANES-1:0][       ADDR_W-1:0]             enter_v_r;
+  logic       [     LANES-1:0][       SLOT_W-1:0]             enter_slot_r;
+  logic                                                       enter;
+
   // Requests, slot 0 the oldest
   logic       [FIND_SLOTS-1:0]                                find_valid_r;
   logic       [FIND_SLOTS-1:0][        LANES-1:0]             find_lane_r;
@@ -110,6 +119,7 @@ module amb_root_find
   logic       [     WALKS-1:0][       BANK_W-1:0]             end_bank_r;
   logic       [     WALKS-1:0]                                end_port_r;
   logic       [     WALKS-1:0][      ENTRY_W-1:0]             end_data_r;
+  logic       [     WALKS-1:0]                                end_stale_r;
   root_t      [     WALKS-1:0]                                end_root_r;
   logic       [     WALKS-1:0][      STAMP_W-1:0]             end_stamp_r;
   logic       [     WALKS-1:0]                                end_walked_r;
@@ -123,6 +133,7 @@ module amb_root_find
   logic       [     WALKS-1:0][       BANK_W-1:0]             step_bank;
   logic       [     WALKS-1:0]                                step_port;
   logic       [     WALKS-1:0][      ENTRY_W-1:0]             step_data;
+  logic       [     WALKS-1:0]                                step_stale;
   root_t      [     WALKS-1:0]                                step_root;
   logic       [     WALKS-1:0][      STAMP_W-1:0]             step_stamp;
   logic       [     WALKS-1:0]                                step_walked;
@@ -152,11 +163,12 @@ module amb_root_find
   logic       [FIND_SLOTS-1:0]                                take_slot;
 
   // Check the entries read, stale window tags as defaults
+  // The tag is compared as the entry is registered, which keeps it off the paths into the banks.
   always_comb begin
     for (int e = 0; e < WALKS; e++) begin
       end_stored[e] = entry_t'(end_data_r[e]);
       end_entry[e]  = end_stored[e];
-      if (end_entry[e].epoch != i_epoch) begin
+      if (end_stale_r[e]) begin
         end_entry[e] = default_entry(end_ptr_r[e], i_epoch);
       end
       end_found[e] = (end_state_r[e] == END_CHECK)
@@ -189,6 +201,7 @@ module amb_root_find
     step_bank   = end_bank_r;
     step_port   = end_port_r;
     step_data   = end_data_r;
+    step_stale  = end_stale_r;
     step_root   = end_root_r;
     step_stamp  = end_stamp_r;
     step_walked = end_walked_r;
@@ -210,6 +223,7 @@ module amb_root_find
         END_WAIT: begin
           step_state[e] = END_CHECK;
           step_data[e]  = i_rdata[end_bank_r[e]][end_port_r[e]];
+          step_stale[e] = step_data[e][ENTRY_W-1-:EPOCH_W] != i_epoch;
         end
         END_CHECK: begin
           if (end_found[e]) begin
@@ -255,8 +269,8 @@ module amb_root_find
       root_t               copy_root;
       logic  [STAMP_W-1:0] copy_stamp;
       logic                copy_walked;
-      node          = (e % 2 == 0) ? i_req_u[e/2] : i_req_v[e/2];
-      used          = i_req_lane[e/2] && ((e % 2 == 0) || !i_req_query[e/2]);
+      node          = (e % 2 == 0) ? enter_u_r[e/2] : enter_v_r[e/2];
+      used          = enter_lane_r[e/2] && ((e % 2 == 0) || !enter_query_r[e/2]);
       new_start[e]  = node;
       new_live[e]   = used && node != BOUNDARY;
       new_root[e]   = '{addr: node, size: ADDR_W'(1), parity: 1'b0, capped: 1'b0};
@@ -270,8 +284,8 @@ module amb_root_find
       for (int k = ENDS - 1; k >= 0; k--) begin
         logic              k_used;
         logic [ADDR_W-1:0] k_node;
-        k_node = (k % 2 == 0) ? i_req_u[k/2] : i_req_v[k/2];
-        k_used = i_req_lane[k/2] && ((k % 2 == 0) || !i_req_query[k/2]);
+        k_node = (k % 2 == 0) ? enter_u_r[k/2] : enter_v_r[k/2];
+        k_used = enter_lane_r[k/2] && ((k % 2 == 0) || !enter_query_r[k/2]);
         if (k < e && k_used && k_node == node) begin
           follow        = 1'b1;
           new_leader[e] = LEADER_W'(k);
@@ -332,13 +346,36 @@ module amb_root_find
       end
     end
     for (int q = 0; q < FIND_SLOTS; q++) begin
-      take_slot[q] = i_take && !valid_moved[q] && (q == 0 || valid_moved[q-1]);
+      take_slot[q] = enter && !valid_moved[q] && (q == 0 || valid_moved[q-1]);
     end
   end
 
-  assign o_room      = !find_valid_r[FIND_SLOTS-1];
+  // Take a request only while the entry register is free or moves into a slot
+  assign enter       = enter_valid_r && (!find_valid_r[FIND_SLOTS-1] || i_leave);
+  assign o_room      = !enter_valid_r || !find_valid_r[FIND_SLOTS-1];
   assign o_head_done = head_done;
-  assign o_empty     = find_valid_r == '0 && compress_valid_r == '0;
+  assign o_empty     = !enter_valid_r && find_valid_r == '0 && compress_valid_r == '0;
+
+  // Register the request before its nodes are compared with the ends in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      enter_valid_r <= 1'b0;
+    end else if (i_take) begin
+      enter_valid_r <= 1'b1;
+    end else if (enter) begin
+      enter_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_take) begin
+      enter_lane_r  <= i_req_lane;
+      enter_query_r <= i_req_query;
+      enter_u_r     <= i_req_u;
+      enter_v_r     <= i_req_v;
+      enter_slot_r  <= i_req_slot;
+    end
+  end
 
   // Move the slots down when the oldest leaves, then take the new request
   always_ff @(posedge i_clk) begin
@@ -370,11 +407,11 @@ module amb_root_find
       int src;
       src = (i_leave && q + 1 < FIND_SLOTS) ? q + 1 : q;
       if (take_slot[q]) begin
-        find_lane_r[q]  <= i_req_lane;
-        find_query_r[q] <= i_req_query;
-        find_node_r[q]  <= i_req_u;
-        find_other_r[q] <= i_req_v;
-        find_slot_r[q]  <= i_req_slot;
+        find_lane_r[q]  <= enter_lane_r;
+        find_query_r[q] <= enter_query_r;
+        find_node_r[q]  <= enter_u_r;
+        find_other_r[q] <= enter_v_r;
+        find_slot_r[q]  <= enter_slot_r;
       end else if (i_leave) begin
         find_lane_r[q]  <= find_lane_r[src];
         find_query_r[q] <= find_query_r[src];
@@ -404,6 +441,7 @@ module amb_root_find
           end_bank_r[q*ENDS+e]   <= step_bank[src*ENDS+e];
           end_port_r[q*ENDS+e]   <= step_port[src*ENDS+e];
           end_data_r[q*ENDS+e]   <= step_data[src*ENDS+e];
+          end_stale_r[q*ENDS+e]  <= step_stale[src*ENDS+e];
           end_root_r[q*ENDS+e]   <= step_root[src*ENDS+e];
           end_stamp_r[q*ENDS+e]  <= step_stamp[src*ENDS+e];
           end_walked_r[q*ENDS+e] <= step_walked[src*ENDS+e];
@@ -501,7 +539,7 @@ module amb_root_find
 
   a_share_in_find :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      shares_own_request && (!i_take || copies_own_walks))
+      shares_own_request && (!enter || copies_own_walks))
   else $error("root table end shares a walk that is not in the find stage");
 
   a_walk_in_slot :

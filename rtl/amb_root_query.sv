@@ -97,7 +97,7 @@ module amb_root_query
   logic        [         FINDS-1:0][ ADDR_W-1:0]             find_ptr_r;
   logic        [         FINDS-1:0][ BANK_W-1:0]             find_bank_r;
   logic        [         FINDS-1:0]                          find_port_r;
-  logic        [         FINDS-1:0][EPOCH_W-1:0]             find_epoch_r;
+  logic        [         FINDS-1:0]                          find_stale_r;
   logic        [         FINDS-1:0][ ADDR_W-1:0]             find_parent_r;
   logic        [         FINDS-1:0]                          find_parity_r;
   logic        [         FINDS-1:0]                          find_capped_r;
@@ -146,7 +146,7 @@ module amb_root_query
       find_parent[f] = find_parent_r[f];
       find_parity[f] = find_parity_r[f];
       find_capped[f] = find_capped_r[f];
-      if (find_epoch_r[f] != i_epoch) begin
+      if (find_stale_r[f]) begin
         find_parent[f] = find_ptr_r[f];
         find_parity[f] = 1'b0;
         find_capped[f] = 1'b0;
@@ -267,7 +267,7 @@ module amb_root_query
         find_port_r[f] <= read_port[f];
       end
       if (find_state_r[f] == FIND_WAIT) begin
-        find_epoch_r[f]  <= i_ram_epoch[find_bank_r[f]][find_port_r[f]];
+        find_stale_r[f]  <= i_ram_epoch[find_bank_r[f]][find_port_r[f]] != i_epoch;
         find_parent_r[f] <= i_ram_parent[find_bank_r[f]][find_port_r[f]];
         find_parity_r[f] <= i_ram_parity[find_bank_r[f]][find_port_r[f]];
         find_capped_r[f] <= i_ram_capped[find_bank_r[f]][find_port_r[f]];

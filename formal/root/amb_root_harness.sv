@@ -31,8 +31,9 @@ module amb_root_harness
   localparam int unsigned QUEUE = QUERY_GROUPS + 4;
   localparam int unsigned AGE_W = 6;
   localparam int unsigned PATIENCE = 24;
-  // Union groups between the request and the fire: the find slots, the correct stage and the resolve
-  localparam int unsigned UNION_DEPTH = FIND_SLOTS + 2;
+  // Union groups between the request and the fire: the entry register, the find slots, the correct
+  // stage and the resolve
+  localparam int unsigned UNION_DEPTH = FIND_SLOTS + 3;
   localparam int unsigned UNION_COUNT_W = $clog2(UNION_DEPTH + 1);
 
   // Union by size keeps a cluster of n nodes at most log2(n) levels deep, and B adds one level
