@@ -104,6 +104,7 @@ module amb_root
   logic    [  WALKS-1:0]                               walk_valid;
   logic    [  WALKS-1:0][STAMP_W-1:0]                  walk_stamp;
   logic    [  WALKS-1:0]                               read_want;
+  logic    [  WALKS-1:0]                               read_busy;
   logic    [  WALKS-1:0][ ADDR_W-1:0]                  read_addr;
   logic    [  WALKS-1:0]                               read_grant;
   logic    [  WALKS-1:0][ BANK_W-1:0]                  read_bank;
@@ -111,6 +112,7 @@ module amb_root
   logic    [  WALKS-1:0]                               compress_valid;
   logic    [  WALKS-1:0][ ADDR_W-1:0]                  compress_addr;
   logic    [  WALKS-1:0][ENTRY_W-1:0]                  compress_data;
+  logic    [  WALKS-1:0][        1:0]                  compress_rank;
 
   // Correct stage
   logic                                                correct_load;
@@ -250,7 +252,8 @@ module amb_root
       .BOUNDARY  (BOUNDARY),
       .FIND_SLOTS(FIND_SLOTS),
       .STAMP_W   (STAMP_W),
-      .ENTRY_W   (ENTRY_W)
+      .ENTRY_W   (ENTRY_W),
+      .HELD      (BUFFER)
   ) u_find (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -279,6 +282,7 @@ module amb_root
       .o_walk_valid      (walk_valid),
       .o_walk_stamp      (walk_stamp),
       .o_read_want       (read_want),
+      .o_read_busy       (read_busy),
       .o_read_addr       (read_addr),
       .i_read_grant      (read_grant),
       .i_read_bank       (read_bank),
@@ -286,6 +290,9 @@ module amb_root
       .o_compress_valid  (compress_valid),
       .o_compress_addr   (compress_addr),
       .o_compress_data   (compress_data),
+      .o_compress_rank   (compress_rank),
+      .i_write_wait      (write_wait),
+      .i_write_addr      (write_addr),
       .i_rdata           (ram_rdata),
       .o_empty           (find_empty)
   );
@@ -388,6 +395,7 @@ module amb_root
       .i_write_data    (write_port_data),
       .i_find_valid    (1'b1),
       .i_read_want     (read_want),
+      .i_read_busy     (read_busy),
       .i_read_addr     (read_addr),
       .o_read_grant    (read_grant),
       .o_read_bank     (read_bank),
@@ -395,6 +403,7 @@ module amb_root
       .i_compress_valid(compress_valid),
       .i_compress_addr (compress_addr),
       .i_compress_data (compress_data),
+      .i_compress_rank (compress_rank),
       .i_query_en      (query_ram_en),
       .i_query_word    (query_ram_word),
       .o_rdata         (ram_rdata)

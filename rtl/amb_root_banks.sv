@@ -29,6 +29,7 @@ module amb_root_banks #(
     // Find reads
     input  logic                                            i_find_valid,
     input  logic [  ENDS-1:0]                               i_read_want,
+    input  logic [  ENDS-1:0]                               i_read_busy,
     input  logic [  ENDS-1:0][ ADDR_W-1:0]                  i_read_addr,
     output logic [  ENDS-1:0]                               o_read_grant,
     output logic [  ENDS-1:0][ BANK_W-1:0]                  o_read_bank,
@@ -37,6 +38,7 @@ module amb_root_banks #(
     input  logic [  ENDS-1:0]                               i_compress_valid,
     input  logic [  ENDS-1:0][ ADDR_W-1:0]                  i_compress_addr,
     input  logic [  ENDS-1:0][ENTRY_W-1:0]                  i_compress_data,
+    input  logic [  ENDS-1:0][        1:0]                  i_compress_rank,
     // Query reads, on ports that no request takes
     input  logic [ BANKS-1:0][  PORTS-1:0]                  i_query_en,
     input  logic [ BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] i_query_word,
@@ -48,7 +50,6 @@ module amb_root_banks #(
   localparam int unsigned READ_BASE = 0;
   localparam int unsigned COMPRESS_BASE = ENDS;
   localparam logic [REQS-1:0] READ_SET = ((REQS'(1) << ENDS) - 1'b1) << READ_BASE;
-  localparam logic [REQS-1:0] COMPRESS_SET = ((REQS'(1) << ENDS) - 1'b1) << COMPRESS_BASE;
 
   function automatic logic [BANK_ADDR_W-1:0] word_of(logic [ADDR_W-1:0] addr);
     return BANK_ADDR_W'(addr >> BANK_W);
@@ -172,18 +173,12 @@ module amb_root_banks #(
       alloc_word[READ_BASE+e] = word_of(i_read_addr[e]);
     end
 
+    // The find stage has dropped the compressions that meet a buffered write or each other. One
+    // that meets a walk still reading waits, and the walk's state stands in for its late request.
     for (int e = 0; e < ENDS; e++) begin
       compress_blocked[e] = 1'b0;
-      for (int w = 0; w < WRITES; w++) begin
-        if (i_write_wait[w] && i_write_addr[w] == i_compress_addr[e]) begin
-          compress_blocked[e] = 1'b1;
-        end
-      end
       for (int j = 0; j < ENDS; j++) begin
-        if (i_find_valid && i_read_want[j] && i_read_addr[j] == i_compress_addr[e]) begin
-          compress_blocked[e] = 1'b1;
-        end
-        if (j < e && i_compress_valid[j] && i_compress_addr[j] == i_compress_addr[e]) begin
+        if (i_find_valid && i_read_busy[j] && i_read_addr[j] == i_compress_addr[e]) begin
           compress_blocked[e] = 1'b1;
         end
       end
@@ -198,7 +193,14 @@ module amb_root_banks #(
   // Each class is ranked on its own and offset by the counts of the classes ahead of it, so
   // the late read requests do not ripple through the compressions' scan.
   assign read_rank     = bank_rank(alloc_req & READ_SET, alloc_bank);
-  assign compress_rank = bank_rank(alloc_req & COMPRESS_SET, alloc_bank);
+  // The compressions were ranked among themselves a cycle ahead. One dropped since leaves a gap
+  // in the ranks, which only loses its port for that cycle.
+  always_comb begin
+    compress_rank = '0;
+    for (int e = 0; e < ENDS; e++) begin
+      compress_rank[COMPRESS_BASE+e] = i_compress_rank[e];
+    end
+  end
   assign read_total    = bank_total(alloc_req & READ_SET, alloc_bank);
 
   always_comb begin

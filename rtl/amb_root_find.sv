@@ -9,6 +9,7 @@ module amb_root_find
     parameter  int unsigned              FIND_SLOTS = 4,
     parameter  int unsigned              STAMP_W    = 8,
     parameter  int unsigned              ENTRY_W    = EPOCH_W + 2 * ADDR_W + 2,
+    parameter  int unsigned              HELD       = 4 * LANES,
     localparam int unsigned              BANKS      = 4,
     localparam int unsigned              BANK_W     = 2,
     localparam int unsigned              PORTS      = 2,
@@ -47,6 +48,7 @@ module amb_root_find
     output logic [  WALKS-1:0][STAMP_W-1:0]              o_walk_stamp,
     // Bank reads and compression writes
     output logic [  WALKS-1:0]                           o_read_want,
+    output logic [  WALKS-1:0]                           o_read_busy,
     output logic [  WALKS-1:0][ ADDR_W-1:0]              o_read_addr,
     input  logic [  WALKS-1:0]                           i_read_grant,
     input  logic [  WALKS-1:0][ BANK_W-1:0]              i_read_bank,
@@ -54,6 +56,10 @@ module amb_root_find
     output logic [  WALKS-1:0]                           o_compress_valid,
     output logic [  WALKS-1:0][ ADDR_W-1:0]              o_compress_addr,
     output logic [  WALKS-1:0][ENTRY_W-1:0]              o_compress_data,
+    output logic [  WALKS-1:0][        1:0]              o_compress_rank,
+    // Buffered writes that wait, which no compression may meet
+    input  logic [   HELD-1:0]                           i_write_wait,
+    input  logic [   HELD-1:0][ ADDR_W-1:0]              i_write_addr,
     input  logic [  BANKS-1:0][  PORTS-1:0][ENTRY_W-1:0] i_rdata,
     output logic                                         o_empty
 );
@@ -155,6 +161,9 @@ module amb_root_find
   logic       [     WALKS-1:0]                                end_found;
   root_t      [     WALKS-1:0]                                end_root_final;
   logic       [     WALKS-1:0]                                compress_want;
+  logic       [     WALKS-1:0]                                compress_next;
+  logic       [     WALKS-1:0][              1:0]             compress_rank_r;
+  logic       [     WALKS-1:0][              1:0]             compress_rank_next;
   logic       [     WALKS-1:0]                                compress_valid_r;
   logic       [     WALKS-1:0][       ADDR_W-1:0]             compress_addr_r;
   logic       [     WALKS-1:0][       ADDR_W-1:0]             compress_root_r;
@@ -176,6 +185,8 @@ module amb_root_find
       o_read_want[e] = find_valid_r[e/ENDS] && ((end_state_r[e] == END_READ)
           || ((end_state_r[e] == END_CHECK) && !end_found[e]));
       o_read_addr[e] = (end_state_r[e] == END_READ) ? end_ptr_r[e] : end_stored[e].parent;
+      o_read_busy[e] = find_valid_r[e/ENDS]
+          && (end_state_r[e] == END_READ || end_state_r[e] == END_CHECK);
       compress_want[e] = end_found[e]
           && (end_deep_r[e] || (end_hop_r[e] && end_entry[e].parent == BOUNDARY));
       end_root_final[e] = end_root_r[e];
@@ -458,8 +469,53 @@ module amb_root_find
     if (!i_rst_n || i_flush) begin
       compress_valid_r <= '0;
     end else begin
-      compress_valid_r <= compress_want & ~{WALKS{i_maintenance}};
+      compress_valid_r <= compress_next;
     end
+  end
+
+  // Drop a compression of a word with a buffered write or an earlier compression, and rank the
+  // others on their banks, a cycle ahead
+  // Writes that wait in the next cycle waited in this one, or are fresh and cannot be granted then.
+  always_comb begin
+    for (int e = 0; e < WALKS; e++) begin
+      logic blocked;
+      blocked = i_maintenance;
+      for (int w = 0; w < HELD; w++) begin
+        if (i_write_wait[w] && i_write_addr[w] == end_start_r[e]) begin
+          blocked = 1'b1;
+        end
+      end
+      for (int j = 0; j < e; j++) begin
+        if (compress_want[j] && end_start_r[j] == end_start_r[e]) begin
+          blocked = 1'b1;
+        end
+      end
+      compress_next[e] = compress_want[e] && !blocked;
+    end
+    compress_rank_next = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      logic [WALKS-1:0] on_bank;
+      logic [WALKS-1:0] one_before;
+      logic [WALKS-1:0] two_before;
+      for (int e = 0; e < WALKS; e++) begin
+        on_bank[e] = compress_next[e] && end_start_r[e][BANK_W-1:0] == BANK_W'(b);
+      end
+      one_before = '0;
+      two_before = '0;
+      for (int e = 1; e < WALKS; e++) begin
+        one_before[e] = one_before[e-1] | on_bank[e-1];
+        two_before[e] = two_before[e-1] | (on_bank[e-1] & one_before[e-1]);
+      end
+      for (int e = 0; e < WALKS; e++) begin
+        if (end_start_r[e][BANK_W-1:0] == BANK_W'(b)) begin
+          compress_rank_next[e] = {two_before[e], one_before[e] && !two_before[e]};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    compress_rank_r <= compress_rank_next;
   end
 
   always_ff @(posedge i_clk) begin
@@ -477,6 +533,7 @@ module amb_root_find
     end
   end
   assign o_compress_valid = compress_valid_r;
+  assign o_compress_rank  = compress_rank_r;
   assign o_compress_addr  = compress_addr_r;
 
   // Oldest request
