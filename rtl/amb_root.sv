@@ -118,6 +118,7 @@ module amb_root
   logic                                                correct_load;
   logic                                                correct_handoff;
   logic                                                correct_valid_r;
+  logic                                                lookup_ready_r;
   logic    [  LANES-1:0]                               correct_lane_r;
   logic    [  LANES-1:0]                               correct_query_r;
   logic    [  LANES-1:0][ ADDR_W-1:0]                  correct_node_r;
@@ -300,7 +301,7 @@ module amb_root
   // Correct stage, loaded only when it was empty at the start of the cycle
   // Request i then enters only after request i-2 has fired, so the lookup sees every union before
   // those of request i-1, which the resolve corrects for.
-  assign correct_load    = head_done && !correct_valid_r;
+  assign correct_load    = head_done && !correct_valid_r && lookup_ready_r;
   assign correct_handoff = correct_valid_r && (!resolve_valid_r || resolve_fire);
 
   amb_root_touched #(
@@ -339,6 +340,15 @@ module amb_root
       .o_root_parity       (lookup_parity),
       .o_root_capped       (lookup_capped)
   );
+
+  // The oldest request was done and stayed in slot 0, so its keys have been compared
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      lookup_ready_r <= 1'b0;
+    end else begin
+      lookup_ready_r <= head_done && !correct_load;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin

@@ -34,7 +34,7 @@ module amb_root_touched #(
     // Walks of the find stage
     input  logic [      WALKS-1:0]              i_walk_valid,
     input  logic [      WALKS-1:0][STAMP_W-1:0] i_walk_stamp,
-    // Lookup of the correct stage
+    // Lookup of the correct stage, its keys compared in the cycle before
     input  logic [       ENDS-1:0][ ADDR_W-1:0] i_found_addr,
     input  logic [       ENDS-1:0][ ADDR_W-1:0] i_found_size,
     input  logic [       ENDS-1:0]              i_found_parity,
@@ -83,6 +83,8 @@ module amb_root_touched #(
   logic                                              record_union;
   logic  [TOUCHED_ROWS-1:0]                          row_held;
   logic                                              alloc_free;
+  logic  [        ENDS-1:0][TOUCHED_ROWS-1:0][ LANES-1:0] hit_r;
+  logic  [        ENDS-1:0][TOUCHED_ROWS-1:0][ LANES-1:0] hit_nxt;
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
@@ -195,6 +197,29 @@ module amb_root_touched #(
     end
   end
 
+  // Compare the found roots with the keys a cycle ahead, the record's keys at the row it takes
+  // The found roots are those of the oldest request, which holds them until it leaves, and its
+  // walks hold every row that they need.
+  always_comb begin
+    for (int e = 0; e < ENDS; e++) begin
+      for (int r = 0; r < TOUCHED_ROWS; r++) begin
+        for (int j = 0; j < LANES; j++) begin
+          hit_nxt[e][r][j] = row_valid_r[r] && row_link_r[r][j]
+              && (i_found_addr[e] == row_loser_r[r][j] || i_found_addr[e] == row_winner_r[r][j]);
+          if (record_union && TROW_W'(r) == alloc_row_r && i_record_link[j]
+              && (i_found_addr[e] == i_record_loser[j] || i_found_addr[e] == i_record_winner[j]))
+          begin
+            hit_nxt[e][r][j] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hit_r <= hit_nxt;
+  end
+
   // Look the found roots up, then move them through the record not yet applied
   always_comb begin
     for (int e = 0; e < ENDS; e++) begin
@@ -212,8 +237,7 @@ module amb_root_touched #(
       for (int r = 0; r < TOUCHED_ROWS; r++) begin
         for (int j = 0; j < LANES; j++) begin
           logic key_hit;
-          key_hit = row_valid_r[r] && row_link_r[r][j]
-              && (found.addr == row_loser_r[r][j] || found.addr == row_winner_r[r][j]);
+          key_hit = row_valid_r[r] && hit_r[e][r][j];
           hit = hit | key_hit;
           table_root = table_root |
               ({$bits(root_t) {key_hit}} & {row_root_addr_r[r][j], row_root_size_r[r][j],
