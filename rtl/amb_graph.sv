@@ -124,6 +124,8 @@ module amb_graph
   logic        [     GROUPS-1:0]                                   pending_nxt;
   logic        [     GROUPS-1:0]                                   pending_first;
   logic        [     GROUPS-1:0]                                   pending;
+  logic                                                            pending_last_r;
+  logic                                                            pending_last;
   logic                                                            space_flagged;
   logic        [    GROUP_W-1:0]                                   group;
   logic                                                            group_valid;
@@ -314,6 +316,26 @@ module amb_graph
 
   assign pending = layer_first_r ? pending_first : pending_r;
 
+  // Tell whether at most one group is set, in a tree of pairs
+  function automatic logic at_most_one(logic [GROUPS-1:0] groups);
+    logic [GROUPS-1:0] any;
+    logic [GROUPS-1:0] two;
+    any = groups;
+    two = '0;
+    for (int span = 1; span < GROUPS; span = 2 * span) begin
+      for (int g = 0; g + span < GROUPS; g = g + 2 * span) begin
+        two[g] = two[g] || two[g+span] || (any[g] && any[g+span]);
+        any[g] = any[g] || any[g+span];
+      end
+    end
+    return !two[0];
+  endfunction
+
+  // Take the next layer while this one has at most one group left, and in its first cycle count
+  // its groups directly, because a group pick and a compare of what is left ended past the port's
+  // output budget
+  assign pending_last = layer_first_r ? at_most_one(pending_first) : pending_last_r;
+
   // Pick the lowest pending group
   always_comb begin
     group       = '0;
@@ -331,7 +353,7 @@ module amb_graph
   end
 
   assign o_load_ready = !i_clear_valid && !i_scrub_valid && !scrub_read_r && !scrub_check_r
-      && (!layer_valid_r || pending_nxt == '0);
+      && (!layer_valid_r || pending_last);
   assign layer_accept = i_load_valid && o_load_ready;
   assign o_load_idle = !layer_valid_r && !write_valid_r;
 
@@ -342,6 +364,7 @@ module amb_graph
       layer_first_r <= 1'b0;
       below_valid_r <= 1'b0;
       pending_r     <= '0;
+      pending_last_r <= 1'b1;
     end else if (layer_accept) begin
       layer_valid_r <= 1'b1;
       layer_first_r <= 1'b1;
@@ -349,6 +372,7 @@ module amb_graph
     end else begin
       layer_first_r <= 1'b0;
       pending_r     <= pending_nxt;
+      pending_last_r <= at_most_one(pending_nxt);
       if (pending_nxt == '0) begin
         layer_valid_r <= 1'b0;
       end
@@ -553,6 +577,11 @@ module amb_graph
       end
     end
   end
+
+  a_pending_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      layer_valid_r |-> pending_last == (pending_nxt == '0))
+  else $error("graph store miscounted the groups left in its layer");
 
   a_pending_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -47,8 +47,7 @@ module amb_grow_bitmaps
     input  logic [     LANES-1:0][ SLOT_COUNT-1:0]            i_retire_boundary,
     input  logic [     LANES-1:0][SPACE_SLOTS-1:0][ANC_W-1:0] i_retire_far,
     // Rows of the window and the scans over them
-    input  logic [   LAYER_W-1:0]                             i_first_layer,
-    input  logic [   LAYER_W-1:0]                             i_layers,
+    input  logic [MAX_LAYERS-1:0]                             i_window_rows,
     input  logic [ ANC_SLOTS-1:0]                             i_anc_mask,
     input  logic                                              i_scan_zero,
     input  logic                                              i_scan_query,
@@ -105,7 +104,6 @@ module amb_grow_bitmaps
   always_comb begin
     for (int r = 0; r < MAX_LAYERS; r++) begin
       logic [ANC_SLOTS-1:0] row;
-      logic                 in_window;
       requery_rows[r] = cand_r[r] & (fresh_r[r] | ({ANC_SLOTS{i_joined_active}} & last_front_r[r])
           | ({ANC_SLOTS{i_joined_inactive}} & ~last_front_r[r]));
       if (i_scan_zero) begin
@@ -115,9 +113,8 @@ module amb_grow_bitmaps
       end else begin
         row = front_r[r];
       end
-      in_window      = LAYER_W'(r) >= i_first_layer && LAYER_W'(r) < i_layers;
-      o_scan_rows[r] = in_window ? (row & anc_mask) : '0;
-      o_new_rows[r]  = in_window ? (front_r[r] & ~last_front_r[r] & anc_mask) : '0;
+      o_scan_rows[r] = i_window_rows[r] ? (row & anc_mask) : '0;
+      o_new_rows[r]  = i_window_rows[r] ? (front_r[r] & ~last_front_r[r] & anc_mask) : '0;
     end
   end
 

@@ -112,6 +112,7 @@ module amb_grow_ctrl
   phase_e                                           phase_r;
   phase_e                                           phase_nxt;
   window_shape_t                                    shape_r;
+  logic          [   MAX_LAYERS-1:0]                window_rows_r;
   logic          [      LAYER_W-1:0]                first_layer;
   logic          [      LAYER_W-1:0]                top_layer;
   logic                                             capped_r;
@@ -287,8 +288,8 @@ module amb_grow_ctrl
       .i_query_entry    (query_entry),
       .i_query_exit     (query_exit),
       .i_settle         (settle),
-      .i_joined_active  (joined_active_now),
-      .i_joined_inactive(joined_inactive_now),
+      .i_joined_active  (joined_active_r),
+      .i_joined_inactive(joined_inactive_r),
       .i_res_fire       (i_res_fire),
       .i_res_lane       (i_res_lane),
       .i_res_query      (i_res_query),
@@ -308,8 +309,7 @@ module amb_grow_ctrl
       .i_retire_settled (i_retire_settled),
       .i_retire_boundary(i_retire_boundary),
       .i_retire_far     (i_retire_far),
-      .i_first_layer    (first_layer),
-      .i_layers         (shape_r.layers),
+      .i_window_rows    (window_rows_r),
       .i_anc_mask       (anc_mask),
       .i_scan_zero      (scan_kind_r == SCAN_ZERO),
       .i_scan_query     (scan_kind_r == SCAN_QUERY),
@@ -422,8 +422,9 @@ module amb_grow_ctrl
   end
 
   // Settle once every union of the pass has its result, which the queries must follow
-  assign settle = phase_r == PHASE_QUERY && !query_started_r
-      && unions_sent_r == unions_back_r + GROUP_COUNT_W'(union_result);
+  // Settle waits for the cycle after the last result, so the scan's first row and the classes
+  // joined come from registers and not from the root table's result port.
+  assign settle = phase_r == PHASE_QUERY && !query_started_r && unions_sent_r == unions_back_r;
 
   // The last activity result is in, so the frontier of the next pass is known
   assign front_final = query_started_r && !(scan_kind_r == SCAN_QUERY && scan_busy)
@@ -431,8 +432,8 @@ module amb_grow_ctrl
 
   // Find whether any candidate needs a query: a new one, or one in a class of clusters that a union
   // joined
-  assign requery_none = !any_fresh && !(joined_active_now && any_front)
-      && !(joined_inactive_now && any_back);
+  assign requery_none = !any_fresh && !(joined_active_r && any_front)
+      && !(joined_inactive_r && any_back);
 
   // Phase sequence: zero-weight fusion, then activity, step limit and growth in turn
   always_comb begin
@@ -522,7 +523,7 @@ module amb_grow_ctrl
       // Capped odd clusters are inactive, so they are all queried again when a union joins one
       if (launch) begin
         capped_r <= 1'b0;
-      end else if (settle && joined_inactive_now) begin
+      end else if (settle && joined_inactive_r) begin
         capped_r <= 1'b0;
       end else if (query_result && (i_res_capped_odd & i_res_lane) != '0) begin
         capped_r <= 1'b1;
@@ -592,9 +593,14 @@ module amb_grow_ctrl
     end
   end
 
+  // Mark the window's rows at the launch, so the scans see a register and not the layer compares
   always_ff @(posedge i_clk) begin
     if (launch) begin
       shape_r <= i_shape;
+      for (int r = 0; r < MAX_LAYERS; r++) begin
+        window_rows_r[r] <= LAYER_W'(r) < i_shape.layers
+            && (LAYER_W'(r) != '0 || !i_shape.bottom_open);
+      end
     end
   end
 
