@@ -1358,7 +1358,7 @@ eight modules.
 Stages
 ^^^^^^
 
-A union request passes through four stages, and requests leave every stage
+A union request passes through five stages, and requests leave every stage
 in the order in which they were taken.
 
 .. list-table::
@@ -1367,11 +1367,14 @@ in the order in which they were taken.
    * - Stage
      - Holds
      - Leaves when
+   * - Entry
+     - one request, as it came from the port
+     - a find slot is free or the oldest request leaves the find stage
    * - Find
      - up to ``FIND_SLOTS`` requests, oldest in slot 0, each with its
        2 × LANES ends walking to their roots
-     - every end of the oldest request has its root, and the correct stage
-       was empty at the start of the cycle
+     - every end of the oldest request had its root in the cycle before, and
+       the correct stage was empty at the start of the cycle
    * - Correct
      - one request, with its found roots looked up in the table of touched
        roots and registered
@@ -1383,14 +1386,20 @@ in the order in which they were taken.
      - the winner and loser entries of the last resolved requests
      - every write is granted or replaced by a newer one
 
-The find stage takes a request in every cycle in which it holds fewer than
-``FIND_SLOTS`` (parameter, default 4), into the first free slot. When the
+A request from the port is registered in the entry stage before its nodes
+are compared with the ends in flight, so the port sees only that register.
+The port is ready while the entry register is empty or the find stage has a
+free slot. The find stage takes the entry's request in every cycle in which
+it holds fewer than ``FIND_SLOTS`` (parameter, default 4) or its oldest
+request leaves, into the first free slot. When the
 oldest request moves on, the other slots move down by one, so slot order is
 age order. Every used end walks at once, one bank read a step, and a step
 costs two cycles (the grant, then the cycle in which the data is registered).
-An end that is two or more steps from its root is compressed in the cycle
-after its root is found, when the port is free, by writing the root as its
-parent. A compression that does not get a port is dropped.
+The window tag of an entry read is compared as the entry is registered, so
+the check of the next step starts from a stale flag and not from the tag
+compare. An end that is two or more steps from its root is compressed in the
+cycle after its root is found, when the port is free, by writing the root as
+its parent. A compression that does not get a port is dropped.
 
 An end shares a walk instead of reading the banks when an earlier end has the
 same node. An end whose node equals that of an earlier end of its own request
@@ -1403,7 +1412,15 @@ of a request that has left the find stage. A copy is never copied again,
 because a chain of copies would keep a walk stamp alive after the request that
 walked has left, and the table of touched roots could then overflow.
 
-The correct stage loads only when it was empty at the start of the cycle.
+The found roots of the oldest request are compared with the keys of the
+table of touched roots in every cycle in which the request is done, and the
+hits are registered. The correct stage loads a request that was done and in
+slot 0 in the cycle before, so it only selects the rows that hit and moves
+the result through the record not yet applied. The request's walks are still
+in the find stage when the keys are compared, so every row that the hits name
+is still held in the next cycle. A record applied in the cycle of the compare
+is compared at the row that it takes. The correct stage loads only when it was
+empty at the start of the cycle.
 Request i therefore enters it only after request i-2 has fired, so the record
 of every union before i-1 is either applied to the table or registered as the
 record not yet applied, and the lookup sees it. The resolve then corrects the
@@ -1523,14 +1540,24 @@ word on both ports in one cycle.
 
 Each bank's two ports go to the first two requests in this order: buffered
 writes (the older row first), then the find reads in slot order (the oldest
-request's ends first), then compression writes. Each class is ranked among
-its own requests on a bank, and a read's rank is offset by the writes on its
-bank and a compression's by the writes and reads, so the late find requests do
-not pass through the ranking of the writes. A read or compression of a word
-that has a buffered write in either row waits for the write, and a
-compression also waits for a read of its word and for an earlier compression
-of it, because a read and a write of one word in one cycle return unknown
-data. The clear pass, the defect writes and the scrubber take every port, and
+request's ends first), then compression writes. The write buffer gives its
+writes their ports a cycle ahead, from the writes that will still wait after
+the current cycle, and registers each port's enable, word and data, so a bank
+pin sees a register through the port mux. A row that a fire has just written
+cannot be granted in its first cycle, so no fire enters that choice. The reads
+are ranked on each bank and offset by the registered count of writes there.
+The compressions are ranked among themselves when they are registered, and are
+offset by the writes and the reads. A compression dropped after its rank was
+taken leaves a gap, which only costs the later one its port for that cycle.
+
+A read of a word that has a buffered write in either row waits for the write,
+because a read and a write of one word in one cycle return unknown data. A
+compression of such a word is dropped when it is registered, as is one whose
+word an earlier compression of that cycle writes. Every write that waits in
+the next cycle waited in this one, or was fired in this one and cannot be
+granted in the next. A compression also waits for a walk that is reading or
+checking an entry of its word. The walk's state stands in for its read
+request, which is known only late in the cycle. The clear pass, the defect writes and the scrubber take every port, and
 they run only while no request is in flight, queries included. A scrub step
 holds the ports for two more cycles, its read and its rewrite, so
 ``o_req_ready`` stays low until they end. A query taken in those cycles would
@@ -1584,6 +1611,9 @@ buffer ``write_r`` moved into ``u_writes``.
 
    * - Name
      - Contents
+   * - ``u_find.enter_valid_r``, ``enter_lane_r``, ``enter_query_r``,
+       ``enter_u_r``, ``enter_v_r``, ``enter_slot_r``
+     - the request in the entry stage
    * - ``u_find.find_valid_r[q]``, ``find_lane_r[q]``, ``find_query_r[q]``,
        ``find_node_r[q]``, ``find_other_r[q]``, ``find_slot_r[q]``
      - the request in find slot q (slot 0 oldest)
@@ -1599,6 +1629,11 @@ buffer ``write_r`` moved into ``u_writes``.
    * - ``u_find.end_leader_r``, ``end_own_r``
      - for an end that follows a walk of its own request, that end's index
        within the request, and whether the end walked itself
+   * - ``u_find.end_stale_r``
+     - the entry read by the end had a stale window tag
+   * - ``u_touched.hit_r``, ``lookup_ready_r``
+     - the keys that the oldest request's found roots hit, and whether they
+       were compared in the cycle before
    * - ``correct_valid_r``, ``correct_lane_r``, ``correct_query_r``,
        ``correct_root_r``
      - the correct stage and its looked-up roots
@@ -1611,6 +1646,9 @@ buffer ``write_r`` moved into ``u_writes``.
    * - ``u_writes.write_r[row][w]``, ``write_fresh_r``, ``write_trow_r``
      - the write buffer rows (row 0 older, row 1 newer), whether the newer row
        is fresh, and the table row of each buffer row
+   * - ``u_writes.grant_r``, ``port_en_r``, ``port_word_r``, ``port_data_r``
+     - the buffered writes granted in this cycle, and the bank ports that
+       they take
 
 Assertions
 ^^^^^^^^^^
@@ -1725,6 +1763,44 @@ compression address into a bank. In the decoder's layout the failing paths
 inside the root table run from the write buffer's registered writes and the
 registered window tag into the bank ports (-0.598 and -0.428 ns) and from the
 find stage's roots into the correct stage (-0.326 ns).
+
+Each of these paths is now cut by a register, without a change of any result
+or of the clock constraints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path of the first layout
+     - Register that cuts it
+   * - request port to the share compare
+     - the entry stage (``u_find.enter_*_r``)
+   * - write buffer to the bank pins
+     - the ports chosen a cycle ahead (``u_writes.port_en_r``,
+       ``port_word_r``, ``port_data_r``, ``grant_r``)
+   * - window tag to the bank pins, through the end of a walk
+     - the stale flag of each entry read (``u_find.end_stale_r``, and
+       ``u_query.find_stale_r`` for the activity queries)
+   * - compression address to the bank pins
+     - the compressions' drop and rank, taken a cycle ahead
+       (``u_find.compress_rank_r``)
+   * - find stage roots to the correct stage
+     - the key hits of the oldest request (``u_touched.hit_r``, with
+       ``lookup_ready_r``)
+
+The decoder's three smaller misses outside the root table are cut the same
+way. The growth engine settles its unions in the cycle after the last union
+result, so the query scan's first row and the classes joined come from
+registers and not from the root table's result port. It also marks the
+window's rows at the launch (``window_rows_r``), so the scans no longer
+compare layer numbers with the window's shape. The graph store tells whether
+the layer in progress has at most one group left (``pending_last_r``) from a
+tree of pair checks, so its load port's ready no longer waits for the group
+pick.
+
+The entry stage adds a cycle to the latency of every union request, and the
+key compare adds one to a request whose last walk ends while the correct
+stage is free. A pass settles a cycle later when its last union result is
+the one it waits for.
 
 The resolve's first half chains the size compare and add of two lanes in one
 cycle, which is the worst path with ideal clocks. With one request in the
