@@ -89,6 +89,23 @@ def directed_groups(lanes, pool):
     return [group[:lanes] + [None] * (lanes - len(group[:lanes])) for group in groups]
 
 
+def chained_groups(lanes, pool):
+    """Groups back to back, each joining roots that the unions of the group before changed."""
+    a, b, c, d, e, f, g, h = pool[:8]
+    groups = [
+        [(0, a, b, 0), (0, c, d, 1), (0, e, f, 2), (0, g, h, 3)],
+        # the last lanes of the group before made e and g roots or losers
+        [(0, f, g, 0), (0, h, b, 1), (1, e, 0, 0), (0, d, a, 2)],
+        # every lane meets the cluster that the group before grew
+        [(1, a, 0, 0), (0, c, e, 3), (0, g, BOUNDARY, 4), (1, h, 0, 0)],
+        [(0, b, c, 5), (1, d, 0, 0), (0, f, a, 6), (1, g, 0, 0)],
+    ]
+    # a cluster that wins in one group and loses in the next, then a tie on size
+    groups.append([(0, pool[8 % len(pool)], a, 0), (0, a, b, 1), None, None])
+    groups.append([(0, b, pool[9 % len(pool)], 2), (0, pool[10 % len(pool)], b, 3), None, None])
+    return [group[:lanes] + [None] * (lanes - len(group[:lanes])) for group in groups]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lanes", type=int, required=True)
@@ -112,6 +129,7 @@ def main():
             lines.append(f"S {n}")
         uf = UnionFind(defects, cap)
         groups = directed_groups(options.lanes, pool) if pool_size >= 5 else []
+        groups += chained_groups(options.lanes, pool) if pool_size >= 8 else []
         groups += [random_group(rng, options.lanes, pool, 0.25) for _ in range(options.groups)]
         for group in groups:
             fields = []
