@@ -1747,6 +1747,38 @@ architecture asks for. The dense passes still wait for the resolve, which
 takes one request every two cycles, and the extra cycles of the correct stage
 lengthen the drain at the end of a pass from 4.0 to 6.8 cycles at 1%.
 
+The registers that cut the failing paths of the first layout (`Timing and
+proofs`_) cost cycles. The table gives the same runs before and after them.
+
+.. list-table:: Rates before and after the timing registers (``make test TESTS='decoder_budget_1pct,decoder_budget_10pct,root_stream_1pct,root_stream_10pct_rate'``)
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Nodes a cycle at 1%, cycles a pass
+     - 0.432, 70.3
+     - 0.438, 72.9
+   * - Nodes a cycle at 10%, cycles a pass
+     - 0.433, 269.4
+     - 0.437, 272.2
+   * - Mean decode at 1%, cycles a window (99th percentile)
+     - 267.2 (600)
+     - 274.9 (616)
+   * - Mean decode at 10%, cycles a window
+     - 1,664.3
+     - 1,678.2
+   * - Requests a cycle, 10% stream (union requests)
+     - 0.520 (0.369)
+     - 0.514 (0.362)
+   * - Requests a cycle, 1% stream (union requests)
+     - 0.400 (0.285)
+     - 0.384 (0.266)
+
+The extra cycles come from the longer drain at the end of a pass. The
+entry stage and the key compare each add a cycle to the latency of a union
+request, and a pass settles a cycle later.
+
 Timing and proofs
 ^^^^^^^^^^^^^^^^^
 
