@@ -104,6 +104,7 @@ module amb_root
   logic    [  WALKS-1:0]                               walk_valid;
   logic    [  WALKS-1:0][STAMP_W-1:0]                  walk_stamp;
   logic    [  WALKS-1:0]                               read_want;
+  logic    [  WALKS-1:0]                               read_busy;
   logic    [  WALKS-1:0][ ADDR_W-1:0]                  read_addr;
   logic    [  WALKS-1:0]                               read_grant;
   logic    [  WALKS-1:0][ BANK_W-1:0]                  read_bank;
@@ -111,11 +112,13 @@ module amb_root
   logic    [  WALKS-1:0]                               compress_valid;
   logic    [  WALKS-1:0][ ADDR_W-1:0]                  compress_addr;
   logic    [  WALKS-1:0][ENTRY_W-1:0]                  compress_data;
+  logic    [  WALKS-1:0][        1:0]                  compress_rank;
 
   // Correct stage
   logic                                                correct_load;
   logic                                                correct_handoff;
   logic                                                correct_valid_r;
+  logic                                                lookup_ready_r;
   logic    [  LANES-1:0]                               correct_lane_r;
   logic    [  LANES-1:0]                               correct_query_r;
   logic    [  LANES-1:0][ ADDR_W-1:0]                  correct_node_r;
@@ -172,10 +175,10 @@ module amb_root
   logic                                                write_free;
   logic                                                write_empty;
   logic    [ BUFFER-1:0]                               write_wait;
-  logic    [ BUFFER-1:0]                               write_valid;
   logic    [ BUFFER-1:0][ ADDR_W-1:0]                  write_addr;
-  logic    [ BUFFER-1:0][ENTRY_W-1:0]                  write_data;
-  logic    [ BUFFER-1:0]                               write_grant;
+  logic    [  BANKS-1:0][  PORTS-1:0]                  write_port_en;
+  logic    [  BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] write_port_word;
+  logic    [  BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] write_port_data;
   logic                                                land;
   logic    [        1:0]                               land_valid;
   logic    [        1:0]                               land_done;
@@ -250,7 +253,8 @@ module amb_root
       .BOUNDARY  (BOUNDARY),
       .FIND_SLOTS(FIND_SLOTS),
       .STAMP_W   (STAMP_W),
-      .ENTRY_W   (ENTRY_W)
+      .ENTRY_W   (ENTRY_W),
+      .HELD      (BUFFER)
   ) u_find (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -279,6 +283,7 @@ module amb_root
       .o_walk_valid      (walk_valid),
       .o_walk_stamp      (walk_stamp),
       .o_read_want       (read_want),
+      .o_read_busy       (read_busy),
       .o_read_addr       (read_addr),
       .i_read_grant      (read_grant),
       .i_read_bank       (read_bank),
@@ -286,6 +291,9 @@ module amb_root
       .o_compress_valid  (compress_valid),
       .o_compress_addr   (compress_addr),
       .o_compress_data   (compress_data),
+      .o_compress_rank   (compress_rank),
+      .i_write_wait      (write_wait),
+      .i_write_addr      (write_addr),
       .i_rdata           (ram_rdata),
       .o_empty           (find_empty)
   );
@@ -293,7 +301,7 @@ module amb_root
   // Correct stage, loaded only when it was empty at the start of the cycle
   // Request i then enters only after request i-2 has fired, so the lookup sees every union before
   // those of request i-1, which the resolve corrects for.
-  assign correct_load    = head_done && !correct_valid_r;
+  assign correct_load    = head_done && !correct_valid_r && lookup_ready_r;
   assign correct_handoff = correct_valid_r && (!resolve_valid_r || resolve_fire);
 
   amb_root_touched #(
@@ -332,6 +340,15 @@ module amb_root
       .o_root_parity       (lookup_parity),
       .o_root_capped       (lookup_capped)
   );
+
+  // The oldest request was done and stayed in slot 0, so its keys have been compared
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      lookup_ready_r <= 1'b0;
+    end else begin
+      lookup_ready_r <= head_done && !correct_load;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -382,12 +399,13 @@ module amb_root
       .i_maint_word    (maint_word),
       .i_maint_data    (maint_data),
       .i_write_wait    (write_wait),
-      .i_write_valid   (write_valid),
       .i_write_addr    (write_addr),
-      .i_write_data    (write_data),
-      .o_write_grant   (write_grant),
+      .i_write_en      (write_port_en),
+      .i_write_word    (write_port_word),
+      .i_write_data    (write_port_data),
       .i_find_valid    (1'b1),
       .i_read_want     (read_want),
+      .i_read_busy     (read_busy),
       .i_read_addr     (read_addr),
       .o_read_grant    (read_grant),
       .o_read_bank     (read_bank),
@@ -395,6 +413,7 @@ module amb_root
       .i_compress_valid(compress_valid),
       .i_compress_addr (compress_addr),
       .i_compress_data (compress_data),
+      .i_compress_rank (compress_rank),
       .i_query_en      (query_ram_en),
       .i_query_word    (query_ram_word),
       .o_rdata         (ram_rdata)
@@ -508,7 +527,8 @@ module amb_root
       .ADDR_W (ADDR_W),
       .ENTRY_W(ENTRY_W),
       .WRITES (WRITES),
-      .TROW_W (TROW_W)
+      .TROW_W (TROW_W),
+      .WORD_W (BANK_ADDR_W)
   ) u_writes (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -521,10 +541,10 @@ module amb_root
       .o_free      (write_free),
       .o_empty     (write_empty),
       .o_wait      (write_wait),
-      .o_valid     (write_valid),
       .o_addr      (write_addr),
-      .o_data      (write_data),
-      .i_grant     (write_grant),
+      .o_port_en   (write_port_en),
+      .o_port_word (write_port_word),
+      .o_port_data (write_port_data),
       .o_land      (land),
       .o_land_valid(land_valid),
       .o_done_valid(land_done),
