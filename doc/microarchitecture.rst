@@ -468,6 +468,54 @@ that window's corrections are still leaving, and the next window latches the
 new value at its first load. The latched generation therefore travels with
 the commit to the send sequence and is held there until the marker has left.
 
+Two passes
+~~~~~~~~~~
+
+With correlation on, amb_window runs each window as load, pass 1, marks,
+pass 2 and commit. It copies ``i_correlate`` (CONFIG.CORRELATE) when it
+decides the launch, and drives the copy to both decoders as ``o_correlate``,
+so the window manager and the decoders always agree on a window's mode. The
+register can change only while the instance is disabled, so a copy per
+window gives the same result as a copy per run.
+
+Each type has an amb_window_marks that takes that type's pass-1 corrections
+(``o_corr_first`` set) and turns them into marks for the other decoder.
+
+* A pass-1 correction is accepted in the cycle it is offered, because the
+  other decoder never holds a mark back. It never reaches the ring, so it is
+  neither committed nor counted in the carried defects.
+* A SPACE correction leaves one cycle later as a ``mark_t`` of its layer and
+  index. A TIME correction marks nothing. The decoder that receives the mark
+  drops it when its layer holds no node of that type.
+* ``i_marks_end`` of the other decoder is pulsed two cycles after
+  ``o_first_done``, which puts it at least one cycle after the last mark.
+  When the type has no graph (no layer, or one layer with ``bottom_open``
+  set), the pulse comes two cycles after the launch instead, and a later
+  ``o_first_done`` of that type is ignored. The pulse is sent once per
+  window.
+
+Each decoder starts its own pass 2, so the window manager only collects
+pass-2 corrections and waits for both ``o_done`` pulses, as with correlation
+off. A pass-1 status of CAPPED raises patch lost as a final status does, and
+the window does not commit. The budget timer runs from the launch to the
+commit, so it covers both passes and the marks.
+
+At the commit, amb_window latches each decoder's ``o_mark_status`` for the
+marker, because the next window may launch before the marker leaves. The
+marker's ``marks`` field is this status with correlation on and zero with it
+off. For each type whose list overflowed, ``o_mark_overflow_x`` or
+``o_mark_overflow_z`` pulses with ``o_window_commit``, so a window that is
+lost is not counted. With correlation off, no mark or end of marks is sent,
+every correction goes to the ring and the trace equals version 1.1's.
+
+A disable, patch lost or core reset flushes the marks and a pending end of
+marks together with the rest of the window, in either pass. The decoders
+abandon both passes on the same ``i_run``.
+
+The backlog monitor measures a window from ``o_window_launch`` to
+``o_window_commit``, so DECODE_TIME and the window-time threshold include
+both passes, the marks and the wait for the slower type.
+
 ``layer_load_t`` carries the layer number, the events after the carry XOR,
 every ancilla's time flag code (the edge to the next layer) and every data
 qubit's space flag code. A flag code is erased 0, leaked 1 or normal 2, and
@@ -586,6 +634,10 @@ next stage, where a stale word reads as the default entry.
      - in
      - 1, GEN_W
      - from amb_calib, the first load of a window waits for ready
+   * - ``i_correlate``
+     - in
+     - 1
+     - CONFIG.CORRELATE, copied at each launch
    * - queue read and release, ``i_depth``, ``i_newest_final``
      - 
      - 
@@ -593,7 +645,7 @@ next stage, where a stale word reads as the default entry.
    * - ``o_open``, ``o_load_valid_x``, ``o_load_valid_z``,
        ``i_load_ready_x``, ``i_load_ready_z``, ``o_load_x``, ``o_load_z``,
        ``o_launch``,
-       ``o_shape_x``, ``o_shape_z``
+       ``o_shape_x``, ``o_shape_z``, ``o_correlate``
      - out
      - 
      - to both decoders
@@ -602,6 +654,20 @@ next stage, where a stale word reads as the default entry.
      - in
      - 
      - from both decoders
+   * - ``i_corr_first_x``, ``i_corr_first_z``, ``i_first_done_x``,
+       ``i_first_done_z``, ``i_mark_status_x``, ``i_mark_status_z``
+     - in
+     - 
+     - pass-1 flags and mark status from both decoders
+   * - ``o_mark_valid_x``, ``o_mark_x``, ``o_marks_end_x`` and the same for
+       Z
+     - out
+     - mark_t
+     - marks for the decoder of that type, from the other type's pass 1
+   * - ``o_mark_overflow_x``, ``o_mark_overflow_z``
+     - out
+     - 1
+     - pulses to MARK_OVERFLOWS with the commit
    * - ``o_trace_x_valid``, ``o_trace_x``, ``o_trace_z_valid``, ``o_trace_z``
      - out
      - trace_t

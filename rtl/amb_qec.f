@@ -12,6 +12,7 @@ amb_ingest.sv
 amb_detect.sv
 amb_synq.sv
 amb_window_load.sv
+amb_window_marks.sv
 amb_window_ring.sv
 amb_window.sv
 amb_graph.sv

@@ -45,11 +45,13 @@ module amb_qec
     output logic [   ROUND_W-1:0] o_trace_x_round,
     output logic [    DATA_W-1:0] o_trace_x_index,
     output logic [     GEN_W-1:0] o_trace_x_gen,
+    output logic [           1:0] o_trace_x_marks,
     output logic                  o_trace_z_valid,
     output logic [           1:0] o_trace_z_kind,
     output logic [   ROUND_W-1:0] o_trace_z_round,
     output logic [    DATA_W-1:0] o_trace_z_index,
     output logic [     GEN_W-1:0] o_trace_z_gen,
+    output logic [           1:0] o_trace_z_marks,
     output logic                  o_irq
 );
 
@@ -90,6 +92,7 @@ module amb_qec
   logic           [                  GEN_W-1:0]              table_generation;
   logic                                                      table_ready;
   logic                                                      config_write;
+  logic                                                      correlate;
   cal_rows_t                                                 weights_x;
   cal_rows_t                                                 weights_z;
 
@@ -150,6 +153,14 @@ module amb_qec
   logic                                                      decode_done_z;
   decode_status_e                                            decode_status_x;
   decode_status_e                                            decode_status_z;
+
+  // Correlated decoding
+  logic                                                      corr_first_x;
+  logic                                                      corr_first_z;
+  logic                                                      first_done_x;
+  logic                                                      first_done_z;
+  mark_status_t                                              mark_status_x;
+  mark_status_t                                              mark_status_z;
 
   // Window outputs
   logic                                                      trace_x_valid;
@@ -420,6 +431,7 @@ module amb_qec
       .i_window_budget   (window_budget),
       .i_table_ready     (table_ready),
       .i_table_generation(table_generation),
+      .i_correlate       (correlate),
       .o_rd_valid        (queue_rd_valid),
       .o_rd_offset       (queue_rd_offset),
       .i_rd_valid        (queue_rd_data_valid),
@@ -438,16 +450,29 @@ module amb_qec
       .o_launch          (launch),
       .o_shape_x         (shape_x),
       .o_shape_z         (shape_z),
+      .o_correlate       (),
       .i_corr_valid_x    (corr_valid_x),
       .o_corr_ready_x    (corr_ready_x),
       .i_corr_x          (corr_x),
       .i_corr_valid_z    (corr_valid_z),
       .o_corr_ready_z    (corr_ready_z),
       .i_corr_z          (corr_z),
+      .i_corr_first_x    (corr_first_x),
+      .i_corr_first_z    (corr_first_z),
+      .i_first_done_x    (first_done_x),
+      .i_first_done_z    (first_done_z),
       .i_done_x          (decode_done_x),
       .i_done_z          (decode_done_z),
       .i_status_x        (decode_status_x),
       .i_status_z        (decode_status_z),
+      .i_mark_status_x   (mark_status_x),
+      .i_mark_status_z   (mark_status_z),
+      .o_mark_valid_x    (),
+      .o_mark_x          (),
+      .o_marks_end_x     (),
+      .o_mark_valid_z    (),
+      .o_mark_z          (),
+      .o_marks_end_z     (),
       .o_trace_x_valid   (trace_x_valid),
       .o_trace_x         (trace_x),
       .o_trace_z_valid   (trace_z_valid),
@@ -459,6 +484,8 @@ module amb_qec
       .o_final_raw       (final_raw),
       .o_window_launch   (window_launch),
       .o_window_commit   (window_commit),
+      .o_mark_overflow_x (),
+      .o_mark_overflow_z (),
       .o_commit_round    (commit_round),
       .o_commit_any      (commit_any),
       .o_done            (experiment_done),
@@ -519,6 +546,15 @@ module amb_qec
       .o_init_done  (init_done[3]),
       .o_passes     ()
   );
+
+  // Hold correlation off until the decoders and the registers take part in it
+  assign correlate     = 1'b0;
+  assign corr_first_x  = 1'b0;
+  assign corr_first_z  = 1'b0;
+  assign first_done_x  = 1'b0;
+  assign first_done_z  = 1'b0;
+  assign mark_status_x = '0;
+  assign mark_status_z = '0;
 
   // Frame tracker, which takes no entry of an experiment that has ended
   assign frame_x_valid = trace_x_valid && !trace_stale;
@@ -611,11 +647,13 @@ module amb_qec
   assign o_trace_x_round = trace_x.round;
   assign o_trace_x_index = trace_x.index;
   assign o_trace_x_gen   = trace_x.generation;
+  assign o_trace_x_marks = trace_x.marks;
   assign o_trace_z_valid = trace_z_valid;
   assign o_trace_z_kind  = trace_z.kind;
   assign o_trace_z_round = trace_z.round;
   assign o_trace_z_index = trace_z.index;
   assign o_trace_z_gen   = trace_z.generation;
+  assign o_trace_z_marks = trace_z.marks;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -12,6 +12,7 @@ module amb_window
     input  logic           [     CYCLE_W-1:0] i_window_budget,
     input  logic                              i_table_ready,
     input  logic           [       GEN_W-1:0] i_table_generation,
+    input  logic                              i_correlate,
     output logic                              o_rd_valid,
     output logic           [QUEUE_ADDR_W-1:0] o_rd_offset,
     input  logic                              i_rd_valid,
@@ -30,16 +31,29 @@ module amb_window
     output logic                              o_launch,
     output window_shape_t                     o_shape_x,
     output window_shape_t                     o_shape_z,
+    output logic                              o_correlate,
     input  logic                              i_corr_valid_x,
     output logic                              o_corr_ready_x,
     input  correction_t                       i_corr_x,
     input  logic                              i_corr_valid_z,
     output logic                              o_corr_ready_z,
     input  correction_t                       i_corr_z,
+    input  logic                              i_corr_first_x,
+    input  logic                              i_corr_first_z,
+    input  logic                              i_first_done_x,
+    input  logic                              i_first_done_z,
     input  logic                              i_done_x,
     input  logic                              i_done_z,
     input  decode_status_e                    i_status_x,
     input  decode_status_e                    i_status_z,
+    input  mark_status_t                      i_mark_status_x,
+    input  mark_status_t                      i_mark_status_z,
+    output logic                              o_mark_valid_x,
+    output mark_t                             o_mark_x,
+    output logic                              o_marks_end_x,
+    output logic                              o_mark_valid_z,
+    output mark_t                             o_mark_z,
+    output logic                              o_marks_end_z,
     output logic                              o_trace_x_valid,
     output trace_t                            o_trace_x,
     output logic                              o_trace_z_valid,
@@ -51,6 +65,8 @@ module amb_window
     output logic                              o_final_raw,
     output logic                              o_window_launch,
     output logic                              o_window_commit,
+    output logic                              o_mark_overflow_x,
+    output logic                              o_mark_overflow_z,
     output logic           [     ROUND_W-1:0] o_commit_round,
     output logic                              o_commit_any,
     output logic                              o_done,
@@ -167,6 +183,29 @@ module amb_window
   logic                          idle_x;
   logic                          idle_z;
 
+  logic                          correlate_r;
+  logic                          correlate_nxt;
+  logic                          collect_x;
+  logic                          collect_z;
+  logic                          ring_valid_x;
+  logic                          ring_valid_z;
+  logic                          ring_ready_x;
+  logic                          ring_ready_z;
+  logic                          take_x;
+  logic                          take_z;
+  logic                          no_graph_x;
+  logic                          no_graph_z;
+  logic                          capped_first;
+  logic                          capped_done;
+  mark_status_t                  send_marks_x_r;
+  mark_status_t                  send_marks_x_nxt;
+  mark_status_t                  send_marks_z_r;
+  mark_status_t                  send_marks_z_nxt;
+  logic                          mark_overflow_x_r;
+  logic                          mark_overflow_x_nxt;
+  logic                          mark_overflow_z_r;
+  logic                          mark_overflow_z_nxt;
+
   // Copy the configuration, which changes only while disabled, so the round arithmetic and the
   // layer outputs start at registers. A window reads it two cycles after the start at the earliest.
   always_ff @(posedge i_clk) begin
@@ -213,7 +252,57 @@ module amb_window
       .o_final_raw   (final_raw)
   );
 
-  // Corrections of each type
+  // Send pass-1 corrections to the other type as marks, and the rest to the commit filter
+  assign collect_x = (state_r == WIN_DECODE) && !done_x_r;
+  assign collect_z = (state_r == WIN_DECODE) && !done_z_r;
+  assign ring_valid_x = i_corr_valid_x && !i_corr_first_x;
+  assign ring_valid_z = i_corr_valid_z && !i_corr_first_z;
+  assign o_corr_ready_x = i_corr_first_x ? take_x : ring_ready_x;
+  assign o_corr_ready_z = i_corr_first_z ? take_z : ring_ready_z;
+
+  // A type without a layer of detectors has no graph and no pass 1
+  assign no_graph_x = (shape_x_r.layers == '0) || (shape_x_r.layers == LAYER_W'(1)
+      && shape_x_r.bottom_open);
+  assign no_graph_z = (shape_z_r.layers == '0) || (shape_z_r.layers == LAYER_W'(1)
+      && shape_z_r.bottom_open);
+
+  amb_window_marks u_marks_x (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (clear),
+      .i_launch    (launch_r),
+      .i_correlate (correlate_r),
+      .i_no_graph  (no_graph_x),
+      .i_collect   (collect_x),
+      .i_corr_valid(i_corr_valid_x),
+      .i_corr_first(i_corr_first_x),
+      .i_corr      (i_corr_x),
+      .o_take      (take_x),
+      .i_first_done(i_first_done_x),
+      .o_mark_valid(o_mark_valid_z),
+      .o_mark      (o_mark_z),
+      .o_marks_end (o_marks_end_z)
+  );
+
+  amb_window_marks u_marks_z (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (clear),
+      .i_launch    (launch_r),
+      .i_correlate (correlate_r),
+      .i_no_graph  (no_graph_z),
+      .i_collect   (collect_z),
+      .i_corr_valid(i_corr_valid_z),
+      .i_corr_first(i_corr_first_z),
+      .i_corr      (i_corr_z),
+      .o_take      (take_z),
+      .i_first_done(i_first_done_z),
+      .o_mark_valid(o_mark_valid_x),
+      .o_mark      (o_mark_x),
+      .o_marks_end (o_marks_end_x)
+  );
+
+  // Committed corrections of each type
   amb_window_ring u_ring_x (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -221,9 +310,9 @@ module amb_window
       .i_distance         (distance_r),
       .i_launch           (launch_r),
       .i_final_window     (final_window),
-      .i_collect          (state_r == WIN_DECODE && !done_x_r),
-      .i_corr_valid       (i_corr_valid_x),
-      .o_corr_ready       (o_corr_ready_x),
+      .i_collect          (collect_x),
+      .i_corr_valid       (ring_valid_x),
+      .o_corr_ready       (ring_ready_x),
       .i_corr             (i_corr_x),
       .o_carry            (toggles_x),
       .i_commit           (commit),
@@ -231,6 +320,7 @@ module amb_window
       .i_marker           (marker),
       .i_marker_count     (send_count_r),
       .i_marker_generation(send_generation_r),
+      .i_marker_marks     (send_marks_x_r),
       .o_idle             (idle_x),
       .o_trace_valid      (o_trace_x_valid),
       .o_trace            (o_trace_x)
@@ -243,9 +333,9 @@ module amb_window
       .i_distance         (distance_r),
       .i_launch           (launch_r),
       .i_final_window     (final_window),
-      .i_collect          (state_r == WIN_DECODE && !done_z_r),
-      .i_corr_valid       (i_corr_valid_z),
-      .o_corr_ready       (o_corr_ready_z),
+      .i_collect          (collect_z),
+      .i_corr_valid       (ring_valid_z),
+      .o_corr_ready       (ring_ready_z),
       .i_corr             (i_corr_z),
       .o_carry            (toggles_z),
       .i_commit           (commit),
@@ -253,6 +343,7 @@ module amb_window
       .i_marker           (marker),
       .i_marker_count     (send_count_r),
       .i_marker_generation(send_generation_r),
+      .i_marker_marks     (send_marks_z_r),
       .o_idle             (idle_z),
       .o_trace_valid      (o_trace_z_valid),
       .o_trace            (o_trace_z)
@@ -327,28 +418,37 @@ module amb_window
     end
   end
 
+  // A capped cluster still odd at the end of either pass loses the patch
+  assign capped_first = (i_first_done_x && i_status_x == DECODE_CAPPED)
+      || (i_first_done_z && i_status_z == DECODE_CAPPED);
+  assign capped_done = (i_done_x && i_status_x == DECODE_CAPPED)
+      || (i_done_z && i_status_z == DECODE_CAPPED);
+
   // Window sequence
   always_comb begin
-    state_nxt         = state_r;
-    head_round_nxt    = head_round_r;
-    first_window_nxt  = first_window_r;
-    carry_x_nxt       = carry_x_r;
-    carry_z_nxt       = carry_z_r;
-    launch_nxt        = 1'b0;
-    shape_x_nxt       = shape_x_r;
-    shape_z_nxt       = shape_z_r;
-    elapsed_nxt       = elapsed_r;
-    done_x_nxt        = done_x_r;
-    done_z_nxt        = done_z_r;
-    capped_nxt        = capped_r;
-    budget_lost_nxt   = budget_lost_r;
-    lost_budget_nxt   = 1'b0;
-    lost_capped_nxt   = 1'b0;
-    release_nxt       = 1'b0;
-    release_count_nxt = release_count_r;
-    window_commit_nxt = 1'b0;
-    commit_round_nxt  = commit_round_r;
-    commit_any_nxt    = commit_any_r;
+    state_nxt           = state_r;
+    head_round_nxt      = head_round_r;
+    first_window_nxt    = first_window_r;
+    carry_x_nxt         = carry_x_r;
+    carry_z_nxt         = carry_z_r;
+    launch_nxt          = 1'b0;
+    shape_x_nxt         = shape_x_r;
+    shape_z_nxt         = shape_z_r;
+    elapsed_nxt         = elapsed_r;
+    done_x_nxt          = done_x_r;
+    done_z_nxt          = done_z_r;
+    capped_nxt          = capped_r;
+    budget_lost_nxt     = budget_lost_r;
+    lost_budget_nxt     = 1'b0;
+    lost_capped_nxt     = 1'b0;
+    release_nxt         = 1'b0;
+    release_count_nxt   = release_count_r;
+    window_commit_nxt   = 1'b0;
+    commit_round_nxt    = commit_round_r;
+    commit_any_nxt      = commit_any_r;
+    correlate_nxt       = correlate_r;
+    mark_overflow_x_nxt = 1'b0;
+    mark_overflow_z_nxt = 1'b0;
 
     case (state_r)
       WIN_OPEN: begin
@@ -376,6 +476,7 @@ module amb_window
             final_basis,
             window_layers
           );
+          correlate_nxt = i_correlate;
           elapsed_nxt = ELAPSED_W'(1);
           done_x_nxt = 1'b0;
           done_z_nxt = 1'b0;
@@ -393,8 +494,7 @@ module amb_window
         if (i_done_z) begin
           done_z_nxt = 1'b1;
         end
-        if ((i_done_x && i_status_x == DECODE_CAPPED) || (i_done_z && i_status_z == DECODE_CAPPED))
-        begin
+        if (capped_first || capped_done) begin
           capped_nxt      = 1'b1;
           lost_capped_nxt = !capped_r;
         end
@@ -404,16 +504,18 @@ module amb_window
         end
 
         if (commit) begin
-          release_nxt       = 1'b1;
-          release_count_nxt = commit_count;
-          window_commit_nxt = 1'b1;
-          commit_round_nxt  = head_plus(head_round_r, head_high_plus_r, commit_count - 1'b1);
-          commit_any_nxt    = 1'b1;
-          head_round_nxt    = head_plus(head_round_r, head_high_plus_r, commit_layers);
-          first_window_nxt  = 1'b0;
-          carry_x_nxt       = toggles_x;
-          carry_z_nxt       = toggles_z;
-          state_nxt         = final_window ? WIN_DONE : WIN_OPEN;
+          release_nxt         = 1'b1;
+          release_count_nxt   = commit_count;
+          window_commit_nxt   = 1'b1;
+          mark_overflow_x_nxt = correlate_r && i_mark_status_x.overflow;
+          mark_overflow_z_nxt = correlate_r && i_mark_status_z.overflow;
+          commit_round_nxt    = head_plus(head_round_r, head_high_plus_r, commit_count - 1'b1);
+          commit_any_nxt      = 1'b1;
+          head_round_nxt      = head_plus(head_round_r, head_high_plus_r, commit_layers);
+          first_window_nxt    = 1'b0;
+          carry_x_nxt         = toggles_x;
+          carry_z_nxt         = toggles_z;
+          state_nxt           = final_window ? WIN_DONE : WIN_OPEN;
         end
       end
       default: begin
@@ -431,60 +533,68 @@ module amb_window
       commit_round_nxt = '0;
     end
     if (!i_run) begin
-      state_nxt         = WIN_IDLE;
-      launch_nxt        = 1'b0;
-      lost_budget_nxt   = 1'b0;
-      lost_capped_nxt   = 1'b0;
-      release_nxt       = 1'b0;
-      window_commit_nxt = 1'b0;
-      carry_x_nxt       = '0;
-      carry_z_nxt       = '0;
+      state_nxt           = WIN_IDLE;
+      launch_nxt          = 1'b0;
+      lost_budget_nxt     = 1'b0;
+      lost_capped_nxt     = 1'b0;
+      release_nxt         = 1'b0;
+      window_commit_nxt   = 1'b0;
+      mark_overflow_x_nxt = 1'b0;
+      mark_overflow_z_nxt = 1'b0;
+      carry_x_nxt         = '0;
+      carry_z_nxt         = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r         <= WIN_IDLE;
-      head_round_r    <= '0;
-      first_window_r  <= 1'b1;
-      carry_x_r       <= '0;
-      carry_z_r       <= '0;
-      launch_r        <= 1'b0;
-      shape_x_r       <= '0;
-      shape_z_r       <= '0;
-      elapsed_r       <= '0;
-      done_x_r        <= 1'b0;
-      done_z_r        <= 1'b0;
-      capped_r        <= 1'b0;
-      budget_lost_r   <= 1'b0;
-      lost_budget_r   <= 1'b0;
-      lost_capped_r   <= 1'b0;
-      release_r       <= 1'b0;
-      release_count_r <= '0;
-      window_commit_r <= 1'b0;
-      commit_round_r  <= '0;
-      commit_any_r    <= 1'b0;
+      state_r           <= WIN_IDLE;
+      head_round_r      <= '0;
+      first_window_r    <= 1'b1;
+      carry_x_r         <= '0;
+      carry_z_r         <= '0;
+      launch_r          <= 1'b0;
+      shape_x_r         <= '0;
+      shape_z_r         <= '0;
+      elapsed_r         <= '0;
+      done_x_r          <= 1'b0;
+      done_z_r          <= 1'b0;
+      capped_r          <= 1'b0;
+      budget_lost_r     <= 1'b0;
+      lost_budget_r     <= 1'b0;
+      lost_capped_r     <= 1'b0;
+      release_r         <= 1'b0;
+      release_count_r   <= '0;
+      window_commit_r   <= 1'b0;
+      commit_round_r    <= '0;
+      commit_any_r      <= 1'b0;
+      correlate_r       <= 1'b0;
+      mark_overflow_x_r <= 1'b0;
+      mark_overflow_z_r <= 1'b0;
     end else begin
-      state_r         <= state_nxt;
-      head_round_r    <= head_round_nxt;
-      first_window_r  <= first_window_nxt;
-      carry_x_r       <= carry_x_nxt;
-      carry_z_r       <= carry_z_nxt;
-      launch_r        <= launch_nxt;
-      shape_x_r       <= shape_x_nxt;
-      shape_z_r       <= shape_z_nxt;
-      elapsed_r       <= elapsed_nxt;
-      done_x_r        <= done_x_nxt;
-      done_z_r        <= done_z_nxt;
-      capped_r        <= capped_nxt;
-      budget_lost_r   <= budget_lost_nxt;
-      lost_budget_r   <= lost_budget_nxt;
-      lost_capped_r   <= lost_capped_nxt;
-      release_r       <= release_nxt;
-      release_count_r <= release_count_nxt;
-      window_commit_r <= window_commit_nxt;
-      commit_round_r  <= commit_round_nxt;
-      commit_any_r    <= commit_any_nxt;
+      state_r           <= state_nxt;
+      head_round_r      <= head_round_nxt;
+      first_window_r    <= first_window_nxt;
+      carry_x_r         <= carry_x_nxt;
+      carry_z_r         <= carry_z_nxt;
+      launch_r          <= launch_nxt;
+      shape_x_r         <= shape_x_nxt;
+      shape_z_r         <= shape_z_nxt;
+      elapsed_r         <= elapsed_nxt;
+      done_x_r          <= done_x_nxt;
+      done_z_r          <= done_z_nxt;
+      capped_r          <= capped_nxt;
+      budget_lost_r     <= budget_lost_nxt;
+      lost_budget_r     <= lost_budget_nxt;
+      lost_capped_r     <= lost_capped_nxt;
+      release_r         <= release_nxt;
+      release_count_r   <= release_count_nxt;
+      window_commit_r   <= window_commit_nxt;
+      commit_round_r    <= commit_round_nxt;
+      commit_any_r      <= commit_any_nxt;
+      correlate_r       <= correlate_nxt;
+      mark_overflow_x_r <= mark_overflow_x_nxt;
+      mark_overflow_z_r <= mark_overflow_z_nxt;
     end
   end
 
@@ -495,6 +605,8 @@ module amb_window
     send_first_nxt      = send_first_r;
     send_count_nxt      = send_count_r;
     send_generation_nxt = send_generation_r;
+    send_marks_x_nxt    = send_marks_x_r;
+    send_marks_z_nxt    = send_marks_z_r;
     send_final_nxt      = send_final_r;
     final_round_nxt     = final_round_r;
     final_basis_nxt     = final_basis_r;
@@ -509,6 +621,8 @@ module amb_window
           send_first_nxt      = head_round_r;
           send_count_nxt      = commit_count;
           send_generation_nxt = generation_r;
+          send_marks_x_nxt    = correlate_r ? i_mark_status_x : '0;
+          send_marks_z_nxt    = correlate_r ? i_mark_status_z : '0;
           send_final_nxt      = final_window;
           final_round_nxt     = head_plus(head_round_r, head_high_plus_r, final_layer);
           final_basis_nxt     = final_basis;
@@ -555,6 +669,8 @@ module amb_window
       send_first_r      <= '0;
       send_count_r      <= '0;
       send_generation_r <= '0;
+      send_marks_x_r    <= '0;
+      send_marks_z_r    <= '0;
       send_final_r      <= 1'b0;
       final_round_r     <= '0;
       final_basis_r     <= BASIS_Z;
@@ -565,6 +681,8 @@ module amb_window
       send_first_r      <= send_first_nxt;
       send_count_r      <= send_count_nxt;
       send_generation_r <= send_generation_nxt;
+      send_marks_x_r    <= send_marks_x_nxt;
+      send_marks_z_r    <= send_marks_z_nxt;
       send_final_r      <= send_final_nxt;
       final_round_r     <= final_round_nxt;
       final_basis_r     <= final_basis_nxt;
@@ -574,24 +692,27 @@ module amb_window
   end
 
   // Outputs
-  assign o_open          = (state_r == WIN_OPEN);
-  assign o_launch        = launch_r;
-  assign o_shape_x       = shape_x_r;
-  assign o_shape_z       = shape_z_r;
-  assign o_release       = release_r;
-  assign o_release_count = release_count_r;
-  assign o_window_launch = launch_r;
-  assign o_window_commit = window_commit_r;
-  assign o_commit_round  = commit_round_r;
-  assign o_commit_any    = commit_any_r;
-  assign o_done          = (state_r == WIN_DONE);
-  assign o_lost_budget   = lost_budget_r;
-  assign o_lost_capped   = lost_capped_r;
-  assign o_final_valid   = final_valid_r;
-  assign o_final_round   = final_round_r;
-  assign o_final_basis   = final_basis_r;
-  assign o_final_raw     = final_raw_r;
-  assign o_trace_stale   = trace_stale_r;
+  assign o_open            = (state_r == WIN_OPEN);
+  assign o_launch          = launch_r;
+  assign o_shape_x         = shape_x_r;
+  assign o_shape_z         = shape_z_r;
+  assign o_correlate       = correlate_r;
+  assign o_release         = release_r;
+  assign o_release_count   = release_count_r;
+  assign o_window_launch   = launch_r;
+  assign o_window_commit   = window_commit_r;
+  assign o_mark_overflow_x = mark_overflow_x_r;
+  assign o_mark_overflow_z = mark_overflow_z_r;
+  assign o_commit_round    = commit_round_r;
+  assign o_commit_any      = commit_any_r;
+  assign o_done            = (state_r == WIN_DONE);
+  assign o_lost_budget     = lost_budget_r;
+  assign o_lost_capped     = lost_capped_r;
+  assign o_final_valid     = final_valid_r;
+  assign o_final_round     = final_round_r;
+  assign o_final_basis     = final_basis_r;
+  assign o_final_raw       = final_raw_r;
+  assign o_trace_stale     = trace_stale_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -601,8 +722,28 @@ module amb_window
 
   a_done_after_launch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_done_x || i_done_z) |-> state_r == WIN_DECODE)
+    (i_done_x || i_done_z || i_first_done_x || i_first_done_z) |-> state_r == WIN_DECODE)
   else $error("decoder done outside a window's decode");
+
+  a_first_before_done_x :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_first_done_x |-> !done_x_r && !i_done_x)
+  else $error("X decoder ended pass 1 after its window was done");
+
+  a_first_before_done_z :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_first_done_z |-> !done_z_r && !i_done_z)
+  else $error("Z decoder ended pass 1 after its window was done");
+
+  a_marks_without_correlation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !correlate_r |-> !o_mark_valid_x && !o_mark_valid_z && !o_marks_end_x && !o_marks_end_z)
+  else $error("mark sent in a window without correlation");
+
+  a_overflow_at_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mark_overflow_x || o_mark_overflow_z |-> window_commit_r)
+  else $error("mark overflow counted without a commit");
 
   a_done_once_x :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_x |-> !done_x_r)

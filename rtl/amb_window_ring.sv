@@ -8,25 +8,26 @@ module amb_window_ring
     localparam int unsigned RING_COUNT_W = $clog2(RING_WORDS + 1),
     localparam int unsigned CORR_W       = $bits(correction_t)
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_clear,
-    input  logic        [ DIST_W-1:0] i_distance,
-    input  logic                      i_launch,
-    input  logic                      i_final_window,
-    input  logic                      i_collect,
-    input  logic                      i_corr_valid,
-    output logic                      o_corr_ready,
-    input  correction_t               i_corr,
-    output logic        [MAX_ANC-1:0] o_carry,
-    input  logic                      i_commit,
-    input  logic        [ROUND_W-1:0] i_first_round,
-    input  logic                      i_marker,
-    input  logic        [LAYER_W-1:0] i_marker_count,
-    input  logic        [  GEN_W-1:0] i_marker_generation,
-    output logic                      o_idle,
-    output logic                      o_trace_valid,
-    output trace_t                    o_trace
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_clear,
+    input  logic         [ DIST_W-1:0] i_distance,
+    input  logic                       i_launch,
+    input  logic                       i_final_window,
+    input  logic                       i_collect,
+    input  logic                       i_corr_valid,
+    output logic                       o_corr_ready,
+    input  correction_t                i_corr,
+    output logic         [MAX_ANC-1:0] o_carry,
+    input  logic                       i_commit,
+    input  logic         [ROUND_W-1:0] i_first_round,
+    input  logic                       i_marker,
+    input  logic         [LAYER_W-1:0] i_marker_count,
+    input  logic         [  GEN_W-1:0] i_marker_generation,
+    input  mark_status_t               i_marker_marks,
+    output logic                       o_idle,
+    output logic                       o_trace_valid,
+    output trace_t                     o_trace
 );
 
   localparam logic [RING_ADDR_W-1:0] LAST_ADDR = RING_ADDR_W'(RING_WORDS - 1);
@@ -190,12 +191,14 @@ module amb_window_ring
       trace_nxt.kind       = data_r.kind;
       trace_nxt.round      = i_first_round + ROUND_W'(data_r.layer);
       trace_nxt.index      = data_r.index;
+      trace_nxt.marks      = '0;
       trace_nxt.generation = '0;
     end else if (i_marker) begin
       trace_valid_nxt      = 1'b1;
       trace_nxt.kind       = CORR_MARKER;
       trace_nxt.round      = i_first_round;
       trace_nxt.index      = DATA_W'(i_marker_count);
+      trace_nxt.marks      = i_marker_marks;
       trace_nxt.generation = i_marker_generation;
     end
   end

@@ -7,6 +7,7 @@ import random
 import numpy as np
 
 from ambmodel import BASIS_X, BASIS_Z, TYPE_X, TYPE_Z
+from ambmodel.correlate import decode_correlated, mark_qubit
 from ambmodel.decoder import DECODE_OK, DECODE_CAPPED, SPACE, TIME, Layer, Shape, decode_window
 from ambmodel.geometry import Geometry
 
@@ -30,6 +31,11 @@ END_CUT = 5
 
 DEFAULT_BUDGET = 12000
 GENERATIONS = 16
+MAX_WEIGHT = 15
+
+# Pass-1 corrections of a correlated window: the model's, or random ones that only test routing
+FIRST_MODEL = 0
+FIRST_RANDOM = 1
 
 
 def measured_type(basis):
@@ -123,7 +129,50 @@ class Window:
     pass
 
 
-def plan_experiment(geom, rng, records, init_basis, end, end_window, delays):
+def has_graph(shape):
+    return shape.layers >= (2 if shape.bottom_open else 1)
+
+
+def random_first(geom, rng, shape):
+    """Pass-1 corrections of any kind, layer and index, with a random mark status."""
+    corrections = []
+    for _ in range(int(rng.integers(0, 40))):
+        kind = SPACE if rng.random() < 0.7 else TIME
+        layer = int(rng.integers(0, max(shape.layers, 1)))
+        index = int(rng.integers(0, geom.n_data if kind == SPACE else geom.n_anc))
+        corrections.append((kind, layer, index))
+    overflow = bool(rng.random() < 0.3)
+    applied = bool(rng.random() < 0.5) and not overflow
+    return corrections, (overflow, applied)
+
+
+def plan_correlated(geom, rng, w, model_layers, first_mode):
+    """Both passes of a correlated window: pass 1 with its mark qubits, pass 2 to commit."""
+    shapes = [shape if has_graph(shape) else None for shape in w.shapes]
+    weights = tuple(int(rng.choice((0, 1, 2, int(rng.integers(0, MAX_WEIGHT + 1)), MAX_WEIGHT)))
+                    for _ in range(2))
+    passes = decode_correlated(geom, model_layers, shapes, weights)
+    second = [[], []]
+    for t in (TYPE_X, TYPE_Z):
+        w.pass1[t], w.marks[t] = [], (False, False)
+        if passes[t] is None:
+            continue
+        assert passes[t].first.status == DECODE_OK and passes[t].second.status == DECODE_OK
+        second[t] = list(passes[t].second.corrections)
+        if first_mode == FIRST_RANDOM:
+            w.pass1[t], w.marks[t] = random_first(geom, rng, w.shapes[t])
+            continue
+        for kind, layer, qubit in passes[t].first.corrections:
+            if kind == SPACE:
+                qubit = mark_qubit(geom, t, (kind, layer, qubit), model_layers[t][layer].space_weight)
+            w.pass1[t].append((kind, layer, qubit))
+        w.marks[t] = (passes[t].overflow, passes[t].applied)
+        rng.shuffle(w.pass1[t])
+    return second
+
+
+def plan_experiment(geom, rng, records, init_basis, end, end_window, delays, correlate=False,
+                    first_mode=FIRST_MODEL):
     """Windows of one experiment, from the launch and final rules, with the decoder's answers."""
     d = geom.d
     final_round = len(records) - 1
@@ -146,7 +195,18 @@ def plan_experiment(geom, rng, records, init_basis, end, end_window, delays):
         w.trace = [[], []]
         w.status = [DECODE_OK, DECODE_OK]
         w.delay = [delays(), delays()]
+        w.pass1 = [[], []]
+        w.first_status = [DECODE_OK, DECODE_OK]
+        w.first_delay = [0, 0]
+        w.second_start = [0, 0]
+        w.first_pulse = [1, 1]
+        w.marks = [(False, False), (False, False)]
+        if correlate:
+            w.first_delay = [delays(), delays()]
+            w.delay = [w.first_delay[t] + delays() for t in (TYPE_X, TYPE_Z)]
+            w.second_start = [(w.first_delay[t] + w.delay[t]) // 2 for t in (TYPE_X, TYPE_Z)]
         toggles = [np.zeros(MAX_ANC, dtype=np.uint8) for _ in range(2)]
+        layers_of = [[], []]
 
         for t in (TYPE_X, TYPE_Z):
             bottom_open = index == 0 and t != fixed_type(init_basis)
@@ -158,7 +218,7 @@ def plan_experiment(geom, rng, records, init_basis, end, end_window, delays):
                 shape = Shape(loaded, bottom_open, True)
             w.shapes.append(shape)
 
-            model_layers = []
+            model_layers = layers_of[t]
             for layer in range(loaded):
                 record = records[head + layer]
                 blank = (layer == 0 and bottom_open) or (
@@ -168,11 +228,22 @@ def plan_experiment(geom, rng, records, init_basis, end, end_window, delays):
                 model_layers.append(Layer(events[:geom.n_anc], time_weight[:geom.n_anc],
                                           space_weight[:geom.n_data]))
 
-            # A type without a detector layer decodes an empty graph
-            if shape.layers < (2 if bottom_open else 1):
+        # A type without a detector layer decodes an empty graph, and sends no pass-1 end at
+        # random, which the window manager must not need
+        second = None
+        if correlate:
+            second = plan_correlated(geom, rng, w, layers_of, first_mode)
+            w.first_pulse = [1 if has_graph(w.shapes[t]) or rng.random() < 0.5 else 0
+                             for t in (TYPE_X, TYPE_Z)]
+
+        for t in (TYPE_X, TYPE_Z):
+            shape = w.shapes[t]
+            if second is not None:
+                corrections = second[t]
+            elif not has_graph(shape):
                 corrections = []
             else:
-                result = decode_window(geom, t, model_layers, shape)
+                result = decode_window(geom, t, layers_of[t], shape)
                 assert result.status == DECODE_OK
                 corrections = list(result.corrections)
             rng.shuffle(corrections)
@@ -190,6 +261,9 @@ def plan_experiment(geom, rng, records, init_basis, end, end_window, delays):
         if index == last and end != END_FINAL:
             w.outcome = end
             w.delay = [10 * w.delay[0] + 1000, 10 * w.delay[1] + 1000]
+            if correlate:
+                w.first_delay = [10 * w.first_delay[0] + 500, 10 * w.first_delay[1] + 500]
+                w.second_start = [(w.first_delay[t] + w.delay[t]) // 2 for t in (TYPE_X, TYPE_Z)]
         windows.append(w)
         if w.final or (index == last and end != END_FINAL):
             break
@@ -202,8 +276,9 @@ class Experiment:
     def __init__(self, d, init_basis, final_round, final_basis, seed, end=END_FINAL, end_window=0,
                  budget=DEFAULT_BUDGET, pace=(40, 90), density=0.08, flag_density=0.03,
                  erase_rate=0.05, delay=(5, 120), abandon_after=60, restart_after=40,
-                 copy_rate=0.5, hold=(1, 64)):
+                 copy_rate=0.5, hold=(1, 64), correlate=False, first_mode=FIRST_MODEL):
         rng = np.random.default_rng(seed)
+        self.correlate = correlate
         self.geom = Geometry(d)
         self.d = d
         self.init_basis = init_basis
@@ -221,14 +296,14 @@ class Experiment:
             arrival += int(rng.integers(pace[0], pace[1] + 1))
         delays = lambda: int(rng.integers(delay[0], delay[1] + 1))
         self.windows = plan_experiment(self.geom, rng, self.records, init_basis, end, end_window,
-                                       delays)
+                                       delays, correlate, first_mode)
         assert end_window < len(self.windows), "end window beyond the final window"
         plan_tables(self.windows, np.random.default_rng([seed, 1]), copy_rate, hold)
 
 
 def write_experiment(handle, exp):
     handle.write(f"experiment {exp.d} {exp.init_basis} {exp.budget} {exp.end} {exp.end_window} "
-                 f"{exp.abandon_after} {exp.restart_after}\n")
+                 f"{exp.abandon_after} {exp.restart_after} {int(exp.correlate)}\n")
     handle.write(f"records {len(exp.records)}\n")
     for record, arrival in zip(exp.records, exp.arrival):
         handle.write(
@@ -252,6 +327,13 @@ def write_experiment(handle, exp):
                 handle.write(f"c {kind} {layer} {index}\n")
             for kind, rnd, index in w.trace[t]:
                 handle.write(f"e {kind} {rnd} {index}\n")
+            if exp.correlate:
+                overflow, applied = w.marks[t]
+                handle.write(f"p {w.first_delay[t]} {w.second_start[t]} {w.first_status[t]} "
+                             f"{w.first_pulse[t]} {int(overflow)} {int(applied)} "
+                             f"{len(w.pass1[t])}\n")
+                for kind, layer, index in w.pass1[t]:
+                    handle.write(f"f {kind} {layer} {index}\n")
 
 
 def scenario(name, seed):
@@ -343,6 +425,70 @@ def scenario(name, seed):
                 exps.append(Experiment(d, init_basis, final_round, final_basis, base + k,
                                        end=END_CUT, end_window=end_window, density=0.3,
                                        abandon_after=offset, restart_after=rng.choice((1, 3, 40))))
+    elif name == "corr_random":
+        # Correlation on, both passes from the model, with its mark qubits and W_c
+        for k in range(6):
+            d = rng.choice((3, 5, 7, 9, 11))
+            final_round = rng.randint(2 * d, 5 * d)
+            exps.append(Experiment(d, rng.randint(0, 1), final_round, rng.randint(0, 1),
+                                   base + 10 + k, pace=(rng.choice((0, 20, 60)), 90),
+                                   density=rng.choice((0.01, 0.03, 0.08)),
+                                   delay=(0, rng.choice((10, 80, 300))), correlate=True))
+        exps.append(Experiment(5, BASIS_Z, 20, BASIS_X, base + 20))
+        exps.append(Experiment(11, BASIS_X, 40, BASIS_Z, base + 21, density=0.1, correlate=True))
+    elif name == "corr_route":
+        # Pass-1 corrections of every kind and layer, mark status at random, back to back windows
+        for k in range(8):
+            d = rng.choice((3, 5, 11))
+            exps.append(Experiment(d, rng.randint(0, 1), rng.randint(2 * d, 5 * d),
+                                   rng.randint(0, 1), base + k, pace=(0, rng.choice((0, 60))),
+                                   delay=(0, rng.choice((5, 60))), correlate=True,
+                                   first_mode=FIRST_RANDOM))
+    elif name == "corr_budget":
+        # Over budget in pass 2, then both passes within the budget exactly and one cycle past it
+        exps.append(Experiment(3, BASIS_Z, 20, BASIS_Z, base + 1, end=END_BUDGET, end_window=1,
+                               budget=400, delay=(5, 60), correlate=True))
+        blown = exps[-1].windows[1]
+        blown.first_delay, blown.second_start, blown.delay = [40, 20], [50, 60], [80, 2000]
+        for k, (first_delay, total, end) in enumerate(((150, 298, END_FINAL), (150, 299, END_BUDGET))):
+            exps.append(Experiment(3, BASIS_X, 11, BASIS_Z, base + 2 + k, end=end, end_window=0,
+                                   budget=300, density=0.0, flag_density=0.0, erase_rate=0.0,
+                                   correlate=True))
+            w = exps[-1].windows[0]
+            w.first_delay, w.second_start, w.delay = [first_delay, 20], [200, 200], [total, 40]
+        exps.append(Experiment(5, BASIS_Z, 17, BASIS_X, base + 4, correlate=True))
+    elif name == "corr_capped":
+        # A capped cluster at the end of pass 1, and at the end of pass 2
+        for k, first in enumerate((True, False)):
+            exps.append(Experiment(5, BASIS_Z, 30, BASIS_Z, base + 1 + k, end=END_CAPPED,
+                                   end_window=1, delay=(150, 200), correlate=True))
+            if first:
+                exps[-1].windows[1].first_status = [DECODE_CAPPED, DECODE_OK]
+            else:
+                exps[-1].windows[1].status = [DECODE_OK, DECODE_CAPPED]
+            exps.append(Experiment(3, BASIS_X, 14, BASIS_X, base + 3 + k, correlate=True))
+    elif name == "corr_abandon":
+        # Disable and core reset in pass 1, between the passes and in pass 2
+        k = 0
+        for end in (END_ABANDON, END_RESET):
+            for after in (100, 450, 1000):
+                exps.append(Experiment(3 + 2 * (k % 2), BASIS_Z, 30, BASIS_X, base + k, end=end,
+                                       end_window=1, abandon_after=after, correlate=True))
+                w = exps[-1].windows[1]
+                w.first_delay, w.second_start, w.delay = [300, 350], [600, 600], [1500, 1400]
+                k += 1
+            exps.append(Experiment(3, BASIS_X, 13, BASIS_X, base + k, correlate=True))
+            k += 1
+    elif name == "corr_final_small":
+        # Types without a graph end their marks at the launch
+        k = 0
+        for d in (3, 11):
+            for final_round in (0, 1, 2):
+                for init_basis in (BASIS_Z, BASIS_X):
+                    for final_basis in (BASIS_Z, BASIS_X):
+                        exps.append(Experiment(d, init_basis, final_round, final_basis, base + k,
+                                               density=0.3, pace=(0, 90), correlate=True))
+                        k += 1
     else:
         raise SystemExit(f"unknown scenario {name}")
     return exps

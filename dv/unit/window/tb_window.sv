@@ -12,6 +12,7 @@ module tb_window;
   localparam int unsigned LANES = 4;
   localparam int unsigned MAX_EXPERIMENTS = 256;
   localparam int unsigned DRAIN_MARGIN = 16;
+  localparam int unsigned MARKS_END_LATENCY = 3;
 
   localparam int END_FINAL = 0;
   localparam int END_BUDGET = 1;
@@ -34,6 +35,13 @@ module tb_window;
     window_shape_t shape[TYPES];
     int delay[TYPES];
     decode_status_e status[TYPES];
+    int first_delay[TYPES];
+    int second_start[TYPES];
+    decode_status_e first_status[TYPES];
+    bit first_pulse[TYPES];
+    mark_status_t marks[TYPES];
+    correction_t first_x[$];
+    correction_t first_z[$];
     layer_load_t loads_x[$];
     layer_load_t loads_z[$];
     correction_t corrections_x[$];
@@ -51,6 +59,7 @@ module tb_window;
     int end_window;
     int abandon_after;
     int restart_after;
+    bit correlate;
     queue_rec_t records[$];
     int arrival[$];
     window_vec windows[$];
@@ -66,6 +75,8 @@ module tb_window;
   logic                              table_ready;
   logic                              table_ready_r = 1'b0;
   logic           [       GEN_W-1:0] table_generation = '0;
+  logic                              correlate = 1'b0;
+  logic                              window_correlate;
 
   logic                              rd_valid;
   logic           [QUEUE_ADDR_W-1:0] rd_offset;
@@ -86,6 +97,13 @@ module tb_window;
   correction_t                       corr                   [TYPES];
   logic           [       TYPES-1:0] done;
   decode_status_e                    status                 [TYPES];
+  logic           [       TYPES-1:0] corr_first;
+  logic           [       TYPES-1:0] first_done;
+  mark_status_t                      mark_status            [TYPES];
+  logic           [       TYPES-1:0] mark_valid;
+  mark_t                             mark                   [TYPES];
+  logic           [       TYPES-1:0] marks_end;
+  logic           [       TYPES-1:0] mark_overflow;
   logic           [       TYPES-1:0] trace_valid;
   trace_t                            trace                  [TYPES];
   logic                              final_valid;
@@ -147,6 +165,7 @@ module tb_window;
       .i_window_budget   (budget),
       .i_table_ready     (table_ready),
       .i_table_generation(table_generation),
+      .i_correlate       (correlate),
       .o_rd_valid        (rd_valid),
       .o_rd_offset       (rd_offset),
       .i_rd_valid        (rd_return_valid),
@@ -165,16 +184,29 @@ module tb_window;
       .o_launch          (launch),
       .o_shape_x         (shape[TYPE_X]),
       .o_shape_z         (shape[TYPE_Z]),
+      .o_correlate       (window_correlate),
       .i_corr_valid_x    (corr_valid[TYPE_X]),
       .o_corr_ready_x    (corr_ready[TYPE_X]),
       .i_corr_x          (corr[TYPE_X]),
       .i_corr_valid_z    (corr_valid[TYPE_Z]),
       .o_corr_ready_z    (corr_ready[TYPE_Z]),
       .i_corr_z          (corr[TYPE_Z]),
+      .i_corr_first_x    (corr_first[TYPE_X]),
+      .i_corr_first_z    (corr_first[TYPE_Z]),
+      .i_first_done_x    (first_done[TYPE_X]),
+      .i_first_done_z    (first_done[TYPE_Z]),
       .i_done_x          (done[TYPE_X]),
       .i_done_z          (done[TYPE_Z]),
       .i_status_x        (status[TYPE_X]),
       .i_status_z        (status[TYPE_Z]),
+      .i_mark_status_x   (mark_status[TYPE_X]),
+      .i_mark_status_z   (mark_status[TYPE_Z]),
+      .o_mark_valid_x    (mark_valid[TYPE_X]),
+      .o_mark_x          (mark[TYPE_X]),
+      .o_marks_end_x     (marks_end[TYPE_X]),
+      .o_mark_valid_z    (mark_valid[TYPE_Z]),
+      .o_mark_z          (mark[TYPE_Z]),
+      .o_marks_end_z     (marks_end[TYPE_Z]),
       .o_trace_x_valid   (trace_valid[TYPE_X]),
       .o_trace_x         (trace[TYPE_X]),
       .o_trace_z_valid   (trace_valid[TYPE_Z]),
@@ -185,6 +217,8 @@ module tb_window;
       .o_final_raw       (final_raw),
       .o_window_launch   (window_launch),
       .o_window_commit   (window_commit),
+      .o_mark_overflow_x (mark_overflow[TYPE_X]),
+      .o_mark_overflow_z (mark_overflow[TYPE_Z]),
       .o_commit_round    (commit_round),
       .o_commit_any      (commit_any),
       .o_done            (window_done),
@@ -247,7 +281,7 @@ module tb_window;
       x = new();
       void'($fscanf(
           handle,
-          "%s %d %d %d %d %d %d %d",
+          "%s %d %d %d %d %d %d %d %d",
           keyword,
           x.distance,
           x.init_basis,
@@ -255,8 +289,10 @@ module tb_window;
           x.end_kind,
           x.end_window,
           x.abandon_after,
-          x.restart_after
+          x.restart_after,
+          value
       ));
+      x.correlate = value[0];
       void'($fscanf(handle, "%s %d", keyword, records));
       for (int r = 0; r < records; r++) begin
         queue_rec_t record;
@@ -362,9 +398,49 @@ module tb_window;
             item.kind       = corr_kind_e'(kind);
             item.round      = ROUND_W'(round);
             item.index      = DATA_W'(index);
+            item.marks      = '0;
             item.generation = '0;
             if (t == TYPE_X) w.trace_x.push_back(item);
             else w.trace_z.push_back(item);
+          end
+          w.first_delay[t]  = 0;
+          w.second_start[t] = 0;
+          w.first_status[t] = DECODE_OK;
+          w.first_pulse[t]  = 1'b1;
+          w.marks[t]        = '0;
+          if (x.correlate) begin
+            int first_status;
+            int pulse;
+            int overflow;
+            int applied;
+            void'($fscanf(
+                handle,
+                "%s %d %d %d %d %d %d %d",
+                keyword,
+                w.first_delay[t],
+                w.second_start[t],
+                first_status,
+                pulse,
+                overflow,
+                applied,
+                corrections
+            ));
+            w.first_status[t]   = decode_status_e'(first_status);
+            w.first_pulse[t]    = pulse[0];
+            w.marks[t].overflow = overflow[0];
+            w.marks[t].applied  = applied[0];
+            for (int c = 0; c < corrections; c++) begin
+              correction_t item;
+              int          kind;
+              int          layer;
+              int          index;
+              void'($fscanf(handle, "%s %d %d %d", keyword, kind, layer, index));
+              item.kind  = corr_kind_e'(kind);
+              item.layer = LAYER_W'(layer);
+              item.index = DATA_W'(index);
+              if (t == TYPE_X) w.first_x.push_back(item);
+              else w.first_z.push_back(item);
+            end
           end
         end
         x.windows.push_back(w);
@@ -539,6 +615,12 @@ module tb_window;
       .o_passes     ()
   );
 
+  // These decoders decode in one pass
+  assign corr_first          = '0;
+  assign first_done          = '0;
+  assign mark_status[TYPE_X] = '0;
+  assign mark_status[TYPE_Z] = '0;
+
   task automatic wait_decoders();
     while (init_done != '1) @(posedge clk);
   endtask
@@ -547,7 +629,9 @@ module tb_window;
   for (genvar t = 0; t < TYPES; t++) begin : g_decoder
     typedef enum int {
       DEC_IDLE,
-      DEC_RUN
+      DEC_RUN,
+      DEC_FIRST,
+      DEC_WAIT
     } decoder_state_e;
 
     decoder_state_e state = DEC_IDLE;
@@ -556,6 +640,7 @@ module tb_window;
     int             window = 0;
     int             elapsed = 0;
     int             sent = 0;
+    bit             ended = 1'b0;
     window_vec      w;
 
     always @(posedge clk) begin
@@ -564,14 +649,19 @@ module tb_window;
         opened = 1'b0;
         loaded = 0;
         window = 0;
-        corr[t]       <= '0;
-        status[t]     <= DECODE_OK;
-        corr_valid[t] <= 1'b0;
-        done[t]       <= 1'b0;
-        load_ready[t] <= 1'b0;
+        corr[t]        <= '0;
+        status[t]      <= DECODE_OK;
+        corr_valid[t]  <= 1'b0;
+        corr_first[t]  <= 1'b0;
+        done[t]        <= 1'b0;
+        first_done[t]  <= 1'b0;
+        load_ready[t]  <= 1'b0;
+        mark_status[t] <= mark_status_t'($urandom_range(3));
       end else begin
         done[t]       <= 1'b0;
+        first_done[t] <= 1'b0;
         load_ready[t] <= ($urandom_range(3) != 0);
+        if (marks_end[t]) ended = 1'b1;
 
         if (open_pulse) begin
           if (state != DEC_IDLE) fail($sformatf("type %0d: open while decoding", t));
@@ -630,10 +720,50 @@ module tb_window;
             end
           end
           if (state != DEC_IDLE) fail($sformatf("type %0d: launch while decoding", t));
-          state   = DEC_RUN;
+          state   = exp.correlate ? DEC_FIRST : DEC_RUN;
           opened  = 1'b0;
           elapsed = 0;
           sent    = 0;
+          ended   = 1'b0;
+          mark_status[t] <= mark_status_t'($urandom_range(3));
+          checks++;
+          if (window_correlate !== exp.correlate) begin
+            fail($sformatf(
+                 "type %0d: launch with correlation %0b, expected %0b",
+                 t,
+                 window_correlate,
+                 exp.correlate
+                 ));
+          end
+        end else if (state == DEC_FIRST && w != null) begin
+          int count;
+          count = (t == TYPE_X) ? w.first_x.size() : w.first_z.size();
+          elapsed++;
+          if (corr_valid[t] && corr_ready[t]) begin
+            sent++;
+            corr_valid[t] <= 1'b0;
+          end
+          if (!(corr_valid[t] && !corr_ready[t])) begin
+            if (sent < count && $urandom_range(3) != 0) begin
+              corr_valid[t] <= 1'b1;
+              corr_first[t] <= 1'b1;
+              corr[t]       <= (t == TYPE_X) ? w.first_x[sent] : w.first_z[sent];
+            end else begin
+              corr_valid[t] <= 1'b0;
+            end
+          end
+          if (sent == count && elapsed >= w.first_delay[t] - 1) begin
+            first_done[t] <= w.first_pulse[t];
+            status[t]     <= w.first_status[t];
+            state = DEC_WAIT;
+            sent  = 0;
+          end
+        end else if (state == DEC_WAIT && w != null) begin
+          elapsed++;
+          corr_first[t] <= 1'b0;
+          if (ended && elapsed >= w.second_start[t] - 1) begin
+            state = DEC_RUN;
+          end
         end else if (state == DEC_RUN && w != null) begin
           int count;
           count = (t == TYPE_X) ? w.corrections_x.size() : w.corrections_z.size();
@@ -645,14 +775,16 @@ module tb_window;
           if (!(corr_valid[t] && !corr_ready[t])) begin
             if (sent < count && $urandom_range(3) != 0) begin
               corr_valid[t] <= 1'b1;
+              corr_first[t] <= 1'b0;
               corr[t]       <= (t == TYPE_X) ? w.corrections_x[sent] : w.corrections_z[sent];
             end else begin
               corr_valid[t] <= 1'b0;
             end
           end
           if (sent == count && elapsed >= w.delay[t] - 1) begin
-            done[t]   <= 1'b1;
-            status[t] <= w.status[t];
+            done[t]        <= 1'b1;
+            status[t]      <= w.status[t];
+            mark_status[t] <= exp.correlate ? w.marks[t] : mark_status_t'($urandom_range(3));
             state = DEC_IDLE;
             window++;
             if (t == TYPE_X) total_corrections += count;
@@ -666,6 +798,142 @@ module tb_window;
   task automatic wait_decoders();
   endtask
 `endif
+
+  // Marks: every pass-1 space correction of one type reaches the other decoder in order, and
+  // that decoder's end of marks follows the last of them and the end of pass 1
+  int mark_count = 0;
+  int marks_end_count = 0;
+  int overflow_count = 0;
+  int first_taken = 0;
+
+  for (genvar t = 0; t < TYPES; t++) begin : g_marks
+    localparam int SOURCE = TYPES - 1 - t;
+    mark_t     expected            [$];
+    int        sb_cycle = 0;
+    int        launch_at = 0;
+    int        source_done_at = -1;
+    int        sb_launches = 0;
+    int        sb_commits = 0;
+    bit        ended = 1'b0;
+    window_vec w;
+
+    always @(posedge clk) begin
+      sb_cycle++;
+      if (!rst_n || !run || start) begin
+        expected.delete();
+        ended          = 1'b0;
+        source_done_at = -1;
+        if (!rst_n || start) begin
+          sb_launches = 0;
+          sb_commits  = 0;
+        end
+      end else begin
+        if (launch) begin
+          w = current_window(sb_launches);
+          sb_launches++;
+          launch_at      = sb_cycle;
+          source_done_at = -1;
+          ended          = 1'b0;
+          checks++;
+          if (expected.size() != 0) fail($sformatf("type %0d: %0d marks lost", t, expected.size()));
+          expected.delete();
+        end
+
+        // Take the source's pass-1 corrections at once
+        if (corr_valid[SOURCE] && corr_first[SOURCE]) begin
+          checks++;
+          if (!corr_ready[SOURCE]) begin
+            fail($sformatf("type %0d: pass-1 correction held back", SOURCE));
+          end else begin
+            first_taken++;
+            if (corr[SOURCE].kind == CORR_SPACE) begin
+              mark_t item;
+              item.layer = corr[SOURCE].layer;
+              item.qubit = corr[SOURCE].index;
+              expected.push_back(item);
+            end
+          end
+        end
+        if (first_done[SOURCE]) begin
+          source_done_at = sb_cycle;
+        end
+
+        if (mark_valid[t]) begin
+          mark_count++;
+          checks++;
+          if (!exp.correlate) begin
+            fail($sformatf("type %0d: mark without correlation", t));
+          end else if (ended) begin
+            fail($sformatf("type %0d: mark after the end of marks", t));
+          end else if (expected.size() == 0) begin
+            fail($sformatf("type %0d: mark %0d/%0d with none sent", t, mark[t].layer, mark[t].qubit
+                 ));
+          end else begin
+            mark_t item;
+            item = expected.pop_front();
+            if (mark[t] !== item) begin
+              fail($sformatf(
+                   "type %0d: mark %0d/%0d, expected %0d/%0d",
+                   t,
+                   mark[t].layer,
+                   mark[t].qubit,
+                   item.layer,
+                   item.qubit
+                   ));
+            end
+          end
+        end
+
+        if (marks_end[t]) begin
+          bit no_source;
+          marks_end_count++;
+          checks++;
+          no_source = (w == null) || (w.shape[SOURCE].layers < (w.shape[SOURCE].bottom_open ? 2 : 1));
+          if (!exp.correlate) begin
+            fail($sformatf("type %0d: end of marks without correlation", t));
+          end else if (ended) begin
+            fail($sformatf("type %0d: marks ended twice in one window", t));
+          end else if (expected.size() != 0) begin
+            fail($sformatf("type %0d: marks ended with %0d still owed", t, expected.size()));
+          end else if (no_source) begin
+            if (sb_cycle - launch_at > MARKS_END_LATENCY) begin
+              fail($sformatf(
+                   "type %0d: marks ended %0d cycles after a launch without a source graph",
+                   t,
+                   sb_cycle - launch_at
+                   ));
+            end
+          end else if (source_done_at < 0) begin
+            fail($sformatf("type %0d: marks ended before pass 1 of type %0d", t, SOURCE));
+          end else if (sb_cycle - source_done_at > MARKS_END_LATENCY) begin
+            fail($sformatf(
+                 "type %0d: marks ended %0d cycles after pass 1 of type %0d",
+                 t,
+                 sb_cycle - source_done_at,
+                 SOURCE
+                 ));
+          end
+          ended = 1'b1;
+        end
+
+        // Count a list overflow once, with the commit of its window
+        if (window_commit || mark_overflow[t]) begin
+          window_vec c;
+          bit        overflow;
+          c        = current_window(sb_commits);
+          overflow = window_commit && exp.correlate && c != null && c.marks[t].overflow;
+          expect_equal($sformatf("type %0d overflow count at commit %0d", t, sb_commits),
+                       mark_overflow[t], overflow);
+          if (mark_overflow[t]) overflow_count++;
+          if (window_commit && exp.correlate) begin
+            expect_equal($sformatf("type %0d marks ended before commit %0d", t, sb_commits), ended,
+                         1);
+          end
+        end
+        if (window_commit) sb_commits++;
+      end
+    end
+  end
 
   // Committed windows whose marker has not left, kept across the end of a run
   window_vec pending    [          TYPES] [    $];
@@ -833,6 +1101,8 @@ module tb_window;
               expect_equal($sformatf("type %0d marker count", t), trace[t].index, w.commit);
               expect_equal($sformatf("type %0d marker generation", t), trace[t].generation,
                            w.generation);
+              expect_equal($sformatf("type %0d marker marks", t), trace[t].marks,
+                           experiments[pending_exp[t][0]].correlate ? w.marks[t] : 2'b00);
               if (w.final_flag && !pending_cut[t][0]) begin
                 expect_equal($sformatf("type %0d FINAL record ahead of the marker", t), final_seen,
                              1);
@@ -888,6 +1158,7 @@ module tb_window;
              exp.end_kind);
     distance   <= DIST_W'(exp.distance);
     init_basis <= basis_e'(exp.init_basis);
+    correlate  <= exp.correlate;
     budget     <= CYCLE_W'(exp.budget);
     if (!after_reset) begin
       wait_cycles(3);
@@ -1003,6 +1274,9 @@ module tb_window;
       if (cuts_in_trace == 0) fail("no run was cut between a commit and its markers");
     end
 
+    $display(
+        "window: %0d pass-1 corrections taken, %0d marks sent, %0d ends of marks, %0d overflows counted",
+        first_taken, mark_count, marks_end_count, overflow_count);
     $display(
         "window: %0d windows committed, %0d trace entries, %0d layers loaded, %0d corrections answered by the stand-ins, %0d checks",
         total_windows, trace_entries, loaded_layers, total_corrections, checks);
