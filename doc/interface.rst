@@ -6,6 +6,9 @@ The readout controller sends one syndrome frame per round on an AXI4-Stream
 port. The instance checks each frame, turns it into detection events and edge
 weights for the X and Z decoding graphs, queues it, and decodes sliding
 windows of 2d rounds with a weighted union-find decoder per stabilizer type.
+With correlated decoding on, each window is decoded twice, and the second
+decode of each type lowers the weights of the qubits that the first decode of
+the other type corrected, so a Y error is not charged once per graph.
 The edge weights come from a calibration table of per-qubit weights that
 software writes, lowered by the flags of each round. The corrections of the
 first d rounds of every window are committed to a Pauli frame, which answers
@@ -19,17 +22,18 @@ testbench written from it alone can check the instance bit for bit.
 Operation
 ---------
 
-After a core reset, wait until STATUS.INITIALIZING is clear. Write CONFIG
-with the distance and the basis of the initial state, write the calibration
-table if you use one, adjust any threshold you need, and set CTRL.ENABLE,
-with CTRL.APPLY in the same write if you wrote the table. The instance then
-stalls with reason NO_LINK until round 0 arrives, decodes every window as its
-rounds come in, and answers feed-forward requests as their rounds commit.
-When the window that holds the FINAL frame commits, STATUS.DONE is set and
-FINAL_OUTCOME holds the corrected outcome. Clear CTRL.ENABLE before you start
-the next experiment. Thresholds can be changed at any time, and CONFIG only
-while the instance is disabled. A new calibration table can be applied at any
-time and takes effect at a window boundary.
+After a core reset, wait until STATUS.INITIALIZING is clear. Write CONFIG with
+the distance, the basis of the initial state and CORRELATE if you want
+correlated decoding, write the calibration table if you use one, adjust any
+threshold you need, and set CTRL.ENABLE, with CTRL.APPLY in the same write if
+you wrote the table. The instance then stalls with reason NO_LINK until
+round 0 arrives, decodes every window as its rounds come in, and answers
+feed-forward requests as their rounds commit. When the window that holds the FINAL
+frame commits, STATUS.DONE is set and FINAL_OUTCOME holds the corrected
+outcome. Clear CTRL.ENABLE before you start the next experiment. Thresholds
+can be changed at any time, and CONFIG only while the instance is disabled. A
+new calibration table can be applied at any time and takes effect at a window
+boundary.
 
 Clocks and resets
 -----------------
@@ -212,6 +216,10 @@ Ports
      - out
      - 4
      - X trace entry table generation
+   * - ``o_trace_x_marks``
+     - out
+     - 2
+     - X trace entry mark bits
    * - ``o_trace_z_valid``
      - out
      - 1
@@ -232,6 +240,10 @@ Ports
      - out
      - 4
      - Z trace entry table generation
+   * - ``o_trace_z_marks``
+     - out
+     - 2
+     - Z trace entry mark bits
    * - ``o_irq``
      - out
      - 1
@@ -620,7 +632,8 @@ correction. The window still commits, and its marker appears on both trace
 ports.
 
 A window's decode is the weighted union-find of `Decode order`_ on each type,
-followed by peeling. It commits when both types have finished. Then:
+followed by peeling, or two of them with correlated decoding
+(`Correlated decoding`_). It commits when both types have finished. Then:
 
 * every correction in layers 0 to d-1 of a normal window, and in every layer
   of the final window, is committed; a time-like correction between layers l
@@ -676,6 +689,76 @@ between, as long as the result is the same.
    when removing it leaves a part, not containing B, that holds an odd number
    of defects.
 
+Correlated decoding
+-------------------
+
+A Y error on a data qubit flips that qubit's edge in both decoding graphs, so
+two independent decodes charge it twice. With CONFIG.CORRELATE set, every
+window is decoded twice from one load and with one table. Pass 1 decodes each
+type as `Decode order`_ gives, and its corrections are not committed. Every
+space-like correction of pass 1 marks a data qubit for the other type. Pass 2
+then decodes both types again, with the weight of each marked qubit lowered
+to at most W_c, the correlated weight of the graph (TABLE_CORR). Only pass 2 is
+committed. With CORRELATE clear, every window is decoded once, W_c is
+ignored, and the trace, counters and timing are those of version 1.1.
+
+Marks
+~~~~~
+
+Layer l of a window is the same round for both types. A SPACE correction of
+pass 1 of type s in layer l marks one data qubit q in layer l:
+
+* a correction on a space slot marks the slot's data qubit;
+* a correction on BOUND marks the boundary qubit whose weight after the table
+  and the flags, in the graph of type s and in layer l, set the slot's weight
+  (`Edges`_), and the canonical boundary qubit when the two weights are
+  equal. The correction itself names the canonical qubit, as always.
+
+A TIME correction marks nothing. The mark (l, q) goes to the other type t. In
+pass 2, the weight of q in layer l of the graph of type t is min(w, W_c),
+where w is its weight after the table and the flags (`Edge weights`_) and W_c
+is the TABLE_CORR entry of that graph. The mark therefore lowers the
+space-like edge between the two ancillas of type t that contain q, or, when q
+is a boundary qubit of an ancilla of type t, only q's own weight, after which
+the BOUND slot takes the lower weight of its boundary qubits as usual. A
+marked edge of weight 0 is fused at load like every other edge of weight 0.
+
+A mark on a layer that holds no nodes of type t is dropped. These are layer 0
+of the type whose bottom is open in window 0, the data-measurement layer of
+the final window for the type that the FINAL basis does not measure, and
+every layer of a type without a graph. Marks cover every other layer of the
+window, the buffer region included.
+
+Mark lists
+~~~~~~~~~~
+
+Each type holds the marks that it receives in a list of 256 entries. A dropped
+mark is not written to the list and does not count towards the 256. When a
+type receives more than 256 marks in one window, its list overflows, and its
+pass 2 uses no mark, so it gives exactly the corrections of its pass 1. The
+order of the marks in a list is free, and neither pass 2 nor the overflow
+depends on it, because a mark only lowers a weight.
+
+The marker of each committed window carries the state of its type's list
+(`Trace`_). MARK_OVERFLOWS counts, when a window commits, every type whose list
+overflowed in that window. A window in which both lists overflow therefore
+counts twice, and a window that does not commit counts nothing.
+
+Limits and mode changes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+WINDOW_BUDGET runs from launch to commit, so it covers both passes. A
+cluster that is capped and odd when the growth of either pass ends raises
+patch lost (cause CAPPED), and the window does not commit. A disable, patch
+lost or core reset in pass 1, between the passes or in pass 2 abandons the
+window as `Disable`_, `Patch lost`_ and `Core reset`_ describe. Nothing of
+the window is committed and its marker does not appear.
+
+CORRELATE is written with the rest of CONFIG, only while the instance is
+disabled, so an experiment keeps one mode from enable to disable. W_c is an
+entry of the calibration table, so both passes of a window use the W_c of
+the generation that its marker names (`Shadow and active copies`_).
+
 Calibration table
 -----------------
 
@@ -683,8 +766,9 @@ Every edge weight starts from a calibration table of 4-bit weights in
 half-edges (0 to 15). The table holds one weight per data qubit for each
 decoding graph and one time-like weight per ancilla, indexed by the qubit
 numbering of `Code geometry`_, so software needs no lattice geometry to write
-it. Every entry resets to 2, so an instance whose table is never written
-decodes exactly as version 1.0.
+it. It also holds W_c of each graph for `Correlated decoding`_. Every weight
+entry resets to 2 and each W_c to 1, so an instance whose table is never
+written decodes exactly as version 1.0 while CONFIG.CORRELATE is clear.
 
 Table words
 ~~~~~~~~~~~
@@ -711,11 +795,17 @@ floor(i/8), bits 4(i mod 8)+3 to 4(i mod 8).
      - 0x180 to 0x1B8
      - ancilla qubit d*d + i
      - the ancilla's time-like edges
+   * - TABLE_CORR
+     - 0x1BC
+     - graph type i (0 X, 1 Z)
+     - W_c, the weight limit of that graph's marked qubits in pass 2 of
+       correlated decoding
 
 X ancilla a therefore has TABLE_TIME entry a, and Z ancilla a has entry
 n + a, with n = (d*d - 1)/2. At d = 11 the tables hold 121, 121 and 120
 entries. Word 15 of TABLE_X and TABLE_Z holds only qubit 120, in bits 3:0,
-and its other bits are reserved. Entries beyond the configured distance
+and its other bits are reserved. TABLE_CORR holds entries 0 and 1 in bits
+7:0, and its other bits are reserved. Entries beyond the configured distance
 (data qubit d*d and above, TABLE_TIME entry d*d - 1 and above) are stored and
 read back, but the decoders ignore them. The numbering depends on
 the distance, so write the table for the distance that you configure.
@@ -786,6 +876,99 @@ error. With S = 2 the rule gives these weights:
      - 4.39
      - 4
 
+Choosing the correlated weight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+W_c is the weight that an edge keeps in pass 2 when the other graph has
+corrected the same qubit in the same round, which makes a Y error on that
+qubit likely. W_c = 0 fuses every marked edge at load, and a W_c at or above
+every weight of the graph lowers nothing, so pass 2 then repeats pass 1.
+
+The reference model's correlation study decodes 20,000 memory experiments of
+d rounds at each distance, with depolarizing data errors at 0.03 per qubit and
+round (X, Y and Z each 0.01) and measurement errors at 0.015, in the Z and X
+bases alternately, always with the reset table. Each experiment is decoded
+with CORRELATE clear (off) and with CORRELATE set for each W_c. The intervals
+are 95% Wilson intervals, the difference is paired over the same runs, and p
+is the one-sided exact McNemar test that correlation on gives fewer logical
+errors. No mark list overflowed in any run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - d
+     - W_c
+     - Failures
+     - Logical error rate
+     - 95% interval
+     - Off minus on
+     - p
+   * - 5
+     - off
+     - 989
+     - 0.0495
+     - 0.0465 to 0.0525
+     -
+     -
+   * - 5
+     - 0
+     - 826
+     - 0.0413
+     - 0.0386 to 0.0441
+     - 0.0081 (0.0054 to 0.0109)
+     - 2.1e-9
+   * - 5
+     - 1
+     - 741
+     - 0.0370
+     - 0.0345 to 0.0398
+     - 0.0124 (0.0105 to 0.0143)
+     - 1.1e-42
+   * - 5
+     - 2
+     - 989
+     - 0.0495
+     - 0.0465 to 0.0525
+     - 0
+     - 1
+   * - 7
+     - off
+     - 727
+     - 0.0364
+     - 0.0338 to 0.0390
+     -
+     -
+   * - 7
+     - 0
+     - 457
+     - 0.0228
+     - 0.0209 to 0.0250
+     - 0.0135 (0.0110 to 0.0160)
+     - 2.0e-26
+   * - 7
+     - 1
+     - 483
+     - 0.0242
+     - 0.0221 to 0.0264
+     - 0.0122 (0.0104 to 0.0140)
+     - 1.0e-45
+   * - 7
+     - 2
+     - 727
+     - 0.0364
+     - 0.0338 to 0.0390
+     - 0
+     - 1
+
+The table comes from ``python3 -m ambmodel study --d 5,7 --runs 20000`` in
+``dv/model``, and ``make test TESTS=model.test_correlate_study`` checks its
+first 1,600 runs at d = 7 with W_c = 1. With the reset table, use W_c = 1,
+its reset value. W_c of 0 and 1 both lower the logical error rate at d = 5 and
+7. W_c = 1 is lower than W_c = 0 at d = 5 by 0.0043 (0.0022 to 0.0063), and
+at d = 7 the two differ by 0.0013 in favour of W_c = 0 (-0.0006 to 0.0032),
+which is not significant. W_c = 2 lowers no edge of the reset table. The
+study covers neither calibrated tables nor distances above 7.
+
 Shadow and active copies
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -842,21 +1025,32 @@ in every cycle in which ``o_trace_*_valid`` is high.
      - Round
      - Index
      - Generation
+     - Marks
    * - 0 SPACE
      - space-like or boundary correction
      - round of the layer
      - data qubit
+     - 0
      - 0
    * - 1 TIME
      - time-like correction between rounds r and r+1
      - r
      - ancilla
      - 0
+     - 0
    * - 2 MARKER
      - end of a window's corrections
      - first committed round
      - number of committed rounds
      - TABLE_STATUS.GENERATION of the table the window was decoded with
+     - [0] APPLIED, [1] OVERFLOW
+
+The mark bits of a marker describe the type's mark list in that window
+(`Mark lists`_). OVERFLOW is set when the list overflowed. APPLIED is set when
+the type's pass 2 used at least one mark, which is when its list holds a mark
+and did not overflow. A type whose marker has APPLIED clear has committed the
+corrections of its pass 1. Both bits are zero for a type without a graph and
+whenever CONFIG.CORRELATE is clear.
 
 The corrections of one window come in any order, before that window's marker.
 A window's X and Z entries may interleave. A marker names the generation of
@@ -1033,7 +1227,7 @@ zero. These accesses complete with PSLVERR and change nothing:
 * a write to a read-only register;
 * a write of CONFIG while CTRL.ENABLE is set;
 * a write that sets CTRL.ENABLE during the initialization pass;
-* a write to a TABLE_X, TABLE_Z or TABLE_TIME word while
+* a write to a TABLE_X, TABLE_Z, TABLE_TIME or TABLE_CORR word while
   TABLE_STATUS.PENDING is set.
 
 Each condition is taken in the cycle in which the core performs the access.
@@ -1059,8 +1253,9 @@ A write updates only the bytes whose strobe is set.
    * - 0x008
      - CONFIG
      - RW
-     - [3:0] DISTANCE (11), [4] INIT_BASIS (0 Z, 1 X). Writable only while
-       disabled. A distance other than 3, 5, 7, 9 or 11 completes with PSLVERR.
+     - [3:0] DISTANCE (11), [4] INIT_BASIS (0 Z, 1 X), [5] CORRELATE (0).
+       Writable only while disabled. A distance other than 3, 5, 7, 9 or 11
+       completes with PSLVERR.
    * - 0x00C
      - STATUS
      - RO
@@ -1210,6 +1405,10 @@ A write updates only the bytes whose strobe is set.
      - FF_REQUESTS
      - RO
      - feed-forward requests accepted
+   * - 0x0B0
+     - MARK_OVERFLOWS
+     - RO
+     - committed windows' mark lists that overflowed, one count per type
    * - 0x0C0
      - IRQ_STATUS
      - W1C
@@ -1232,6 +1431,10 @@ A write updates only the bytes whose strobe is set.
      - TABLE_TIME[w]
      - RW
      - time-like weights of entries 8w to 8w+7 (0x22222222)
+   * - 0x1BC
+     - TABLE_CORR
+     - RW
+     - [3:0] W_c of the X graph (1), [7:4] W_c of the Z graph (1)
 
 Counters are 32 bits, saturate at 0xFFFFFFFF, and are cleared by core reset
 and CTRL.CLEAR_COUNTERS. STATUS.RUNNING is high from enable until the final
@@ -1247,7 +1450,8 @@ Core reset
 ~~~~~~~~~~
 
 A core reset clears every core register. It returns every entry of the
-shadow and active calibration tables to 2 and TABLE_STATUS.GENERATION to 0,
+shadow and active calibration tables to its reset value (2, and 1 for W_c)
+and TABLE_STATUS.GENERATION to 0,
 and clears TABLE_STATUS.PENDING. While ``i_rst_n`` is low and after
 it, ``o_s_tready``, ``o_tinj_grant``, ``o_ff_req_ready``, ``o_ff_rsp_valid``
 and the trace valids are low, ``o_stall`` is high with reason DISABLED, and
@@ -1345,8 +1549,18 @@ Meeting requests
      - the expansion restarts with the new distance
    * - CTRL.APPLY and a core reset
      - the access ends as `Core reset`_ gives for an access in flight, and
-       the reset then returns both tables to 2, GENERATION to 0 and PENDING
-       to 0 either way
+       the reset then returns both tables to their reset values, GENERATION
+       to 0 and PENDING to 0 either way
+   * - CONFIG write that sets or clears CORRELATE while CTRL.ENABLE is set
+     - PSLVERR, CONFIG is unchanged, and the experiment keeps its mode
+   * - CTRL.APPLY of a new TABLE_CORR while a window decodes with
+       correlation on
+     - the window finishes both passes with its own table and W_c, the copy
+       is taken at its commit, and the next window uses the new W_c. Each
+       marker names the generation that decoded its window
+   * - CTRL.ENABLE cleared between pass 1 and pass 2
+     - the window is abandoned, nothing of it is committed, and
+       MARK_OVERFLOWS does not count it
 
 Latency and throughput
 ----------------------
@@ -1360,3 +1574,8 @@ THROTTLE_1.RELEASE within 400 rounds, and level 1 rises within 8 cycles of
 the depth reaching THROTTLE_1.RISE. These figures hold with the reset table,
 and also with a calibrated table made by the rule of `Choosing weights`_ from
 per-qubit error rates that spread over a decade.
+
+The same figures hold with CONFIG.CORRELATE set and W_c = 1, with both
+tables, when the data errors are depolarizing (X, Y and Z equally likely) at
+the rate that flips 1% of stabilizers per round, or 10% in the burst. The
+decode time of a window then counts both passes.
