@@ -326,10 +326,14 @@ Calibration table
 amb_regs holds the shadow table that APB reaches, sets PENDING on APPLY and
 refuses a shadow write while PENDING is set. amb_calib holds the active
 table, its generation and the table expanded by ancilla and slot for each
-type, which the decoders read. Both tables are ``cal_table_t``, 1,448 bits
+type, which the decoders read. Both tables are ``cal_table_t``, 1,456 bits
 each, and the expanded rows are ``cal_rows_t``, 1,920 bits per type. All of
 them are flops, because a growth lane reads the whole row of its node in one
-cycle.
+cycle. The top eight bits of the table hold W_c of each graph (TABLE_CORR).
+W_c is not expanded, and amb_calib drives the active table's W_c straight to
+the decoders on ``o_corr_weight``. It changes only with a copy, which is taken
+at a commit or while disabled, so it is stable while a window decodes. A copy
+restarts the expansion also when only W_c has changed.
 
 .. list-table:: amb_calib
    :header-rows: 1
@@ -370,6 +374,11 @@ cycle.
      - out
      - GEN_W
      - generation of the active table
+   * - ``o_corr_weight``
+     - out
+     - STAB_TYPES x WEIGHT_W
+     - W_c of the active table, indexed by stabilizer type, for the
+       decoders' ``i_corr_weight``
    * - ``o_rows_x``, ``o_rows_z``
      - out
      - cal_rows_t
@@ -2225,4 +2234,13 @@ copy cycle. In a cycle with both, the copy wins and the APPLY is lost, which
 the register map allows because PENDING was already set. A table write is
 refused while PENDING is set in the cycle of the access, also in the copy
 cycle. TABLE_STATUS.GENERATION reads ``i_table_generation``. A core reset
-returns every shadow entry to 2 and clears PENDING.
+returns every shadow weight to 2 and each W_c to 1 (``CAL_TABLE_RESET`` in
+amb_pkg), and clears PENDING. TABLE_CORR is decoded as the word after the last
+TABLE_TIME word in amb_regs_table.
+
+For correlated decoding amb_regs drives CONFIG.CORRELATE on ``o_correlate``,
+which is stable while enabled, and counts MARK_OVERFLOWS from
+``i_count_mark_overflows``. That input has one bit per stabilizer type, which
+amb_window pulses in the commit cycle of a window for each type whose mark
+list overflowed. Both bits in one cycle add two, and the count saturates like
+the other counters. The other counters keep their single-event inputs.

@@ -7,19 +7,20 @@ module amb_calib
     localparam int unsigned GROUPS       = MAX_ANC / EXPAND_LANES,
     localparam int unsigned GROUP_W      = $clog2(GROUPS)
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_enable,
-    input  logic       [DIST_W-1:0] i_distance,
-    input  logic                    i_config_write,
-    input  cal_table_t              i_shadow,
-    input  logic                    i_pending,
-    input  logic                    i_commit,
-    output logic                    o_copy,
-    output logic       [ GEN_W-1:0] o_generation,
-    output cal_rows_t               o_rows_x,
-    output cal_rows_t               o_rows_z,
-    output logic                    o_ready
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_enable,
+    input  logic       [    DIST_W-1:0]               i_distance,
+    input  logic                                      i_config_write,
+    input  cal_table_t                                i_shadow,
+    input  logic                                      i_pending,
+    input  logic                                      i_commit,
+    output logic                                      o_copy,
+    output logic       [     GEN_W-1:0]               o_generation,
+    output logic       [STAB_TYPES-1:0][WEIGHT_W-1:0] o_corr_weight,
+    output cal_rows_t                                 o_rows_x,
+    output cal_rows_t                                 o_rows_z,
+    output logic                                      o_ready
 );
 
   localparam logic [GROUP_W-1:0] LAST_GROUP = GROUP_W'(GROUPS - 1);
@@ -45,7 +46,7 @@ module amb_calib
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      table_r      <= {($bits(cal_table_t) / WEIGHT_W) {WEIGHT_RESET}};
+      table_r      <= CAL_TABLE_RESET;
       generation_r <= '0;
     end else if (copy) begin
       table_r      <= i_shadow;
@@ -120,9 +121,10 @@ module amb_calib
       .o_done       (done_z)
   );
 
-  assign o_copy       = copy;
-  assign o_generation = generation_r;
-  assign o_ready      = ready_r && !restart;
+  assign o_copy        = copy;
+  assign o_generation  = generation_r;
+  assign o_corr_weight = table_r.correlated;
+  assign o_ready       = ready_r && !restart;
 
   // Assertions
 `ifndef SYNTHESIS

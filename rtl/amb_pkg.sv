@@ -14,6 +14,7 @@ package amb_pkg;
   localparam int unsigned QUBIT_W = 8;
 
   // Stabilizer types
+  localparam int unsigned STAB_TYPES = 2;
   typedef enum logic {
     TYPE_X = 1'b0,
     TYPE_Z = 1'b1
@@ -106,6 +107,7 @@ package amb_pkg;
   // Calibrated edge weights in half-edges
   localparam int unsigned WEIGHT_W = 4;
   localparam logic [WEIGHT_W-1:0] WEIGHT_RESET = 4'd2;
+  localparam logic [WEIGHT_W-1:0] CORR_WEIGHT_RESET = 4'd1;
   localparam int unsigned GEN_W = 4;
   localparam int unsigned CAL_TIME_ENTRIES = 2 * MAX_ANC;
 
@@ -119,13 +121,23 @@ package amb_pkg;
     endcase
   endfunction
 
-  // Active calibration table, indexed by the frame format's qubit numbering
+  // Active calibration table, indexed by the frame format's qubit numbering and, for the
+  // correlated weights, by stabilizer type
   typedef struct packed {
+    logic [STAB_TYPES-1:0][WEIGHT_W-1:0]       correlated;
     logic [CAL_TIME_ENTRIES-1:0][WEIGHT_W-1:0] time_anc;
     logic [MAX_DATA-1:0][WEIGHT_W-1:0]         data_z;
     logic [MAX_DATA-1:0][WEIGHT_W-1:0]         data_x;
   } cal_table_t;
   localparam int unsigned CAL_TABLE_W = $bits(cal_table_t);
+
+  // Reset table: every weight 2, every correlated weight 1
+  localparam cal_table_t CAL_TABLE_RESET = '{
+      correlated: {STAB_TYPES{CORR_WEIGHT_RESET}},
+      time_anc: {CAL_TIME_ENTRIES{WEIGHT_RESET}},
+      data_z: {MAX_DATA{WEIGHT_RESET}},
+      data_x: {MAX_DATA{WEIGHT_RESET}}
+  };
 
   // Expanded weights of one ancilla: one per slot, and the second boundary qubit
   typedef struct packed {
@@ -226,6 +238,18 @@ package amb_pkg;
     logic [DATA_W-1:0]  index;
   } correction_t;
 
+  // Mark of correlated decoding: a data qubit in a window layer, for the other type
+  typedef struct packed {
+    logic [LAYER_W-1:0] layer;
+    logic [DATA_W-1:0]  qubit;
+  } mark_t;
+
+  // Mark list of one type in one window, as the marker reports it
+  typedef struct packed {
+    logic overflow;
+    logic applied;
+  } mark_status_t;
+
   typedef enum logic [1:0] {
     DECODE_OK     = 2'd0,
     DECODE_CAPPED = 2'd1
@@ -236,6 +260,7 @@ package amb_pkg;
     corr_kind_e         kind;
     logic [ROUND_W-1:0] round;
     logic [DATA_W-1:0]  index;
+    mark_status_t       marks;
     logic [GEN_W-1:0]   generation;
   } trace_t;
 

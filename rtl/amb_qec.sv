@@ -247,6 +247,7 @@ module amb_qec
       .o_initializing        (initializing),
       .o_distance            (distance),
       .o_init_basis          (init_basis),
+      .o_correlate           (),
       .o_round_period        (round_period),
       .o_round_timeout       (round_timeout),
       .o_start_timeout       (start_timeout),
@@ -290,6 +291,7 @@ module amb_qec
       .i_count_windows       (window_commit),
       .i_count_grants        (o_tinj_grant),
       .i_count_ff_requests   (count_request),
+      .i_count_mark_overflows('0),
       .o_shadow              (shadow_table),
       .o_table_pending       (table_pending),
       .o_config_write        (config_write),
@@ -309,6 +311,7 @@ module amb_qec
       .i_commit      (window_commit),
       .o_copy        (table_copy),
       .o_generation  (table_generation),
+      .o_corr_weight (),
       .o_rows_x      (weights_x),
       .o_rows_z      (weights_z),
       .o_ready       (table_ready)

@@ -29,6 +29,7 @@ module amb_regs
     output logic                                                    o_initializing,
     output logic          [                DIST_W-1:0]              o_distance,
     output basis_e                                                  o_init_basis,
+    output logic                                                    o_correlate,
     output logic          [               CYCLE_W-1:0]              o_round_period,
     output logic          [               CYCLE_W-1:0]              o_round_timeout,
     output logic          [       START_TIMEOUT_W-1:0]              o_start_timeout,
@@ -72,6 +73,7 @@ module amb_regs
     input  logic                                                    i_count_windows,
     input  logic                                                    i_count_grants,
     input  logic                                                    i_count_ff_requests,
+    input  logic          [            STAB_TYPES-1:0]              i_count_mark_overflows,
     output logic                                                    o_config_write,
     output cal_table_t                                              o_shadow,
     output logic                                                    o_table_pending,
@@ -105,6 +107,7 @@ module amb_regs
   localparam int unsigned CTRL_APPLY = 2;
   localparam int unsigned CONFIG_DISTANCE_LSB = 0;
   localparam int unsigned CONFIG_INIT_BASIS = 4;
+  localparam int unsigned CONFIG_CORRELATE = 5;
   localparam int unsigned STATUS_ENABLED = 0;
   localparam int unsigned STATUS_INITIALIZING = 1;
   localparam int unsigned STATUS_RUNNING = 2;
@@ -144,7 +147,9 @@ module amb_regs
   localparam int unsigned COUNT_GRANTS = 9;
   localparam int unsigned COUNT_STALL_CYCLES = 10;
   localparam int unsigned COUNT_FF_REQUESTS = 11;
-  localparam int unsigned COUNTERS = 12;
+  localparam int unsigned EVENT_COUNTERS = 12;
+  localparam int unsigned COUNT_MARK_OVERFLOWS = 12;
+  localparam int unsigned COUNTERS = 13;
   localparam int unsigned COUNT_INDEX_W = $clog2(COUNTERS);
   localparam int unsigned COUNT_SLOTS = 1 << COUNT_INDEX_W;
 
@@ -152,74 +157,76 @@ module amb_regs
   localparam logic [DIST_W-1:0] RESET_DISTANCE = DIST_W'(MAX_DISTANCE);
 
   // Crossing
-  logic                                      req_sync;
-  logic                                      req_seen_r;
-  logic                                      access;
-  logic                                      ack_r;
-  logic                                      ack_nxt;
-  logic   [   APB_DATA_W-1:0]                rdata_r;
-  logic   [   APB_DATA_W-1:0]                rdata_nxt;
-  logic                                      error_r;
-  logic                                      error_nxt;
-  logic                                      core_ready_r;
+  logic                                       req_sync;
+  logic                                       req_seen_r;
+  logic                                       access;
+  logic                                       ack_r;
+  logic                                       ack_nxt;
+  logic   [    APB_DATA_W-1:0]                rdata_r;
+  logic   [    APB_DATA_W-1:0]                rdata_nxt;
+  logic                                       error_r;
+  logic                                       error_nxt;
+  logic                                       core_ready_r;
 
   // Decode
-  logic   [   APB_ADDR_W-1:0]                offset;
-  logic   [   APB_DATA_W-1:0]                byte_mask;
-  logic   [   APB_DATA_W-1:0]                write_image;
-  logic                                      mapped;
-  logic                                      writable;
-  logic                                      refused;
-  logic                                      error;
-  logic                                      write_ok;
-  logic   [   APB_DATA_W-1:0]                read_value;
-  logic                                      counter_hit;
-  logic   [COUNT_INDEX_W-1:0]                counter_index;
-  logic                                      clear_counters;
-  logic                                      threshold_hit;
-  logic   [   APB_DATA_W-1:0]                threshold_value;
-  logic                                      table_hit;
-  logic   [   APB_DATA_W-1:0]                table_value;
-  logic                                      ctrl_refused;
-  logic                                      ctrl_write;
-  logic                                      apply;
+  logic   [    APB_ADDR_W-1:0]                offset;
+  logic   [    APB_DATA_W-1:0]                byte_mask;
+  logic   [    APB_DATA_W-1:0]                write_image;
+  logic                                       mapped;
+  logic                                       writable;
+  logic                                       refused;
+  logic                                       error;
+  logic                                       write_ok;
+  logic   [    APB_DATA_W-1:0]                read_value;
+  logic                                       counter_hit;
+  logic   [ COUNT_INDEX_W-1:0]                counter_index;
+  logic                                       clear_counters;
+  logic                                       threshold_hit;
+  logic   [    APB_DATA_W-1:0]                threshold_value;
+  logic                                       table_hit;
+  logic   [    APB_DATA_W-1:0]                table_value;
+  logic                                       ctrl_refused;
+  logic                                       ctrl_write;
+  logic                                       apply;
 
   // Instance state
-  logic                                      enable_r;
-  logic                                      enable_nxt;
-  logic                                      initializing_r;
-  logic                                      started_r;
-  logic                                      run;
+  logic                                       enable_r;
+  logic                                       enable_nxt;
+  logic                                       initializing_r;
+  logic                                       started_r;
+  logic                                       run;
 
   // Configuration
-  logic   [       DIST_W-1:0]                distance_r;
-  logic   [       DIST_W-1:0]                distance_nxt;
-  basis_e                                    init_basis_r;
-  basis_e                                    init_basis_nxt;
+  logic   [        DIST_W-1:0]                distance_r;
+  logic   [        DIST_W-1:0]                distance_nxt;
+  basis_e                                     init_basis_r;
+  basis_e                                     init_basis_nxt;
+  logic                                       correlate_r;
+  logic                                       correlate_nxt;
 
   // Calibration table copy
-  logic                                      pending_r;
-  logic                                      pending_nxt;
+  logic                                       pending_r;
+  logic                                       pending_nxt;
 
   // Status and interrupts
-  logic                                      running;
-  logic                                      done;
-  logic                                      lost_seen_r;
-  logic                                      done_seen_r;
-  logic                                      stall_seen_r;
-  logic                                      throttled_r;
-  logic   [        IRQ_W-1:0]                irq_event;
-  logic   [        IRQ_W-1:0]                irq_clear;
-  logic   [        IRQ_W-1:0]                irq_status_r;
-  logic   [        IRQ_W-1:0]                irq_status_nxt;
-  logic   [        IRQ_W-1:0]                irq_enable_r;
-  logic   [        IRQ_W-1:0]                irq_enable_nxt;
-  logic                                      irq_r;
+  logic                                       running;
+  logic                                       done;
+  logic                                       lost_seen_r;
+  logic                                       done_seen_r;
+  logic                                       stall_seen_r;
+  logic                                       throttled_r;
+  logic   [         IRQ_W-1:0]                irq_event;
+  logic   [         IRQ_W-1:0]                irq_clear;
+  logic   [         IRQ_W-1:0]                irq_status_r;
+  logic   [         IRQ_W-1:0]                irq_status_nxt;
+  logic   [         IRQ_W-1:0]                irq_enable_r;
+  logic   [         IRQ_W-1:0]                irq_enable_nxt;
+  logic                                       irq_r;
 
   // Counters
-  logic   [     COUNTERS-1:0]                count_event;
-  logic   [     COUNTERS-1:0][COUNTER_W-1:0] count;
-  logic   [  COUNT_SLOTS-1:0][COUNTER_W-1:0] count_slots;
+  logic   [EVENT_COUNTERS-1:0]                count_event;
+  logic   [      COUNTERS-1:0][COUNTER_W-1:0] count;
+  logic   [   COUNT_SLOTS-1:0][COUNTER_W-1:0] count_slots;
 
   function automatic logic distance_valid(input logic [DIST_W-1:0] distance);
     return distance >= DIST_W'(MIN_DISTANCE) && distance <= DIST_W'(MAX_DISTANCE) && distance[0];
@@ -278,6 +285,7 @@ module amb_regs
         writable                                = 1'b1;
         read_value[CONFIG_DISTANCE_LSB+:DIST_W] = distance_r;
         read_value[CONFIG_INIT_BASIS]           = init_basis_r;
+        read_value[CONFIG_CORRELATE]            = correlate_r;
       end
       ADDR_STATUS: begin
         read_value[STATUS_ENABLED]                           = enable_r;
@@ -366,6 +374,7 @@ module amb_regs
     enable_nxt     = enable_r;
     distance_nxt   = distance_r;
     init_basis_nxt = init_basis_r;
+    correlate_nxt  = correlate_r;
     irq_enable_nxt = irq_enable_r;
     irq_clear      = '0;
     clear_counters = 1'b0;
@@ -379,6 +388,7 @@ module amb_regs
         ADDR_CONFIG: begin
           distance_nxt   = write_image[CONFIG_DISTANCE_LSB+:DIST_W];
           init_basis_nxt = basis_e'(write_image[CONFIG_INIT_BASIS]);
+          correlate_nxt  = write_image[CONFIG_CORRELATE];
         end
         ADDR_IRQ_STATUS: begin
           irq_clear = IRQ_W'(i_wdata & byte_mask);
@@ -489,6 +499,7 @@ module amb_regs
       started_r      <= 1'b0;
       distance_r     <= RESET_DISTANCE;
       init_basis_r   <= BASIS_Z;
+      correlate_r    <= 1'b0;
       lost_seen_r    <= 1'b0;
       done_seen_r    <= 1'b0;
       stall_seen_r   <= 1'b1;
@@ -506,6 +517,7 @@ module amb_regs
       started_r      <= enable_r && (started_r || run);
       distance_r     <= distance_nxt;
       init_basis_r   <= init_basis_nxt;
+      correlate_r    <= correlate_nxt;
       lost_seen_r    <= i_patch_lost;
       done_seen_r    <= done;
       stall_seen_r   <= i_stall;
@@ -534,7 +546,7 @@ module amb_regs
     count_event[COUNT_FF_REQUESTS]    = i_count_ff_requests;
   end
 
-  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
+  for (genvar index = 0; index < EVENT_COUNTERS; index++) begin : g_counter
     amb_regs_counter #(
         .WIDTH(COUNTER_W)
     ) u_counter (
@@ -545,6 +557,18 @@ module amb_regs
         .o_count(count[index])
     );
   end
+
+  // Count both types of one commit in one cycle
+  amb_regs_counter #(
+      .WIDTH (COUNTER_W),
+      .EVENTS(STAB_TYPES)
+  ) u_mark_overflows (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear_counters),
+      .i_event(i_count_mark_overflows),
+      .o_count(count[COUNT_MARK_OVERFLOWS])
+  );
 
   assign o_ack           = ack_r;
   assign o_rdata         = rdata_r;
@@ -557,6 +581,7 @@ module amb_regs
   assign o_initializing  = initializing_r;
   assign o_distance      = distance_r;
   assign o_init_basis    = init_basis_r;
+  assign o_correlate     = correlate_r;
   assign o_config_write  = write_ok && offset == ADDR_CONFIG;
   assign o_table_pending = pending_r || (apply && !enable_r);
 
@@ -589,6 +614,8 @@ module amb_regs
       distance_r
   ) && $stable(
       init_basis_r
+  ) && $stable(
+      correlate_r
   ))
   else $error("configuration changed while enabled");
 

@@ -1,26 +1,29 @@
 // Saturating event counter
 
 module amb_regs_counter #(
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned WIDTH  = 32,
+    parameter int unsigned EVENTS = 1
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic             i_clear,
-    input  logic             i_event,
-    output logic [WIDTH-1:0] o_count
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_clear,
+    input  logic [EVENTS-1:0] i_event,
+    output logic [ WIDTH-1:0] o_count
 );
 
   localparam logic [WIDTH-1:0] COUNT_MAX = '1;
 
   logic [WIDTH-1:0] count_r;
   logic [WIDTH-1:0] count_nxt;
+  logic [  WIDTH:0] sum;
 
-  // Count, hold at the top, clear wins
+  // Add every event of the cycle, hold at the top, clear wins
   always_comb begin
-    count_nxt = count_r;
-    if (i_event && count_r != COUNT_MAX) begin
-      count_nxt = count_r + 1'b1;
+    sum = {1'b0, count_r};
+    for (int index = 0; index < EVENTS; index++) begin
+      sum = sum + (WIDTH + 1)'(i_event[index]);
     end
+    count_nxt = sum[WIDTH] ? COUNT_MAX : sum[WIDTH-1:0];
     if (i_clear) begin
       count_nxt = '0;
     end

@@ -18,6 +18,7 @@ module amb_regs_table
   localparam int unsigned WORD_INDEX_W = 4;
   localparam int unsigned BLOCK_WORDS = 1 << WORD_INDEX_W;
   localparam int unsigned TIME_WORDS = CAL_TIME_ENTRIES / PER_WORD;
+  localparam int unsigned CORR_WORD = TIME_WORDS;
   localparam int unsigned BLOCK_W = 2;
 
   // Register blocks
@@ -48,16 +49,18 @@ module amb_regs_table
     if (in_range) begin
       case (block)
         BLOCK_X, BLOCK_Z: o_hit = 1'b1;
-        BLOCK_TIME:       o_hit = int'(word) < TIME_WORDS;
+        BLOCK_TIME:       o_hit = int'(word) <= CORR_WORD;
         default:          o_hit = 1'b0;
       endcase
     end
   end
 
   // Lay the weights out eight to a word, with zeros past the last entry
+  // TABLE_CORR is the word after the last TABLE_TIME word, so it is read and written as word
+  // CORR_WORD of the time block.
   assign words_x    = (BLOCK_WORDS * APB_DATA_W)'(shadow_r.data_x);
   assign words_z    = (BLOCK_WORDS * APB_DATA_W)'(shadow_r.data_z);
-  assign words_time = (BLOCK_WORDS * APB_DATA_W)'(shadow_r.time_anc);
+  assign words_time = {APB_DATA_W'(shadow_r.correlated), shadow_r.time_anc};
 
   always_comb begin
     o_read_value = '0;
@@ -75,7 +78,7 @@ module amb_regs_table
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      shadow_r <= {($bits(cal_table_t) / WEIGHT_W) {WEIGHT_RESET}};
+      shadow_r <= CAL_TABLE_RESET;
     end else if (i_write && o_hit) begin
       for (int q = 0; q < MAX_DATA; q++) begin
         if (word == WORD_INDEX_W'(q / PER_WORD)) begin
@@ -90,6 +93,11 @@ module amb_regs_table
       for (int k = 0; k < CAL_TIME_ENTRIES; k++) begin
         if (block == BLOCK_TIME && word == WORD_INDEX_W'(k / PER_WORD)) begin
           shadow_r.time_anc[k] <= image[k%PER_WORD];
+        end
+      end
+      for (int t = 0; t < STAB_TYPES; t++) begin
+        if (block == BLOCK_TIME && word == WORD_INDEX_W'(CORR_WORD)) begin
+          shadow_r.correlated[t] <= image[t];
         end
       end
     end

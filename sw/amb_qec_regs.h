@@ -44,6 +44,7 @@
 #define AMB_QEC_REG_GRANTS          0x0A4u /* RO */
 #define AMB_QEC_REG_STALL_CYCLES    0x0A8u /* RO */
 #define AMB_QEC_REG_FF_REQUESTS     0x0ACu /* RO */
+#define AMB_QEC_REG_MARK_OVERFLOWS  0x0B0u /* RO */
 #define AMB_QEC_REG_IRQ_STATUS      0x0C0u /* W1C */
 #define AMB_QEC_REG_IRQ_ENABLE      0x0C4u /* RW */
 
@@ -58,6 +59,7 @@
 #define AMB_QEC_REG_TABLE_X(w)    (AMB_QEC_TABLE_X_BASE + 4u * (w))
 #define AMB_QEC_REG_TABLE_Z(w)    (AMB_QEC_TABLE_Z_BASE + 4u * (w))
 #define AMB_QEC_REG_TABLE_TIME(w) (AMB_QEC_TABLE_TIME_BASE + 4u * (w))
+#define AMB_QEC_REG_TABLE_CORR    0x1BCu /* RW */
 
 /* ID */
 #define AMB_QEC_ID_VALUE 0x414D4251u
@@ -76,6 +78,8 @@
 #define AMB_QEC_CONFIG_DISTANCE_MASK    0x0000000Fu
 #define AMB_QEC_CONFIG_INIT_BASIS_SHIFT 4u
 #define AMB_QEC_CONFIG_INIT_BASIS_MASK  0x00000010u
+#define AMB_QEC_CONFIG_CORRELATE_SHIFT  5u
+#define AMB_QEC_CONFIG_CORRELATE_MASK   0x00000020u
 #define AMB_QEC_CONFIG_RESET            0x0000000Bu
 
 /* STATUS */
@@ -199,6 +203,14 @@
 #define AMB_QEC_TABLE_WORD(i)  ((i) / 8u)
 #define AMB_QEC_TABLE_SHIFT(i) (4u * ((i) % 8u))
 #define AMB_QEC_TABLE_FIELD(i) (AMB_QEC_TABLE_ENTRY_MASK << AMB_QEC_TABLE_SHIFT(i))
+
+/* TABLE_CORR: correlated weight W_c of the X and Z graphs */
+#define AMB_QEC_TABLE_CORR_X_SHIFT 0u
+#define AMB_QEC_TABLE_CORR_X_MASK  0x0000000Fu
+#define AMB_QEC_TABLE_CORR_Z_SHIFT 4u
+#define AMB_QEC_TABLE_CORR_Z_MASK  0x000000F0u
+#define AMB_QEC_TABLE_CORR_RESET   0x00000011u
+#define AMB_QEC_CORR_WEIGHT_RESET  1u
 
 /* TABLE_TIME entry of X ancilla a, and of Z ancilla a at distance d */
 #define AMB_QEC_TABLE_TIME_X(a)    (a)

@@ -12,14 +12,15 @@ MAX_DATA = 121
 MAX_ANC = 60
 TIME_ENTRIES = 2 * MAX_ANC
 WEIGHT_RESET = 2
+CORR_WEIGHT_RESET = 1
 SPACE_SLOTS = 4
 RANDOM_TABLES = 20
 
 
-def pack_table(data_x, data_z, time_anc):
-    """cal_table_t as one integer: time_anc above data_z above data_x."""
+def pack_table(data_x, data_z, time_anc, correlated):
+    """cal_table_t as one integer: correlated above time_anc above data_z above data_x."""
     value = 0
-    for k, weight in enumerate(list(data_x) + list(data_z) + list(time_anc)):
+    for k, weight in enumerate(list(data_x) + list(data_z) + list(time_anc) + list(correlated)):
         value |= weight << (4 * k)
     return value
 
@@ -60,18 +61,23 @@ def pack_rows(geom, t, data, time_anc):
 
 
 def tables(rng):
-    """The reset table, corner cases, then random tables with a spread of zero weights."""
-    yield [WEIGHT_RESET] * MAX_DATA, [WEIGHT_RESET] * MAX_DATA, [WEIGHT_RESET] * TIME_ENTRIES
-    yield [15] * MAX_DATA, [0] * MAX_DATA, [15] * TIME_ENTRIES
+    """The reset table, corner cases, then random tables with a spread of zero weights.
+
+    Each table is (data_x, data_z, time_anc, correlated), with correlated the
+    W_c of the X and Z graphs.
+    """
+    yield ([WEIGHT_RESET] * MAX_DATA, [WEIGHT_RESET] * MAX_DATA, [WEIGHT_RESET] * TIME_ENTRIES,
+           [CORR_WEIGHT_RESET] * 2)
+    yield [15] * MAX_DATA, [0] * MAX_DATA, [15] * TIME_ENTRIES, [0, 15]
     yield [q % 16 for q in range(MAX_DATA)], [(q * 7 + 3) % 16 for q in range(MAX_DATA)], \
-        [(k * 5 + 1) % 16 for k in range(TIME_ENTRIES)]
+        [(k * 5 + 1) % 16 for k in range(TIME_ENTRIES)], [15, 0]
     for index in range(RANDOM_TABLES):
         zeros = index % 4 * 0.1
 
         def draw(size):
             return [0 if rng.random() < zeros else rng.randrange(16) for _ in range(size)]
 
-        yield draw(MAX_DATA), draw(MAX_DATA), draw(TIME_ENTRIES)
+        yield draw(MAX_DATA), draw(MAX_DATA), draw(TIME_ENTRIES), draw(2)
 
 
 def main():
@@ -85,8 +91,8 @@ def main():
     with open(args.out, "w", encoding="ascii") as handle:
         all_tables = list(tables(rng))
         handle.write(f"tables {len(all_tables)}\n")
-        for data_x, data_z, time_anc in all_tables:
-            fields = [f"{pack_table(data_x, data_z, time_anc):0362x}"]
+        for data_x, data_z, time_anc, correlated in all_tables:
+            fields = [f"{pack_table(data_x, data_z, time_anc, correlated):0364x}"]
             for d in DISTANCES:
                 geom = geometry(d)
                 fields.append(f"{pack_rows(geom, TYPE_X, data_x, time_anc):0480x}")

@@ -8,48 +8,54 @@ module tb_calib;
   localparam int unsigned MAX_TABLES = 64;
   localparam int unsigned READY_LIMIT = 64;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
-  localparam cal_table_t RESET_TABLE = {(CAL_TABLE_W / WEIGHT_W) {WEIGHT_RESET}};
+  localparam int unsigned CORR_RESET = 1;
+  localparam cal_table_t RESET_TABLE = {
+    {STAB_TYPES{WEIGHT_W'(CORR_RESET)}}, {(CAL_TABLE_W / WEIGHT_W - STAB_TYPES) {WEIGHT_RESET}}
+  };
 
   // Unit ports
-  logic                    clk = 1'b0;
-  logic                    rst_n = 1'b0;
-  logic                    enable = 1'b0;
-  logic       [DIST_W-1:0] distance = DIST_W'(MAX_DISTANCE);
-  logic                    config_write = 1'b0;
-  cal_table_t              shadow;
-  logic                    pending = 1'b0;
-  logic                    commit = 1'b0;
-  logic                    copy;
-  logic       [ GEN_W-1:0] generation;
-  cal_rows_t               rows_x;
-  cal_rows_t               rows_z;
-  logic                    ready;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic enable = 1'b0;
+  logic [DIST_W-1:0] distance = DIST_W'(MAX_DISTANCE);
+  logic config_write = 1'b0;
+  cal_table_t shadow;
+  logic pending = 1'b0;
+  logic commit = 1'b0;
+  logic copy;
+  logic [GEN_W-1:0] generation;
+  logic [STAB_TYPES-1:0][WEIGHT_W-1:0] corr_weight;
+  cal_rows_t rows_x;
+  cal_rows_t rows_z;
+  logic ready;
 
   // Vectors from the reference model
-  int                      table_count;
-  cal_table_t              tables                           [MAX_TABLES];
-  cal_rows_t               expected_x                       [MAX_TABLES] [DISTANCES];
-  cal_rows_t               expected_z                       [MAX_TABLES] [DISTANCES];
+  int table_count;
+  cal_table_t tables[MAX_TABLES];
+  cal_rows_t expected_x[MAX_TABLES][DISTANCES];
+  cal_rows_t expected_z[MAX_TABLES][DISTANCES];
 
   // Model of the unit
-  int                      shadow_id = 0;
-  int                      active_id = 0;
-  logic       [ GEN_W-1:0] model_generation = '0;
-  logic                    previous_enable = 1'b0;
-  logic                    previous_ready = 1'b0;
-  int                      busy_cycles = 0;
+  int shadow_id = 0;
+  int active_id = 0;
+  logic [GEN_W-1:0] model_generation = '0;
+  logic previous_enable = 1'b0;
+  logic previous_ready = 1'b0;
+  int busy_cycles = 0;
 
   // Bookkeeping
-  int                      errors = 0;
-  int                      checks = 0;
-  int                      cycles = 0;
-  int                      copies = 0;
-  int                      restarts = 0;
-  int                      expansions = 0;
-  int                      row_checks = 0;
-  int                      longest_busy = 0;
-  int                      shortest_busy = READY_LIMIT;
-  int                      distance_seen                    [ DISTANCES];
+  int errors = 0;
+  int checks = 0;
+  int cycles = 0;
+  int copies = 0;
+  int restarts = 0;
+  int expansions = 0;
+  int row_checks = 0;
+  int longest_busy = 0;
+  int weight_checks = 0;
+  int weights_seen[STAB_TYPES][16];
+  int shortest_busy = READY_LIMIT;
+  int distance_seen[DISTANCES];
 
   amb_calib u_calib (
       .i_clk         (clk),
@@ -62,6 +68,7 @@ module tb_calib;
       .i_commit      (commit),
       .o_copy        (copy),
       .o_generation  (generation),
+      .o_corr_weight (corr_weight),
       .o_rows_x      (rows_x),
       .o_rows_z      (rows_z),
       .o_ready       (ready)
@@ -132,6 +139,19 @@ module tb_calib;
                   ), copy === expect_copy);
       expect_true($sformatf("generation is %0d, model %0d", generation, model_generation),
                   generation === model_generation);
+
+      // W_c of each graph follows the active table at once, without waiting for the expansion
+      for (int t = 0; t < STAB_TYPES; t++) begin
+        expect_true($sformatf(
+                    "W_c of type %0d is %0d, table %0d holds %0d",
+                    t,
+                    corr_weight[t],
+                    active_id,
+                    tables[active_id].correlated[t]
+                    ), corr_weight[t] === tables[active_id].correlated[t]);
+        weights_seen[t][tables[active_id].correlated[t]]++;
+      end
+      weight_checks++;
       expect_true("ready known", !$isunknown(ready));
       if (restart) begin
         expect_true("ready low in the cycle of a copy, CONFIG write or enable", ready === 1'b0);
@@ -469,6 +489,9 @@ module tb_calib;
 
     $display("calib: %0d checks, %0d row checks, %0d copies, %0d restarts, %0d expansions", checks,
              row_checks, copies, restarts, expansions);
+    $display("calib: W_c checked in %0d cycles, 0 and 15 seen for X %0d and %0d, for Z %0d and %0d",
+             weight_checks, weights_seen[0][0], weights_seen[0][15], weights_seen[1][0],
+             weights_seen[1][15]);
     $display("calib: ready low for %0d to %0d cycles after the restart cycle", shortest_busy,
              longest_busy);
     $display("calib: row checks by distance 3/5/7/9/11: %0d %0d %0d %0d %0d", distance_seen[0],

@@ -8,8 +8,9 @@ module tb_regs;
   localparam int unsigned TRANSFER_LIMIT = 200;
   localparam int unsigned INIT_UNITS = 4;
   localparam int unsigned IRQ_W = 6;
-  localparam int unsigned COUNTERS = 12;
+  localparam int unsigned COUNTERS = 13;
   localparam int unsigned COUNT_STALL_CYCLES = 10;
+  localparam int unsigned COUNT_MARK_OVERFLOWS = 12;
   localparam logic [31:0] COUNT_MAX = 32'hFFFF_FFFF;
   localparam logic [31:0] ID_VALUE = 32'h414D_4251;
 
@@ -58,9 +59,13 @@ module tb_regs;
   localparam logic [11:0] TABLE_X = 12'h100;
   localparam logic [11:0] TABLE_Z = 12'h140;
   localparam logic [11:0] TABLE_TIME = 12'h180;
+  localparam logic [11:0] TABLE_CORR = 12'h1BC;
   localparam int unsigned DATA_WORDS = 16;
   localparam int unsigned TIME_WORDS = 15;
   localparam logic [31:0] TABLE_RESET = 32'h2222_2222;
+  localparam logic [31:0] TABLE_CORR_RESET = 32'h0000_0011;
+  localparam logic [31:0] TABLE_CORR_FIELDS = 32'h0000_00FF;
+  localparam logic [31:0] CONFIG_CORRELATE = 32'h0000_0020;
   localparam logic [3:0] CTRL_APPLY = 4'h4;
 
   reg_info_t reg_map      [$];
@@ -94,11 +99,12 @@ module tb_regs;
         "WINDOWS",
         "GRANTS",
         "STALL_CYCLES",
-        "FF_REQUESTS"
+        "FF_REQUESTS",
+        "MARK_OVERFLOWS"
     };
     add_reg(ID, "ID", ACCESS_RO, ID_VALUE, '0);
     add_reg(CTRL, "CTRL", ACCESS_RW, 32'h0, 32'h1);
-    add_reg(CONFIG, "CONFIG", ACCESS_RW, 32'd11, 32'h1F);
+    add_reg(CONFIG, "CONFIG", ACCESS_RW, 32'd11, 32'h3F);
     add_reg(STATUS, "STATUS", ACCESS_RO, 32'h0, '0, 1'b0);
     add_reg(LOST_CAUSE, "LOST_CAUSE", ACCESS_RO, 32'h0, '0, 1'b0);
     add_reg(QUEUE_DEPTH, "QUEUE_DEPTH", ACCESS_RO, 32'h0, '0, 1'b0);
@@ -143,6 +149,8 @@ module tb_regs;
       add_reg(TABLE_TIME + 12'(4 * word), $sformatf("TABLE_TIME[%0d]", word), ACCESS_RW,
               TABLE_RESET, 32'hFFFF_FFFF, 1'b1, "TABLE_TIME");
     end
+    add_reg(TABLE_CORR, "TABLE_CORR", ACCESS_RW, TABLE_CORR_RESET, TABLE_CORR_FIELDS, 1'b1,
+            "TABLE_CORR");
   endfunction
 
   function automatic bit is_table_word(logic [11:0] offset);
@@ -202,6 +210,7 @@ module tb_regs;
   logic                                             done = 1'b0;
   logic                                             irq_hot = 1'b0;
   logic          [       COUNTERS-1:0]              count_pulse = '0;
+  logic          [     STAB_TYPES-1:0]              overflow_pulse = '0;
   logic                                             table_commit = 1'b0;
   logic                                             table_copy;
   logic          [          GEN_W-1:0]              table_generation;
@@ -213,6 +222,7 @@ module tb_regs;
   logic                                             initializing_out;
   logic          [         DIST_W-1:0]              distance_out;
   basis_e                                           init_basis_out;
+  logic                                             correlate_out;
   logic          [        CYCLE_W-1:0]              round_period_out;
   logic          [        CYCLE_W-1:0]              round_timeout_out;
   logic          [               31:0]              start_timeout_out;
@@ -288,6 +298,7 @@ module tb_regs;
       .o_initializing        (initializing_out),
       .o_distance            (distance_out),
       .o_init_basis          (init_basis_out),
+      .o_correlate           (correlate_out),
       .o_round_period        (round_period_out),
       .o_round_timeout       (round_timeout_out),
       .o_start_timeout       (start_timeout_out),
@@ -331,6 +342,7 @@ module tb_regs;
       .i_count_windows       (count_pulse[8]),
       .i_count_grants        (count_pulse[9]),
       .i_count_ff_requests   (count_pulse[11]),
+      .i_count_mark_overflows(overflow_pulse),
       .o_config_write        (config_write_out),
       .o_shadow              (shadow_out),
       .o_table_pending       (table_pending_out),
@@ -572,6 +584,7 @@ module tb_regs;
     expect_value("o_start", 32'(start_out), 32'(run && !model_started));
     expect_value("o_distance", 32'(distance_out), model_reg[CONFIG] & 32'hF);
     expect_value("o_init_basis", 32'(init_basis_out), 32'(model_reg[CONFIG][4]));
+    expect_value("o_correlate", 32'(correlate_out), 32'(model_reg[CONFIG][5]));
     expect_value("o_round_period", 32'(round_period_out), model_reg[ROUND_PERIOD]);
     expect_value("o_round_timeout", 32'(round_timeout_out), model_reg[ROUND_TIMEOUT]);
     expect_value("o_start_timeout", start_timeout_out, model_reg[START_TIMEOUT]);
@@ -610,6 +623,9 @@ module tb_regs;
     for (int k = 0; k < CAL_TIME_ENTRIES; k++) begin
       expected.time_anc[k] = model_reg[TABLE_TIME+12'(4*(k/8))][4*(k%8)+:4];
     end
+    for (int t = 0; t < STAB_TYPES; t++) begin
+      expected.correlated[t] = model_reg[TABLE_CORR][4*t+:4];
+    end
     return expected;
   endfunction
 
@@ -630,27 +646,28 @@ module tb_regs;
       model_core_reset();
     end else begin
       check_core_outputs();
-      run                        = model_enable && !model_init && !patch_lost;
-      done_seen                  = model_enable && done;
+      run                          = model_enable && !model_init && !patch_lost;
+      done_seen                    = model_enable && done;
 
       // Events of this cycle
-      irq_event                  = '0;
-      irq_event[0]               = patch_lost && !model_previous_lost;
-      irq_event[1]               = done_seen && !model_previous_done;
-      irq_event[2]               = stall_in && !model_previous_stall && model_enable;
-      irq_event[3]               = count_pulse[1] || count_pulse[2] || count_pulse[3];
-      irq_event[4]               = throttle_level != 0 && model_previous_level_zero;
-      irq_event[5]               = irq_hot;
-      pulses                     = count_pulse;
-      pulses[COUNT_STALL_CYCLES] = stall_in && model_enable;
+      irq_event                    = '0;
+      irq_event[0]                 = patch_lost && !model_previous_lost;
+      irq_event[1]                 = done_seen && !model_previous_done;
+      irq_event[2]                 = stall_in && !model_previous_stall && model_enable;
+      irq_event[3]                 = count_pulse[1] || count_pulse[2] || count_pulse[3];
+      irq_event[4]                 = throttle_level != 0 && model_previous_level_zero;
+      irq_event[5]                 = irq_hot;
+      pulses                       = count_pulse;
+      pulses[COUNT_STALL_CYCLES]   = stall_in && model_enable;
+      pulses[COUNT_MARK_OVERFLOWS] = 1'b0;
 
       // The access the core takes in this cycle
-      model_irq_line             = |(model_irq & IRQ_W'(model_reg[IRQ_ENABLE]));
-      clear_counters             = 1'b0;
-      w1c                        = '0;
-      apply                      = 1'b0;
-      config_written             = 1'b0;
-      enable_before              = model_enable;
+      model_irq_line               = |(model_irq & IRQ_W'(model_reg[IRQ_ENABLE]));
+      clear_counters               = 1'b0;
+      w1c                          = '0;
+      apply                        = 1'b0;
+      config_written               = 1'b0;
+      enable_before                = model_enable;
       if (u_regs.access) begin
         if (!pending_valid) begin
           fail("core took an access that no transfer asked for");
@@ -677,6 +694,15 @@ module tb_regs;
           model_count[index] = '0;
         end else if (pulses[index] && model_count[index] != COUNT_MAX) begin
           model_count[index]++;
+        end
+      end
+
+      // Each type whose mark list overflowed counts once, both in one cycle count two
+      if (!clear_counters) begin
+        for (int t = 0; t < STAB_TYPES; t++) begin
+          if (overflow_pulse[t] && model_count[COUNT_MARK_OVERFLOWS] != COUNT_MAX) begin
+            model_count[COUNT_MARK_OVERFLOWS]++;
+          end
         end
       end
       model_irq                 = (model_irq & ~w1c) | irq_event;
@@ -882,10 +908,25 @@ module tb_regs;
   task automatic pulse_counter(int index, int count);
     for (int beat = 0; beat < count; beat++) begin
       @(posedge clk);
-      count_pulse[index] <= 1'b1;
+      if (index == COUNT_MARK_OVERFLOWS) begin
+        overflow_pulse <= STAB_TYPES'(1 << (beat % STAB_TYPES));
+      end else begin
+        count_pulse[index] <= 1'b1;
+      end
       @(posedge clk);
       count_pulse[index] <= 1'b0;
+      overflow_pulse     <= '0;
     end
+  endtask
+
+  // Pulse the mark list overflow of both types in the same cycles
+  task automatic pulse_both_overflows(int count);
+    for (int beat = 0; beat < count; beat++) begin
+      @(posedge clk);
+      overflow_pulse <= '1;
+    end
+    @(posedge clk);
+    overflow_pulse <= '0;
   endtask
 
   task automatic random_status();
@@ -999,6 +1040,21 @@ module tb_regs;
     write_ok(CTRL, 32'h0);
     write_ok(CONFIG, 32'd9);
 
+    // CORRELATE is written with CONFIG, only while disabled
+    write_ok(CONFIG, 32'd7 | CONFIG_CORRELATE);
+    read_expect(CONFIG, 32'd7 | CONFIG_CORRELATE);
+    write_ok(CTRL, 32'h1);
+    write_refused("CORRELATE cleared while enabled", CONFIG, 32'd7);
+    write_refused("CORRELATE byte while enabled", CONFIG, 32'h0, 4'b0001);
+    read_expect(CONFIG, 32'd7 | CONFIG_CORRELATE);
+    write_ok(CTRL, 32'h0);
+    write_ok(CONFIG, 32'd9);
+    read_expect(CONFIG, 32'd9);
+    write_ok(CTRL, 32'h1);
+    write_refused("CORRELATE set while enabled", CONFIG, 32'd9 | CONFIG_CORRELATE);
+    read_expect(CONFIG, 32'd9);
+    write_ok(CTRL, 32'h0);
+
     // A new initialization pass refuses enable, nothing else
     @(posedge clk);
     init_done[2] <= 1'b0;
@@ -1091,6 +1147,18 @@ module tb_regs;
     // A clear with its strobe off clears nothing
     write_ok(CTRL, 32'h2, 4'b1110);
     read_expect(COUNTER_BASE, 32'h1);
+
+    // Both types of one commit count two, also into saturation
+    $display("counters: mark list overflows of both types in one cycle");
+    write_ok(CTRL, 32'h2);
+    pulse_both_overflows(3);
+    pulse_counter(COUNT_MARK_OVERFLOWS, 3);
+    read_expect(COUNTER_BASE + 12'(4 * COUNT_MARK_OVERFLOWS), 32'd9);
+    preload_counters(32'hFFFF_FFFE);
+    pulse_both_overflows(1);
+    read_expect(COUNTER_BASE + 12'(4 * COUNT_MARK_OVERFLOWS), COUNT_MAX);
+    write_ok(CTRL, 32'h2);
+    read_expect(COUNTER_BASE + 12'(4 * COUNT_MARK_OVERFLOWS), 32'h0);
   endtask
 
   // Load every counter of the design and of the model with one value
@@ -1111,6 +1179,7 @@ module tb_regs;
     force u_regs.g_counter[9].u_counter.count_r = preload_value;
     force u_regs.g_counter[10].u_counter.count_r = preload_value;
     force u_regs.g_counter[11].u_counter.count_r = preload_value;
+    force u_regs.u_mark_overflows.count_r = preload_value;
     foreach (model_count[index]) model_count[index] = value;
     @(negedge clk);
     release u_regs.g_counter[0].u_counter.count_r;
@@ -1125,6 +1194,7 @@ module tb_regs;
     release u_regs.g_counter[9].u_counter.count_r;
     release u_regs.g_counter[10].u_counter.count_r;
     release u_regs.g_counter[11].u_counter.count_r;
+    release u_regs.u_mark_overflows.count_r;
   endtask
 
   // Interrupt events, enables, W1C and the event that meets a W1C
@@ -1253,9 +1323,16 @@ module tb_regs;
     for (int word = 0; word < TIME_WORDS; word++) begin
       read_expect(TABLE_TIME + 12'(4 * word), model_read(TABLE_TIME + 12'(4 * word)));
     end
-    read_reg(TABLE_TIME + 12'(4 * TIME_WORDS), data, slave_error);
-    expect_true("read past the time words refused", slave_error === 1'b1 && data === '0);
-    write_refused("write past the time words", TABLE_TIME + 12'(4 * TIME_WORDS), 32'h1);
+    read_expect(TABLE_CORR, model_read(TABLE_CORR));
+    read_reg(TABLE_CORR + 12'h4, data, slave_error);
+    expect_true("read past TABLE_CORR refused", slave_error === 1'b1 && data === '0);
+    write_refused("write past TABLE_CORR", TABLE_CORR + 12'h4, 32'h1);
+    write_ok(TABLE_CORR, 32'hFFFF_FFFF);
+    read_expect(TABLE_CORR, TABLE_CORR_FIELDS);
+    write_ok(TABLE_CORR, 32'h1234_5607, 4'b0001);
+    read_expect(TABLE_CORR, 32'h0000_0007);
+    write_ok(TABLE_CORR, 32'hFFFF_FFF0, 4'b1110);
+    read_expect(TABLE_CORR, 32'h0000_0007);
     write_ok(TABLE_X + 12'h3C, 32'hFFFF_FFFF);
     read_expect(TABLE_X + 12'h3C, 32'hF);
     write_ok(TABLE_Z + 12'h3C, 32'h1234_5678);
@@ -1301,6 +1378,8 @@ module tb_regs;
     write_refused("table write while pending", TABLE_TIME, 32'h3333_3333);
     write_refused("table write without strobes while pending", TABLE_X, 32'h0, 4'b0000);
     write_refused("Z table write while pending", TABLE_Z + 12'h3C, 32'h5);
+    write_refused("TABLE_CORR write while pending", TABLE_CORR, 32'h55);
+    read_expect(TABLE_CORR, 32'h0000_0007);
     read_expect(TABLE_TIME, 32'h1111_1111);
     write_ok(CTRL, 32'h5);
     write_ok(CTRL, 32'h7);
@@ -1676,9 +1755,10 @@ module tb_regs;
       begin
         while (busy) begin
           @(posedge clk);
-          count_pulse  <= ($urandom_range(3) == 0) ? COUNTERS'($urandom) : '0;
-          irq_hot      <= ($urandom_range(20) == 0);
-          table_commit <= ($urandom_range(50) == 0);
+          count_pulse    <= ($urandom_range(3) == 0) ? COUNTERS'($urandom) : '0;
+          overflow_pulse <= ($urandom_range(5) == 0) ? STAB_TYPES'($urandom) : '0;
+          irq_hot        <= ($urandom_range(20) == 0);
+          table_commit   <= ($urandom_range(50) == 0);
           if ($urandom_range(30) == 0) begin
             patch_lost     <= $urandom_range(1);
             done           <= $urandom_range(1);
@@ -1695,10 +1775,11 @@ module tb_regs;
             init_done <= '1;
           end
         end
-        count_pulse  <= '0;
-        irq_hot      <= 1'b0;
-        table_commit <= 1'b0;
-        init_done    <= '1;
+        count_pulse    <= '0;
+        overflow_pulse <= '0;
+        irq_hot        <= 1'b0;
+        table_commit   <= 1'b0;
+        init_done      <= '1;
       end
       begin
         for (int beat = 0; beat < count; beat++) begin
