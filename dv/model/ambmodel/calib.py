@@ -22,7 +22,7 @@ CODE_NORMAL = 2
 TABLE_X_BASE = 0x100
 TABLE_Z_BASE = 0x140
 TABLE_TIME_BASE = 0x180
-TABLE_CORR = 0x1C0
+TABLE_CORR = 0x1BC
 CORRELATED_RESET = 1
 
 
@@ -89,9 +89,9 @@ class CalTable:
                 and np.array_equal(self.correlated, other.correlated))
 
     def packed(self):
-        """cal_table_t as an integer: data_x at the bottom, then data_z, then time_anc."""
+        """cal_table_t as an integer: data_x at the bottom, then data_z, time_anc and correlated."""
         value = 0
-        for k, weight in enumerate(np.concatenate([self.x_data, self.z_data, self.time])):
+        for k, weight in enumerate(np.concatenate([self.x_data, self.z_data, self.time, self.correlated])):
             value |= int(weight) << (4 * k)
         return value
 

@@ -69,7 +69,12 @@ def test_table_layout():
     assert words[0x1B8] == 15 << 28
     assert sum(1 for value in words.values() if value) == 3
     packed = table.packed()
-    assert packed == (5 << 36) | (7 << (4 * 241)) | (15 << (4 * 361))
+    assert packed == (5 << 36) | (7 << (4 * 241)) | (15 << (4 * 361)) | (1 << (4 * 362)) | (1 << (4 * 363))
+
+    # Put W_c in TABLE_CORR and at the top of cal_table_t
+    table.correlated[:] = (3, 9)
+    assert table.correlated_word() == (0x1BC, 0x93)
+    assert table.packed() >> (4 * 362) == 0x93
 
 
 def shared_qubit(geom, t, a, b):
