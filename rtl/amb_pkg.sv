@@ -238,22 +238,21 @@ package amb_pkg;
     logic [DATA_W-1:0]  index;
   } correction_t;
 
-  // Mark of correlated decoding: a data qubit in a window layer, for the other type
+  typedef enum logic [1:0] {
+    DECODE_OK     = 2'd0,
+    DECODE_CAPPED = 2'd1
+  } decode_status_e;
+
+  // Correlated decoding: a mark for the other type, and what a type's pass 2 did with its marks
   typedef struct packed {
     logic [LAYER_W-1:0] layer;
     logic [DATA_W-1:0]  qubit;
   } mark_t;
 
-  // Mark list of one type in one window, as the marker reports it
   typedef struct packed {
     logic overflow;
     logic applied;
   } mark_status_t;
-
-  typedef enum logic [1:0] {
-    DECODE_OK     = 2'd0,
-    DECODE_CAPPED = 2'd1
-  } decode_status_e;
 
   // Trace port
   typedef struct packed {
