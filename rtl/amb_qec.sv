@@ -161,6 +161,8 @@ module amb_qec
   logic                                                      first_done_z;
   mark_status_t                                              mark_status_x;
   mark_status_t                                              mark_status_z;
+  logic                                                      mark_overflow_x;
+  logic                                                      mark_overflow_z;
 
   // Window outputs
   logic                                                      trace_x_valid;
@@ -258,7 +260,7 @@ module amb_qec
       .o_initializing        (initializing),
       .o_distance            (distance),
       .o_init_basis          (init_basis),
-      .o_correlate           (),
+      .o_correlate           (correlate),
       .o_round_period        (round_period),
       .o_round_timeout       (round_timeout),
       .o_start_timeout       (start_timeout),
@@ -302,7 +304,7 @@ module amb_qec
       .i_count_windows       (window_commit),
       .i_count_grants        (o_tinj_grant),
       .i_count_ff_requests   (count_request),
-      .i_count_mark_overflows('0),
+      .i_count_mark_overflows({mark_overflow_z, mark_overflow_x}),
       .o_shadow              (shadow_table),
       .o_table_pending       (table_pending),
       .o_config_write        (config_write),
@@ -487,8 +489,8 @@ module amb_qec
       .o_final_raw       (final_raw),
       .o_window_launch   (window_launch),
       .o_window_commit   (window_commit),
-      .o_mark_overflow_x (),
-      .o_mark_overflow_z (),
+      .o_mark_overflow_x (mark_overflow_x),
+      .o_mark_overflow_z (mark_overflow_z),
       .o_commit_round    (commit_round),
       .o_commit_any      (commit_any),
       .o_done            (experiment_done),
@@ -550,8 +552,7 @@ module amb_qec
       .o_passes     ()
   );
 
-  // Hold correlation off until the decoders and the registers take part in it
-  assign correlate     = 1'b0;
+  // Decode in one pass until the decoders take part in correlation
   assign corr_first_x  = 1'b0;
   assign corr_first_z  = 1'b0;
   assign first_done_x  = 1'b0;

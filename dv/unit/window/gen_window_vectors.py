@@ -151,6 +151,7 @@ def plan_correlated(geom, rng, w, model_layers, first_mode):
     shapes = [shape if has_graph(shape) else None for shape in w.shapes]
     weights = tuple(int(rng.choice((0, 1, 2, int(rng.integers(0, MAX_WEIGHT + 1)), MAX_WEIGHT)))
                     for _ in range(2))
+    w.corr_weight = list(weights)
     passes = decode_correlated(geom, model_layers, shapes, weights)
     second = [[], []]
     for t in (TYPE_X, TYPE_Z):
@@ -201,6 +202,7 @@ def plan_experiment(geom, rng, records, init_basis, end, end_window, delays, cor
         w.second_start = [0, 0]
         w.first_pulse = [1, 1]
         w.marks = [(False, False), (False, False)]
+        w.corr_weight = [1, 1]
         if correlate:
             w.first_delay = [delays(), delays()]
             w.delay = [w.first_delay[t] + delays() for t in (TYPE_X, TYPE_Z)]
@@ -331,7 +333,7 @@ def write_experiment(handle, exp):
                 overflow, applied = w.marks[t]
                 handle.write(f"p {w.first_delay[t]} {w.second_start[t]} {w.first_status[t]} "
                              f"{w.first_pulse[t]} {int(overflow)} {int(applied)} "
-                             f"{len(w.pass1[t])}\n")
+                             f"{w.corr_weight[t]} {len(w.pass1[t])}\n")
                 for kind, layer, index in w.pass1[t]:
                     handle.write(f"f {kind} {layer} {index}\n")
 

@@ -40,6 +40,7 @@ module tb_window;
     decode_status_e first_status[TYPES];
     bit first_pulse[TYPES];
     mark_status_t marks[TYPES];
+    int corr_weight[TYPES];
     correction_t first_x[$];
     correction_t first_z[$];
     layer_load_t loads_x[$];
@@ -408,6 +409,7 @@ module tb_window;
           w.first_status[t] = DECODE_OK;
           w.first_pulse[t]  = 1'b1;
           w.marks[t]        = '0;
+          w.corr_weight[t]  = 1;
           if (x.correlate) begin
             int first_status;
             int pulse;
@@ -415,7 +417,7 @@ module tb_window;
             int applied;
             void'($fscanf(
                 handle,
-                "%s %d %d %d %d %d %d %d",
+                "%s %d %d %d %d %d %d %d %d",
                 keyword,
                 w.first_delay[t],
                 w.second_start[t],
@@ -423,6 +425,7 @@ module tb_window;
                 pulse,
                 overflow,
                 applied,
+                w.corr_weight[t],
                 corrections
             ));
             w.first_status[t]   = decode_status_e'(first_status);
