@@ -757,7 +757,7 @@ later ``o_done``.
 Graph store
 ~~~~~~~~~~~
 
-amb_graph keeps one ``node_entry_t`` of 55 bits per node in four banks. The
+amb_graph keeps one ``node_entry_t`` of 62 bits per node in four banks. The
 entry holds flag codes, not weights, so a table copy never touches the node
 store.
 
@@ -768,8 +768,17 @@ store.
      - Bits
      - Contents
    * - ``epoch``
-     - 54:52
+     - 61:59
      - window tag
+   * - ``pass``
+     - 58
+     - pass that wrote the growth fields
+   * - ``mark2``
+     - 57
+     - mark of the second boundary qubit
+   * - ``mark[5]``
+     - 56:52
+     - mark of each space slot and of BOUND (its canonical qubit)
    * - ``defect``
      - 51
      - detection event after the carry XOR
@@ -789,8 +798,8 @@ store.
 A space slot takes the space code of its data qubit in the layer, BOUND the
 code of the canonical boundary qubit and ``code2`` that of the second one,
 DOWN the time code of the layer below and UP the time code of its own layer.
-The default entry of a stale tag has every code normal, counts 0 and no
-fusion. For an ancilla with one boundary qubit, ``code2`` must not lower the
+The default entry of a stale tag has every code normal, counts 0, no
+fusion, no mark and ``pass`` 0. For an ancilla with one boundary qubit, ``code2`` must not lower the
 BOUND weight. Normal and a copy of the BOUND code both serve, because the row's
 ``second`` then equals ``slot[BOUND]``.
 
@@ -2172,9 +2181,9 @@ index, so that four lanes can reach four nodes in one cycle.
      - 256 x 60
    * - Node store
      - amb_graph, each
-     - window tag, defect, flag codes, second boundary code, growth counts
-       and fused flags per slot
-     - 4 banks of 352 x 55
+     - window tag, pass, marks, defect, flag codes, second boundary code,
+       growth counts and fused flags per slot
+     - 4 banks of 352 x 62
    * - Root table
      - amb_root, each
      - window tag, parent, size, parity, capped flag

@@ -47,6 +47,9 @@ module amb_graph
   function automatic node_entry_t default_entry(logic [EPOCH_W-1:0] epoch);
     node_entry_t entry;
     entry.epoch  = epoch;
+    entry.pass   = 1'b0;
+    entry.mark2  = 1'b0;
+    entry.mark   = '0;
     entry.defect = 1'b0;
     entry.code   = {SLOT_COUNT{CODE_NORMAL}};
     entry.code2  = CODE_NORMAL;

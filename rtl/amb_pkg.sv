@@ -138,6 +138,9 @@ package amb_pkg;
   localparam int unsigned COUNT_W = 4;
   typedef struct packed {
     logic [EPOCH_W-1:0]                 epoch;
+    logic                               pass;
+    logic                               mark2;
+    logic [SPACE_SLOTS:0]               mark;
     logic                               defect;
     logic [SLOT_COUNT-1:0][CODE_W-1:0]  code;
     logic [CODE_W-1:0]                  code2;
