@@ -149,6 +149,27 @@ package amb_pkg;
   } node_entry_t;
   localparam int unsigned NODE_ENTRY_W = $bits(node_entry_t);
 
+  // Correlated decoding marks
+  localparam int unsigned MARK_LIST_SIZE = 256;
+  typedef struct packed {
+    logic [LAYER_W-1:0] layer;
+    logic [DATA_W-1:0]  qubit;
+  } mark_t;
+
+  typedef struct packed {
+    logic overflow;
+    logic applied;
+  } mark_status_t;
+
+  // Nodes of a marked qubit's edge: one ancilla and BOUND for a boundary qubit, with second set
+  // for the second boundary qubit of its ancilla, else both ancillas
+  typedef struct packed {
+    logic                   pair;
+    logic                   second;
+    logic [1:0][ANC_W-1:0]  anc;
+    logic [1:0][SLOT_W-1:0] slot;
+  } mark_geom_t;
+
   // Round status
   typedef enum logic [1:0] {
     ROUND_NORMAL = 2'd0,
