@@ -5,6 +5,7 @@ module amb_decoder
   import amb_pkg::layer_load_t, amb_pkg::window_shape_t, amb_pkg::correction_t;
   import amb_pkg::decode_status_e, amb_pkg::DECODE_OK, amb_pkg::DECODE_CAPPED;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::cal_rows_t;
+  import amb_pkg::mark_t, amb_pkg::mark_status_t;
 #(
     parameter stab_type_e  TYPE  = TYPE_X,
     parameter int unsigned LANES = amb_pkg::LANES
@@ -28,7 +29,11 @@ module amb_decoder
     output decode_status_e              o_status,
     output logic                        o_busy,
     output logic                        o_init_done,
-    output logic           [      15:0] o_passes
+    output logic           [      15:0] o_passes,
+    input  logic                        i_mark_valid,
+    input  mark_t                       i_mark,
+    input  logic                        i_marks_end,
+    output mark_status_t                o_mark_status
 );
 
   localparam int unsigned BANKS = 4;
@@ -82,6 +87,18 @@ module amb_decoder
   logic [BANKS-1:0][PORTS-1:0][BANK_ADDR_W-1:0] acc_word;
   logic [BANKS-1:0][PORTS-1:0][ENTRY_W-1:0] acc_wdata;
   logic [BANKS-1:0][PORTS-1:0][ENTRY_W-1:0] acc_rdata;
+  logic [BANKS-1:0][PORTS-1:0] grow_en;
+  logic [BANKS-1:0][PORTS-1:0] grow_we;
+  logic [BANKS-1:0][PORTS-1:0][BANK_ADDR_W-1:0] grow_word;
+  logic [BANKS-1:0][PORTS-1:0][ENTRY_W-1:0] grow_wdata;
+
+  // Marks
+  logic window_start;
+  logic marks_apply;
+  logic [BANKS-1:0][PORTS-1:0] mark_en;
+  logic [BANKS-1:0][PORTS-1:0] mark_we;
+  logic [BANKS-1:0][PORTS-1:0][BANK_ADDR_W-1:0] mark_word;
+  logic [BANKS-1:0][PORTS-1:0][ENTRY_W-1:0] mark_wdata;
 
   // Growth engine and root table
   logic req_valid;
@@ -171,10 +188,10 @@ module amb_decoder
       .i_node_defect   (node_defect),
       .i_node_zero     (node_zero),
       .i_weights       (i_weights),
-      .o_acc_en        (acc_en),
-      .o_acc_we        (acc_we),
-      .o_acc_word      (acc_word),
-      .o_acc_wdata     (acc_wdata),
+      .o_acc_en        (grow_en),
+      .o_acc_we        (grow_we),
+      .o_acc_word      (grow_word),
+      .o_acc_wdata     (grow_wdata),
       .i_acc_rdata     (acc_rdata),
       .o_req_valid     (req_valid),
       .i_req_ready     (req_ready),
@@ -197,6 +214,49 @@ module amb_decoder
       .o_busy          (grow_busy),
       .o_passes        (o_passes)
   );
+
+  // Apply the marks once the growth of the window has ended, because the peel does not use the
+  // node store
+  assign window_start = (state_r == STATE_IDLE) && i_launch && i_run;
+  assign marks_apply  = (state_r == STATE_DRAIN) || (state_r == STATE_PEEL);
+
+  amb_mark #(
+      .TYPE(TYPE)
+  ) u_mark (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (flush),
+      .i_distance   (i_distance),
+      .i_launch     (window_start),
+      .i_enable     (1'b1),
+      .i_layers     (i_shape.layers),
+      .i_bottom_open(i_shape.bottom_open),
+      .i_mark_valid (i_mark_valid),
+      .i_mark       (i_mark),
+      .i_marks_end  (i_marks_end),
+      .i_apply      (marks_apply),
+      .o_landed     (),
+      .o_status     (o_mark_status),
+      .o_acc_en     (mark_en),
+      .o_acc_we     (mark_we),
+      .o_acc_word   (mark_word),
+      .o_acc_wdata  (mark_wdata),
+      .i_acc_rdata  (acc_rdata),
+      .o_node_valid (),
+      .o_node_addr  ()
+  );
+
+  // Share the node store ports between the growth engine and the marks
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        acc_en[b][p]    = grow_en[b][p] || mark_en[b][p];
+        acc_we[b][p]    = mark_en[b][p] ? mark_we[b][p] : grow_we[b][p];
+        acc_word[b][p]  = mark_en[b][p] ? mark_word[b][p] : grow_word[b][p];
+        acc_wdata[b][p] = mark_en[b][p] ? mark_wdata[b][p] : grow_wdata[b][p];
+      end
+    end
+  end
 
   amb_root #(
       .LANES(LANES)
@@ -394,6 +454,10 @@ module amb_decoder
   a_done_with_peel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !o_corr_valid)
   else $error("decoder done with corrections still queued");
+
+  a_ports_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grow_en & mark_en) == '0)
+  else $error("growth engine and marks on one node store port");
 
   a_grow_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

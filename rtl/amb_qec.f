@@ -39,6 +39,10 @@ amb_peel_corr.sv
 amb_peel_scan.sv
 amb_peel_build.sv
 amb_peel.sv
+amb_mark_geom.sv
+amb_mark_list.sv
+amb_mark_write.sv
+amb_mark.sv
 amb_decoder.sv
 amb_frame.sv
 amb_monitor.sv

@@ -490,7 +490,11 @@ module amb_qec
       .o_status     (decode_status_x),
       .o_busy       (),
       .o_init_done  (init_done[2]),
-      .o_passes     ()
+      .o_passes     (),
+      .i_mark_valid (1'b0),
+      .i_mark       ('0),
+      .i_marks_end  (1'b0),
+      .o_mark_status()
   );
 
   // Decoder, Z type
@@ -517,7 +521,11 @@ module amb_qec
       .o_status     (decode_status_z),
       .o_busy       (),
       .o_init_done  (init_done[3]),
-      .o_passes     ()
+      .o_passes     (),
+      .i_mark_valid (1'b0),
+      .i_mark       ('0),
+      .i_marks_end  (1'b0),
+      .o_mark_status()
   );
 
   // Frame tracker, which takes no entry of an experiment that has ended

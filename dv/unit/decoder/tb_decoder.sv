@@ -113,7 +113,11 @@ module tb_decoder;
       .o_status     (status),
       .o_passes     (passes),
       .o_busy       (busy),
-      .o_init_done  (init_done)
+      .o_init_done  (init_done),
+      .i_mark_valid (1'b0),
+      .i_mark       ('0),
+      .i_marks_end  (1'b0),
+      .o_mark_status()
   );
 
   always #5 clk = ~clk;

@@ -135,7 +135,11 @@ module tb_decoder_smoke;
       .o_status     (status),
       .o_busy       (busy),
       .o_init_done  (init_done),
-      .o_passes     (passes)
+      .o_passes     (passes),
+      .i_mark_valid (1'b0),
+      .i_mark       ('0),
+      .i_marks_end  (1'b0),
+      .o_mark_status()
   );
 
   initial begin

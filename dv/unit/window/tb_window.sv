@@ -510,7 +510,11 @@ module tb_window;
       .o_status     (status[TYPE_X]),
       .o_busy       (unused_busy[TYPE_X]),
       .o_init_done  (init_done[TYPE_X]),
-      .o_passes     ()
+      .o_passes     (),
+      .i_mark_valid (1'b0),
+      .i_mark       ('0),
+      .i_marks_end  (1'b0),
+      .o_mark_status()
   );
 
   amb_decoder #(
@@ -536,7 +540,11 @@ module tb_window;
       .o_status     (status[TYPE_Z]),
       .o_busy       (unused_busy[TYPE_Z]),
       .o_init_done  (init_done[TYPE_Z]),
-      .o_passes     ()
+      .o_passes     (),
+      .i_mark_valid (1'b0),
+      .i_mark       ('0),
+      .i_marks_end  (1'b0),
+      .o_mark_status()
   );
 
   task automatic wait_decoders();
