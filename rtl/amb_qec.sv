@@ -522,7 +522,11 @@ module amb_qec
       .o_status     (decode_status_x),
       .o_busy       (),
       .o_init_done  (init_done[2]),
-      .o_passes     ()
+      .o_passes     (),
+      .i_mark_valid (1'b0),
+      .i_mark       ('0),
+      .i_marks_end  (1'b0),
+      .o_mark_status()
   );
 
   // Decoder, Z type
@@ -549,7 +553,11 @@ module amb_qec
       .o_status     (decode_status_z),
       .o_busy       (),
       .o_init_done  (init_done[3]),
-      .o_passes     ()
+      .o_passes     (),
+      .i_mark_valid (1'b0),
+      .i_mark       ('0),
+      .i_marks_end  (1'b0),
+      .o_mark_status()
   );
 
   // Decode in one pass until the decoders take part in correlation
