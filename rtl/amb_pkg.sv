@@ -267,17 +267,6 @@ package amb_pkg;
     DECODE_CAPPED = 2'd1
   } decode_status_e;
 
-  // Correlated decoding: a mark for the other type, and what a type's pass 2 did with its marks
-  typedef struct packed {
-    logic [LAYER_W-1:0] layer;
-    logic [DATA_W-1:0]  qubit;
-  } mark_t;
-
-  typedef struct packed {
-    logic overflow;
-    logic applied;
-  } mark_status_t;
-
   // Trace port
   typedef struct packed {
     corr_kind_e         kind;

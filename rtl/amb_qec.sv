@@ -161,6 +161,12 @@ module amb_qec
   logic                                                      first_done_z;
   mark_status_t                                              mark_status_x;
   mark_status_t                                              mark_status_z;
+  logic                                                      mark_valid_x;
+  logic                                                      mark_valid_z;
+  mark_t                                                     mark_x;
+  mark_t                                                     mark_z;
+  logic                                                      marks_end_x;
+  logic                                                      marks_end_z;
   logic                                                      mark_overflow_x;
   logic                                                      mark_overflow_z;
 
@@ -472,12 +478,12 @@ module amb_qec
       .i_status_z        (decode_status_z),
       .i_mark_status_x   (mark_status_x),
       .i_mark_status_z   (mark_status_z),
-      .o_mark_valid_x    (),
-      .o_mark_x          (),
-      .o_marks_end_x     (),
-      .o_mark_valid_z    (),
-      .o_mark_z          (),
-      .o_marks_end_z     (),
+      .o_mark_valid_x    (mark_valid_x),
+      .o_mark_x          (mark_x),
+      .o_marks_end_x     (marks_end_x),
+      .o_mark_valid_z    (mark_valid_z),
+      .o_mark_z          (mark_z),
+      .o_marks_end_z     (marks_end_z),
       .o_trace_x_valid   (trace_x_valid),
       .o_trace_x         (trace_x),
       .o_trace_z_valid   (trace_z_valid),
@@ -523,10 +529,10 @@ module amb_qec
       .o_busy       (),
       .o_init_done  (init_done[2]),
       .o_passes     (),
-      .i_mark_valid (1'b0),
-      .i_mark       ('0),
-      .i_marks_end  (1'b0),
-      .o_mark_status()
+      .i_mark_valid (mark_valid_x),
+      .i_mark       (mark_x),
+      .i_marks_end  (marks_end_x),
+      .o_mark_status(mark_status_x)
   );
 
   // Decoder, Z type
@@ -554,10 +560,10 @@ module amb_qec
       .o_busy       (),
       .o_init_done  (init_done[3]),
       .o_passes     (),
-      .i_mark_valid (1'b0),
-      .i_mark       ('0),
-      .i_marks_end  (1'b0),
-      .o_mark_status()
+      .i_mark_valid (mark_valid_z),
+      .i_mark       (mark_z),
+      .i_marks_end  (marks_end_z),
+      .o_mark_status(mark_status_z)
   );
 
   // Decode in one pass until the decoders take part in correlation
@@ -565,8 +571,6 @@ module amb_qec
   assign corr_first_z  = 1'b0;
   assign first_done_x  = 1'b0;
   assign first_done_z  = 1'b0;
-  assign mark_status_x = '0;
-  assign mark_status_z = '0;
 
   // Frame tracker, which takes no entry of an experiment that has ended
   assign frame_x_valid = trace_x_valid && !trace_stale;

@@ -590,10 +590,10 @@ module tb_window;
       .o_busy       (unused_busy[TYPE_X]),
       .o_init_done  (init_done[TYPE_X]),
       .o_passes     (),
-      .i_mark_valid (1'b0),
-      .i_mark       ('0),
-      .i_marks_end  (1'b0),
-      .o_mark_status()
+      .i_mark_valid (mark_valid[TYPE_X]),
+      .i_mark       (mark[TYPE_X]),
+      .i_marks_end  (marks_end[TYPE_X]),
+      .o_mark_status(mark_status[TYPE_X])
   );
 
   amb_decoder #(
@@ -620,17 +620,15 @@ module tb_window;
       .o_busy       (unused_busy[TYPE_Z]),
       .o_init_done  (init_done[TYPE_Z]),
       .o_passes     (),
-      .i_mark_valid (1'b0),
-      .i_mark       ('0),
-      .i_marks_end  (1'b0),
-      .o_mark_status()
+      .i_mark_valid (mark_valid[TYPE_Z]),
+      .i_mark       (mark[TYPE_Z]),
+      .i_marks_end  (marks_end[TYPE_Z]),
+      .o_mark_status(mark_status[TYPE_Z])
   );
 
   // These decoders decode in one pass
-  assign corr_first          = '0;
-  assign first_done          = '0;
-  assign mark_status[TYPE_X] = '0;
-  assign mark_status[TYPE_Z] = '0;
+  assign corr_first = '0;
+  assign first_done = '0;
 
   task automatic wait_decoders();
     while (init_done != '1) @(posedge clk);
