@@ -93,6 +93,7 @@ module amb_decoder
   logic [BANKS-1:0][PORTS-1:0][ENTRY_W-1:0] grow_wdata;
 
   // Marks
+  logic mark_qubits;
   logic window_start;
   logic marks_apply;
   logic [BANKS-1:0][PORTS-1:0] mark_en;
@@ -183,6 +184,7 @@ module amb_decoder
       .i_bitmap_clear  (bitmap_clear_r),
       .i_launch        (launch),
       .i_shape         (shape_r),
+      .i_mark_second   (mark_qubits),
       .i_node_valid    (node_valid),
       .i_node_addr     (node_addr),
       .i_node_defect   (node_defect),
@@ -214,6 +216,9 @@ module amb_decoder
       .o_busy          (grow_busy),
       .o_passes        (o_passes)
   );
+
+  // Name the marked qubit in the corrections of a first pass, which no window has yet
+  assign mark_qubits  = 1'b0;
 
   // Apply the marks once the growth of the window has ended, because the peel does not use the
   // node store

@@ -24,6 +24,8 @@ module amb_grow
     input  logic                                                           i_bitmap_clear,
     input  logic                                                           i_launch,
     input  window_shape_t                                                  i_shape,
+    // Report BOUND fusions set by the second boundary qubit with their own code
+    input  logic                                                           i_mark_second,
     // Nodes written by the load
     input  logic          [     BANKS-1:0]                                 i_node_valid,
     input  logic          [     BANKS-1:0][   NODE_W-1:0]                  i_node_addr,
@@ -303,6 +305,7 @@ module amb_grow
       .i_rst_n            (i_rst_n),
       .i_flush            (i_flush),
       .i_step             (step),
+      .i_mark_second      (i_mark_second),
       .i_advance          (read_advance),
       .o_free             (post_free),
       .o_idle             (post_idle),

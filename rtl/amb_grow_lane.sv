@@ -24,7 +24,8 @@ module amb_grow_lane
     output node_entry_t                               o_entry,
     output logic        [SLOT_COUNT-1:0]              o_report,
     output logic                                      o_settled,
-    output logic        [  STEP_MAX-1:0]              o_limit
+    output logic        [  STEP_MAX-1:0]              o_limit,
+    output logic                                      o_second
 );
 
   logic [SLOT_COUNT-1:0] conflict;
@@ -51,6 +52,7 @@ module amb_grow_lane
     o_report  = '0;
     o_settled = 1'b1;
     o_limit   = '0;
+    o_second  = 1'b0;
     conflict  = '0;
     over      = '0;
     for (int s = 0; s < SLOT_COUNT; s++) begin
@@ -72,7 +74,8 @@ module amb_grow_lane
       if (s == int'(SLOT_BOUND)) begin
         second = flag_weight(i_own.code2, i_weight.second);
         if (second < weight) begin
-          weight = second;
+          weight   = second;
+          o_second = 1'b1;
         end
       end
 

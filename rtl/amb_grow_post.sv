@@ -2,7 +2,7 @@
 
 module amb_grow_post
   import amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
-  import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS;
+  import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_BOUND, amb_pkg::SLOT_BOUND_SECOND;
   import amb_pkg::WEIGHT_W, amb_pkg::COUNT_W;
   import amb_pkg::node_entry_t, amb_pkg::cal_row_t;
 #(
@@ -16,6 +16,7 @@ module amb_grow_post
     input  logic                                                     i_rst_n,
     input  logic                                                     i_flush,
     input  logic        [WEIGHT_W-1:0]                               i_step,
+    input  logic                                                     i_mark_second,
     // Group of the read stage
     input  logic                                                     i_advance,
     output logic                                                     o_free,
@@ -85,6 +86,7 @@ module amb_grow_post
   logic        [        LANES-1:0][ SLOT_COUNT-1:0]              new_report;
   logic        [        LANES-1:0]                               new_settled;
   logic        [        LANES-1:0][   STEP_MAX-1:0]              new_limit;
+  logic        [        LANES-1:0]                               new_second;
 
   // Retire record
   logic                                                          retire_valid_r;
@@ -105,6 +107,7 @@ module amb_grow_post
   logic        [        LANES-1:0]                               post_write_r;
   logic        [        LANES-1:0][     NODE_W-1:0]              post_node_r;
   node_entry_t [        LANES-1:0]                               post_entry_r;
+  logic        [        LANES-1:0]                               post_second_r;
   logic        [        LANES-1:0][ SLOT_COUNT-1:0][ NODE_W-1:0] post_other_r;
   logic        [      INDEX_W-1:0]                               post_index_r;
   logic        [       SCAN_W-1:0]                               post_scan_r;
@@ -171,7 +174,8 @@ module amb_grow_post
         .o_entry    (new_entry[lane]),
         .o_report   (new_report[lane]),
         .o_settled  (new_settled[lane]),
-        .o_limit    (new_limit[lane])
+        .o_limit    (new_limit[lane]),
+        .o_second   (new_second[lane])
     );
   end
 
@@ -249,6 +253,7 @@ module amb_grow_post
     if (post_load) begin
       post_node_r   <= i_node;
       post_entry_r  <= new_entry;
+      post_second_r <= new_second;
       post_other_r  <= i_other;
       post_index_r  <= i_index;
       post_scan_r   <= i_scan;
@@ -327,9 +332,13 @@ module amb_grow_post
       for (int source = 0; source < LANES; source++) begin
         for (int slot = 0; slot < SLOT_COUNT; slot++) begin
           if (report_pick[lane][source*SLOT_COUNT+slot]) begin
-            push_u[lane]    = push_u[lane] | post_node_r[source];
-            push_v[lane]    = push_v[lane] | post_other_r[source][slot];
-            push_slot[lane] = push_slot[lane] | SLOT_W'(slot);
+            push_u[lane] = push_u[lane] | post_node_r[source];
+            push_v[lane] = push_v[lane] | post_other_r[source][slot];
+            if (slot == int'(SLOT_BOUND) && i_mark_second && post_second_r[source]) begin
+              push_slot[lane] = push_slot[lane] | SLOT_BOUND_SECOND;
+            end else begin
+              push_slot[lane] = push_slot[lane] | SLOT_W'(slot);
+            end
           end
         end
       end
@@ -403,14 +412,17 @@ module amb_grow_post
     order_ok        = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
       logic [SCAN_W-1:0] scan;
+      logic [SLOT_W-1:0] rank;
       scan = queue_scan_r[queue_head_r+QUEUE_W'(lane)];
+
+      // Rank the second boundary qubit's code as BOUND
+      rank = (o_union_slot[lane] == SLOT_BOUND_SECOND) ? SLOT_W'(SLOT_BOUND) : o_union_slot[lane];
       if (o_union_lane[lane]) begin
-        if (seen && scan == order_scan_next && {o_union_u[lane], o_union_slot[lane]} <= order_next)
-        begin
+        if (seen && scan == order_scan_next && {o_union_u[lane], rank} <= order_next) begin
           order_ok = 1'b0;
         end
         order_scan_next = scan;
-        order_next      = {o_union_u[lane], o_union_slot[lane]};
+        order_next      = {o_union_u[lane], rank};
         seen            = 1'b1;
       end
     end

@@ -3,6 +3,7 @@
 module amb_peel_lane
   import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
   import amb_pkg::DATA_W, amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_BOUND, amb_pkg::SLOT_DOWN;
+  import amb_pkg::SLOT_BOUND_SECOND;
   import amb_pkg::NODE_COUNT, amb_pkg::BOUNDARY_NODE, amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::correction_t;
   import amb_pkg::CORR_SPACE, amb_pkg::CORR_TIME;
@@ -78,6 +79,8 @@ module amb_peel_lane
   logic        [ SPACE_SLOTS-1:0][ ANC_W-1:0] geom_anc;
   logic        [ SPACE_SLOTS-1:0][DATA_W-1:0] geom_data;
   logic        [      DATA_W-1:0]             geom_canon;
+  logic        [ SPACE_SLOTS-1:0]             geom_bound;
+  logic        [      DATA_W-1:0]             geom_second;
   logic        [      NODE_W-1:0]             head_other;
   correction_t                                head_corr;
   logic                                       req_valid_r;
@@ -222,10 +225,20 @@ module amb_peel_lane
       .o_slot_anc    (geom_anc),
       .o_corner_valid(),
       .o_corner_data (geom_data),
-      .o_corner_bound(),
+      .o_corner_bound(geom_bound),
       .o_bound_exists(),
       .o_bound_canon (geom_canon)
   );
+
+  // Find the second boundary qubit, the highest boundary corner
+  always_comb begin
+    geom_second = geom_canon;
+    for (int s = 0; s < SPACE_SLOTS; s++) begin
+      if (geom_bound[s]) begin
+        geom_second = geom_data[s];
+      end
+    end
+  end
 
   // Find the far end and the correction of the head leaf
   always_comb begin
@@ -240,6 +253,8 @@ module amb_peel_lane
       head_corr.index = geom_data[skid_head.slot[1:0]];
     end else if (skid_head.slot == SLOT_BOUND) begin
       head_corr.index = geom_canon;
+    end else if (skid_head.slot == SLOT_BOUND_SECOND) begin
+      head_corr.index = geom_second;
     end else if (skid_head.slot == SLOT_DOWN) begin
       head_corr = '{kind: CORR_TIME, layer: layer - LAYER_W'(1), index: DATA_W'(a)};
       if (layer > i_first_layer) begin

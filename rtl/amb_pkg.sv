@@ -97,6 +97,10 @@ package amb_pkg;
     SLOT_UP    = 3'd6
   } slot_e;
 
+  // Tree-edge code of a BOUND fusion whose weight the second boundary qubit set, reported only
+  // where a correction names the qubit to mark
+  localparam logic [SLOT_W-1:0] SLOT_BOUND_SECOND = 3'd7;
+
   // Edge flag codes of the queue record and the node store
   localparam int unsigned CODE_W = 2;
   localparam logic [CODE_W-1:0] CODE_ERASED = 2'd0;

@@ -10,6 +10,7 @@ from ambmodel import TYPE_X
 from ambmodel.calib import (calibrated_table, expand_rows, pack_rows, random_table, reset_table,
                             uniform_table, weighted_layers)
 from ambmodel.cases import read_cases
+from ambmodel.correlate import mark_qubit
 from ambmodel.decoder import DECODE_OK, SPACE, TIME, Layer, Shape, clean_layer, decode_window
 from ambmodel.generator import rates_for_density
 from ambmodel.geometry import SLOT_BOUND, geometry
@@ -340,8 +341,9 @@ def timing_table(geom, rng, density, scale):
     return calibrated_table(geom, rate, rng, scale)[0]
 
 
-def write_window(handle, index, geom, t, layers, shape, cap, kind, table):
-    result = decode_window(geom, t, weighted_layers(geom, t, table, layers), shape, cluster_cap=cap)
+def write_window(handle, index, geom, t, layers, shape, cap, kind, table, mark_qubits=False):
+    weighted = weighted_layers(geom, t, table, layers)
+    result = decode_window(geom, t, weighted, shape, cluster_cap=cap)
     stats = result.stats
     handle.write(
         f"W {index} {kind} {geom.d} {shape.layers} {int(shape.bottom_open)} {int(shape.top_open)} "
@@ -355,7 +357,11 @@ def write_window(handle, index, geom, t, layers, shape, cap, kind, table):
         time_weight = pack(layer.time_weight, 2, MAX_ANC, WEIGHT_NORMAL)
         space_weight = pack(layer.space_weight, 2, MAX_DATA, WEIGHT_NORMAL)
         handle.write(f"L {number} {events:x} {time_weight:x} {space_weight:x}\n")
-    for kind_value, layer, qubit in result.corrections:
+    for correction in result.corrections:
+        kind_value, layer, qubit = correction
+        # A first pass with correlation on names the qubit that a space correction marks
+        if mark_qubits and kind_value == SPACE:
+            qubit = mark_qubit(geom, t, correction, weighted[layer].space_weight)
         handle.write(f"C {kind_value} {layer} {qubit}\n")
     return result
 
@@ -374,6 +380,8 @@ def main():
                         help="timing set: calibrated tables of this scale from rates spread over a decade")
     parser.add_argument("--distances", type=int, nargs="+", default=[11, 5], help="distances of a hazard set")
     parser.add_argument("--cases", help="case file of the late_union set")
+    parser.add_argument("--mark-qubits", action="store_true",
+                        help="expect the marked qubit of each space correction, as a first pass names it")
     parser.add_argument("--out", default="decoder_vectors.txt")
     args = parser.parse_args()
 
@@ -447,7 +455,8 @@ def main():
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write(f"{len(windows)}\n")
         for index, (geom, layers, shape, cap, kind, table) in enumerate(windows):
-            result = write_window(handle, index, geom, t, layers, shape, cap, kind, table)
+            result = write_window(handle, index, geom, t, layers, shape, cap, kind, table,
+                                  args.mark_qubits)
             corrections += len(result.corrections)
             capped += result.status != DECODE_OK
             passes += result.stats["passes"]

@@ -619,6 +619,12 @@ module tb_decoder;
     if (!$value$plusargs("mean_budget=%d", mean_budget)) mean_budget = 0;
     if (!$value$plusargs("max_budget=%d", max_budget)) max_budget = 0;
     if (!$value$plusargs("min_scan_flushes=%d", min_scan_flushes)) min_scan_flushes = 0;
+
+    // Decode as a first pass with correlation on, whose corrections name the marked qubits
+    if ($test$plusargs("mark_qubits")) begin
+      force u_dut.mark_qubits = 1'b1;
+      $display("decoder: corrections name the qubits that they mark");
+    end
     cycles_handle = 0;
     if ($value$plusargs("cycles_file=%s", cycles_file)) begin
       cycles_handle = $fopen(cycles_file, "w");
