@@ -754,6 +754,130 @@ s, or at launch when type s has no graph. A pass-1 status of capped raises
 patch lost as a final status does. The window budget runs from launch to the
 later ``o_done``.
 
+Two passes
+^^^^^^^^^^
+
+The decoder samples ``i_correlate`` with ``i_launch``. With it low, the
+window runs once and the decoder behaves as in version 1.1. With it high, the
+decoder runs the same load twice, and its control adds one state between the
+passes.
+
+.. list-table:: Decoder states of a correlated window
+   :header-rows: 1
+
+   * - State
+     - Pass 1
+     - Pass 2
+   * - ``STATE_GROW``
+     - growth from the load
+     - growth from the replayed defects, with the marks
+   * - ``STATE_DRAIN``
+     - marks may land from here on, since growth no longer uses the node store
+     - as pass 1
+   * - ``STATE_PEEL``
+     - corrections leave with ``o_corr_first``, then ``o_first_done``
+     - corrections leave as committed ones, then ``o_done``
+   * - ``STATE_MARKS``
+     - 
+     - after ``o_first_done``: the defect replay, then the wait for the marks
+
+In the cycle of ``o_first_done`` the root table and the peeling engine take a
+flush. Both are idle then, but the root table still holds the touched roots of
+the last unions of pass 1, and a find in pass 2 would take them for current.
+The pass bit of the decoder (``pass_r``) is set in the next cycle. The root
+table and the forest carry it below the window's epoch in their tag, which is
+``TAG_W`` = ``EPOCH_W`` + 1 bits wide (parameter ``TAG_W`` of amb_root, and
+the ``epoch`` field of ``forest_t``), so every word of pass 1 reads as the
+default entry in pass 2. The graph store takes the same bit as the pass in
+progress, and its read path returns ``count`` and ``fused`` as zero for an
+entry whose ``pass`` differs. The growth lanes write ``pass`` with every grown
+entry. The peeling engine's leaf and peeled maps are cleared by a pulse of its
+late map clear one cycle after the flush, as after ``i_open``.
+
+The growth engine keeps the defects of the load in a flop map of its own
+(``defect_r`` in amb_grow_bitmaps). In the cycle after ``o_first_done``, a
+replay scan (amb_grow_restore) walks that map row by row and writes up to one
+defect a bank a cycle through the load's defect port of the root table and the
+forest, skipping rows without a defect. A row takes as many cycles as its
+busiest bank has defects. Pass 2 then starts with a second launch of the
+growth and peeling engines once the replay has ended and every mark for the
+type has landed. This launch resets the candidate, fresh, frontier and anchor
+maps from the defect map, and resets the step, the pass count and the capped
+flag as the first launch does. The zero map keeps the nodes of the load, and a
+node that a mark gives a slot of weight 0 (only with W_c = 0) is added to it
+while the marks land, so the zero-weight scan of pass 2 fuses those edges
+first, in ascending node and slot order. A zero node whose marks are then
+ignored because the list overflowed reports no edge, so it costs one scanned
+group and changes nothing.
+
+Every slot weight of the growth engine is formed in amb_grow_lane, which
+serves the zero-weight scan, the limit scan and the growth scan. In pass 2,
+with the list whole (``i_marked``), a space or BOUND slot whose mark bit is
+set weighs min(w, W_c), and for BOUND the lower of the canonical qubit's
+weight after its mark and the second qubit's weight after ``mark2``. Both ends
+of a space edge hold the mark, so they agree, which ``a_both_ends_agree``
+checks.
+
+Pass 2 starts only when ``i_marks_end`` has been seen since the launch. The
+decoder has no mark input yet, so no mark can be pending once ``i_marks_end``
+has been seen, and no mark sets a zero node or an overflow. The mark unit
+drives these three signals (``marks_landed``, ``zero_add_valid`` and
+``zero_add_node``, and ``mark_overflow``) when it is added.
+
+.. list-table:: Decoder outputs of a correlated window
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - ``o_passes``
+     - growth passes of pass 1 at ``o_first_done``, and of both passes
+       together from ``o_done`` until the next launch (saturating), which the
+       reference model gives as the sum of ``TypePasses.passes``
+   * - ``o_mark_cycles``
+     - cycles in ``STATE_MARKS``, from the cycle after ``o_first_done`` to
+       the second launch
+   * - ``o_status``
+     - with ``o_first_done`` the capped flag of pass 1, with ``o_done`` that
+       of pass 2
+
+The scrubber rewrites a word under the tag of pass 1 and never runs in
+``STATE_MARKS``, and a tag returns only after 2^EPOCH_W windows with two tags
+a window as with one, because the pass bit doubles the tags. ``SCRUB_QUOTA``
+is therefore unchanged. ``a_scrub_first_pass`` checks that no scrub, clear or
+load defect write happens under the tag of pass 2, and ``a_quota_covers_bank``
+that the quota covers a bank before a tag returns.
+
+.. list-table:: Assertions of the two passes
+   :header-rows: 1
+
+   * - Assertion
+     - Module
+     - Rule
+   * - ``a_pass_change_idle``
+     - amb_decoder
+     - pass 1 ends only with the root table, the growth engine and the
+       correction port idle
+   * - ``a_second_only_correlated``, ``a_one_second_pass``
+     - amb_decoder
+     - a second pass only with correlation on, and never a third
+   * - ``a_replay_between_passes``
+     - amb_decoder
+     - replayed defects only in ``STATE_MARKS`` and never with a load write
+   * - ``a_restart_quiet``
+     - amb_grow_bitmaps
+     - the second launch meets no load, result or retired group
+   * - ``a_bank_of_node``, ``a_start_idle``
+     - amb_grow_restore
+     - each replayed node belongs to its bank, and a replay starts idle
+
+The decoder testbench runs every window of its correlated tests in both passes
+against the reference model (``make test TESTS='decoder.corr*'``). Between the
+passes the testbench stands in for the mark unit: it sets the mark bits by a
+read-modify-write through the node store's ports, adds the zero nodes and
+holds the overflow, then pulses ``i_marks_end``. It also checks every node
+store read of pass 2 whose word no growth write of pass 2 has reached, where
+``count`` and ``fused`` must read as zero.
+
 Graph store
 ~~~~~~~~~~~
 

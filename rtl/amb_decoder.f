@@ -5,6 +5,7 @@ amb_grow_slots.sv
 amb_grow_ports.sv
 amb_grow_lane.sv
 amb_grow_limit.sv
+amb_grow_restore.sv
 amb_grow_bitmaps.sv
 amb_grow_ctrl.sv
 amb_grow_read.sv

@@ -2,6 +2,7 @@
 
 module amb_decoder
   import amb_pkg::DIST_W, amb_pkg::NODE_W, amb_pkg::SLOT_W, amb_pkg::EPOCH_W, amb_pkg::NODE_COUNT;
+  import amb_pkg::TAG_W, amb_pkg::WEIGHT_W;
   import amb_pkg::layer_load_t, amb_pkg::window_shape_t, amb_pkg::correction_t;
   import amb_pkg::decode_status_e, amb_pkg::DECODE_OK, amb_pkg::DECODE_CAPPED;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::cal_rows_t;
@@ -9,26 +10,32 @@ module amb_decoder
     parameter stab_type_e  TYPE  = TYPE_X,
     parameter int unsigned LANES = amb_pkg::LANES
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic           [DIST_W-1:0] i_distance,
-    input  logic           [NODE_W-1:0] i_cluster_cap,
-    input  cal_rows_t                   i_weights,
-    input  logic                        i_run,
-    input  logic                        i_open,
-    input  logic                        i_load_valid,
-    output logic                        o_load_ready,
-    input  layer_load_t                 i_load,
-    input  logic                        i_launch,
-    input  window_shape_t               i_shape,
-    output logic                        o_corr_valid,
-    input  logic                        i_corr_ready,
-    output correction_t                 o_corr,
-    output logic                        o_done,
-    output decode_status_e              o_status,
-    output logic                        o_busy,
-    output logic                        o_init_done,
-    output logic           [      15:0] o_passes
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic           [  DIST_W-1:0] i_distance,
+    input  logic           [  NODE_W-1:0] i_cluster_cap,
+    input  cal_rows_t                     i_weights,
+    input  logic                          i_run,
+    input  logic                          i_open,
+    input  logic                          i_load_valid,
+    output logic                          o_load_ready,
+    input  layer_load_t                   i_load,
+    input  logic                          i_launch,
+    input  window_shape_t                 i_shape,
+    input  logic                          i_correlate,
+    input  logic           [WEIGHT_W-1:0] i_corr_weight,
+    input  logic                          i_marks_end,
+    output logic                          o_corr_valid,
+    input  logic                          i_corr_ready,
+    output correction_t                   o_corr,
+    output logic                          o_corr_first,
+    output logic                          o_first_done,
+    output logic                          o_done,
+    output decode_status_e                o_status,
+    output logic                          o_busy,
+    output logic                          o_init_done,
+    output logic           [        15:0] o_passes,
+    output logic           [        15:0] o_mark_cycles
 );
 
   localparam int unsigned BANKS = 4;
@@ -43,13 +50,16 @@ module amb_decoder
   localparam int unsigned SCRUB_QUOTA = (BANK_WORDS + EPOCHS - 2) / (EPOCHS - 1);
   localparam int unsigned QUOTA_W = $clog2(BANK_WORDS + 1);
 
+  localparam int unsigned COUNT_W = 16;
+
   typedef enum logic [2:0] {
     STATE_CLEAR   = 3'd0,
     STATE_IDLE    = 3'd1,
     STATE_PENDING = 3'd2,
     STATE_GROW    = 3'd3,
     STATE_DRAIN   = 3'd4,
-    STATE_PEEL    = 3'd5
+    STATE_PEEL    = 3'd5,
+    STATE_MARKS   = 3'd6
   } state_e;
 
   state_e state_r;
@@ -68,6 +78,32 @@ module amb_decoder
   window_shape_t shape_r;
   logic launch;
   logic capped_r;
+
+  // Two passes of a correlated window
+  logic correlate_r;
+  logic pass_r;
+  logic marks_end_r;
+  logic marks_landed;
+  logic mark_overflow;
+  logic first_end;
+  logic second_launch;
+  logic grow_launch;
+  logic peel_launch;
+  logic replay_start_r;
+  logic peel_clear_r;
+  logic restart_flush;
+  logic [TAG_W-1:0] tag;
+  logic [TAG_W-1:0] scrub_tag;
+  logic [COUNT_W-1:0] grow_passes;
+  logic [COUNT_W-1:0] first_passes_r;
+  logic [COUNT_W:0] passes_sum;
+  logic [COUNT_W-1:0] mark_cycles_r;
+  logic [BANKS-1:0] zero_add_valid;
+  logic [BANKS-1:0][NODE_W-1:0] zero_add_node;
+  logic [BANKS-1:0] replay_valid;
+  logic [BANKS-1:0][NODE_W-1:0] replay_node;
+  logic replay_busy;
+  logic [BANKS-1:0][NODE_W-1:0] set_node;
 
   // Graph store to the other units
   logic graph_load_ready;
@@ -117,7 +153,23 @@ module amb_decoder
   logic peel_done;
 
   assign flush     = i_open || !i_run;
-  assign set_valid = node_valid & node_defect;
+
+  // Defects of the load, or their replay ahead of a second pass
+  assign set_valid = (node_valid & node_defect) | replay_valid;
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      set_node[b] = replay_valid[b] ? replay_node[b] : node_addr[b];
+    end
+  end
+
+  // Empty the root table's and the peeling engine's own state between the passes
+  // Both are idle then, but the root table keeps the touched roots of the last unions, which a
+  // find of pass 2 would take for current.
+  assign restart_flush = flush || first_end;
+
+  // Tag the root table and the forest by pass as well as by window
+  assign tag           = {epoch_r, pass_r};
+  assign scrub_tag     = {scrub_epoch, 1'b0};
 
   // Clear the wide bitmaps a cycle after a flush or reset
   // The ports reach only this register, not the thousands of bitmap bits behind it. Nothing writes
@@ -133,6 +185,7 @@ module amb_decoder
       .i_rst_n      (i_rst_n),
       .i_distance   (i_distance),
       .i_epoch      (epoch_r),
+      .i_pass       (pass_r),
       .i_flush      (flush),
       .i_clear_valid(clear_valid),
       .i_clear_word (clear_word_r),
@@ -164,12 +217,22 @@ module amb_decoder
       .i_distance      (i_distance),
       .i_flush         (flush),
       .i_bitmap_clear  (bitmap_clear_r),
-      .i_launch        (launch),
+      .i_launch        (grow_launch),
+      .i_restart       (second_launch),
       .i_shape         (shape_r),
+      .i_pass          (pass_r),
+      .i_marked        (pass_r && !mark_overflow),
+      .i_corr_weight   (i_corr_weight),
       .i_node_valid    (node_valid),
       .i_node_addr     (node_addr),
       .i_node_defect   (node_defect),
       .i_node_zero     (node_zero),
+      .i_zero_add_valid(zero_add_valid),
+      .i_zero_add_node (zero_add_node),
+      .i_replay_start  (replay_start_r),
+      .o_replay_valid  (replay_valid),
+      .o_replay_node   (replay_node),
+      .o_replay_busy   (replay_busy),
       .i_weights       (i_weights),
       .o_acc_en        (acc_en),
       .o_acc_we        (acc_we),
@@ -195,24 +258,25 @@ module amb_decoder
       .o_done          (grow_done),
       .o_capped        (grow_capped),
       .o_busy          (grow_busy),
-      .o_passes        (o_passes)
+      .o_passes        (grow_passes)
   );
 
   amb_root #(
-      .LANES(LANES)
+      .LANES(LANES),
+      .TAG_W(TAG_W)
   ) u_root (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_epoch         (epoch_r),
+      .i_epoch         (tag),
       .i_cluster_cap   (i_cluster_cap),
-      .i_flush         (flush),
+      .i_flush         (restart_flush),
       .i_clear_valid   (clear_valid),
       .i_clear_word    (clear_word_r),
       .i_scrub_valid   (scrub_valid),
       .i_scrub_word    (scrub_word_r),
-      .i_scrub_epoch   (scrub_epoch),
+      .i_scrub_epoch   (scrub_tag),
       .i_set_valid     (set_valid),
-      .i_set_node      (node_addr),
+      .i_set_node      (set_node),
       .i_req_valid     (req_valid),
       .o_req_ready     (req_ready),
       .i_req_lane      (req_lane),
@@ -246,18 +310,18 @@ module amb_decoder
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_distance    (i_distance),
-      .i_epoch       (epoch_r),
-      .i_flush       (flush),
-      .i_bitmap_clear(bitmap_clear_r),
-      .i_launch      (launch),
+      .i_epoch       (tag),
+      .i_flush       (restart_flush),
+      .i_bitmap_clear(bitmap_clear_r || peel_clear_r),
+      .i_launch      (peel_launch),
       .i_shape       (shape_r),
       .i_clear_valid (clear_valid),
       .i_clear_word  (clear_word_r),
       .i_scrub_valid (scrub_valid),
       .i_scrub_word  (scrub_word_r),
-      .i_scrub_epoch (scrub_epoch),
+      .i_scrub_epoch (scrub_tag),
       .i_set_valid   (set_valid),
-      .i_set_node    (node_addr),
+      .i_set_node    (set_node),
       .i_tree_valid  (res_valid && res_has_tree),
       .o_tree_ready  (tree_ready),
       .i_tree_lane   (res_lane & res_tree),
@@ -284,6 +348,22 @@ module amb_decoder
   assign launch = (state_r == STATE_PENDING) && !scrub_force && (scrub_owed_r == '0) && (scrub_tail_r == '0)
       && load_idle;
   assign peel_start = (state_r == STATE_DRAIN) && root_idle && build_idle && !res_valid;
+
+  // Second pass of a correlated window
+  // Pass 1 ends with its last correction. Pass 2 starts once the defects are replayed into the
+  // root table and the forest under the new tag and every mark for this type has landed.
+  assign first_end = (state_r == STATE_PEEL) && peel_done && correlate_r && !pass_r;
+  assign second_launch = (state_r == STATE_MARKS) && !replay_start_r && !replay_busy && marks_landed;
+  assign grow_launch = launch || second_launch;
+  assign peel_launch = launch || second_launch;
+
+  // Mark unit boundary
+  // This decoder has no mark input yet, so every mark it accepted has landed once the end of the
+  // other type's marks is seen, and none sets a zero slot or overflows the list.
+  assign marks_landed = marks_end_r;
+  assign mark_overflow = 1'b0;
+  assign zero_add_valid = '0;
+  assign zero_add_node = '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,6 +408,11 @@ module amb_decoder
             state_r <= STATE_PENDING;
           end
         end
+        STATE_MARKS: begin
+          if (second_launch) begin
+            state_r <= STATE_GROW;
+          end
+        end
         STATE_PENDING: begin
           if (launch) begin
             state_r <= STATE_GROW;
@@ -345,7 +430,9 @@ module amb_decoder
           end
         end
         default: begin
-          if (peel_done) begin
+          if (first_end) begin
+            state_r <= STATE_MARKS;
+          end else if (peel_done) begin
             state_r <= STATE_IDLE;
           end
         end
@@ -362,11 +449,64 @@ module amb_decoder
     end
   end
 
-  assign o_load_ready = graph_load_ready && (state_r == STATE_IDLE) && !scrub_force;
-  assign o_done       = (state_r == STATE_PEEL) && peel_done;
-  assign o_status     = capped_r ? DECODE_CAPPED : DECODE_OK;
-  assign o_busy       = (state_r != STATE_IDLE) && (state_r != STATE_CLEAR);
-  assign o_init_done  = (state_r != STATE_CLEAR);
+  // Pass sequence of a correlated window
+  // The pass bit changes only while the root table and the forest are idle, between the last
+  // correction of pass 1 and the replay of the defects, and returns to 0 when a window opens.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      pass_r         <= 1'b0;
+      replay_start_r <= 1'b0;
+      peel_clear_r   <= 1'b0;
+    end else begin
+      replay_start_r <= first_end;
+      peel_clear_r   <= first_end;
+      if (first_end) begin
+        pass_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      correlate_r <= 1'b0;
+      marks_end_r <= 1'b0;
+    end else if (state_r == STATE_IDLE && i_launch) begin
+      correlate_r <= i_correlate;
+      marks_end_r <= i_correlate && i_marks_end;
+    end else if (correlate_r && i_marks_end) begin
+      marks_end_r <= 1'b1;
+    end
+  end
+
+  // Count the passes of both decodes, and the cycles between them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_passes_r <= '0;
+      mark_cycles_r  <= '0;
+    end else begin
+      if (launch) begin
+        first_passes_r <= '0;
+        mark_cycles_r  <= '0;
+      end else if (state_r == STATE_MARKS && mark_cycles_r != '1) begin
+        mark_cycles_r <= mark_cycles_r + 1'b1;
+      end
+      if (first_end) begin
+        first_passes_r <= grow_passes;
+      end
+    end
+  end
+
+  assign passes_sum    = {1'b0, first_passes_r} + {1'b0, grow_passes};
+  assign o_passes      = passes_sum[COUNT_W] ? '1 : passes_sum[COUNT_W-1:0];
+  assign o_mark_cycles = mark_cycles_r;
+
+  assign o_load_ready  = graph_load_ready && (state_r == STATE_IDLE) && !scrub_force;
+  assign o_corr_first  = o_corr_valid && correlate_r && !pass_r;
+  assign o_first_done  = first_end;
+  assign o_done        = (state_r == STATE_PEEL) && peel_done && !first_end;
+  assign o_status      = capped_r ? DECODE_CAPPED : DECODE_OK;
+  assign o_busy        = (state_r != STATE_IDLE) && (state_r != STATE_CLEAR);
+  assign o_init_done   = (state_r != STATE_CLEAR);
 
   // Assertions
 `ifndef SYNTHESIS
@@ -399,6 +539,37 @@ module amb_decoder
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == STATE_IDLE && i_run |-> !grow_busy)
   else $error("growth engine busy while the decoder is idle");
+
+  // A tag of the root table and the forest returns only after 2^EPOCH_W windows, with two per
+  // window as with one, because the scrubber rewrites words only under the tag of pass 1
+  a_scrub_first_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scrub_valid || clear_valid || (node_valid & node_defect) != '0 |-> !pass_r)
+  else $error("scrub, clear or load defect write under the tag of a second pass");
+
+  a_pass_change_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      first_end |-> root_idle && !res_valid && !grow_busy && !o_corr_valid)
+  else $error("second pass tag taken while the root table or the growth engine was busy");
+
+  a_second_only_correlated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_r || state_r == STATE_MARKS |-> correlate_r)
+  else $error("second pass without correlation");
+
+  a_replay_between_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      replay_valid != '0 |-> state_r == STATE_MARKS && (node_valid & node_defect) == '0)
+  else $error("defect replay outside the gap between the passes");
+
+  a_one_second_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) first_end |-> !pass_r)
+  else $error("more than two passes in a window");
+
+  a_quota_covers_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      SCRUB_QUOTA * (EPOCHS - 1) >= BANK_WORDS && TAG_W == EPOCH_W + 1)
+  else $error("scrub quota does not cover a bank before a tag returns");
 `endif
 
 endmodule

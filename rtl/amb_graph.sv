@@ -15,6 +15,7 @@ module amb_graph
     input  logic                                                       i_rst_n,
     input  logic        [     DIST_W-1:0]                              i_distance,
     input  logic        [    EPOCH_W-1:0]                              i_epoch,
+    input  logic                                                       i_pass,
     input  logic                                                       i_flush,
     input  cal_rows_t                                                  i_weights,
     // Maintenance, only while idle
@@ -238,16 +239,21 @@ module amb_graph
     end
   end
 
-  // Read data with the epoch check
+  // Read data with the epoch and pass checks
+  // Growth fields written in another pass of the window read as zero, so the second pass starts
+  // without a clear.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       for (int p = 0; p < PORTS; p++) begin
         node_entry_t entry;
-        entry             = ram_rdata[b][p];
-        o_acc_rdata[b][p] = entry;
+        entry = ram_rdata[b][p];
         if (entry.epoch != i_epoch) begin
-          o_acc_rdata[b][p] = default_entry(i_epoch);
+          entry = default_entry(i_epoch);
+        end else if (entry.pass != i_pass) begin
+          entry.count = '0;
+          entry.fused = '0;
         end
+        o_acc_rdata[b][p] = entry;
       end
     end
   end

@@ -10,14 +10,24 @@ module amb_grow_bitmaps
 ) (
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
+    input  logic                                              i_flush,
     input  logic                                              i_bitmap_clear,
     // Nodes written by the load
     input  logic [     BANKS-1:0]                             i_node_valid,
     input  logic [     BANKS-1:0][     NODE_W-1:0]            i_node_addr,
     input  logic [     BANKS-1:0]                             i_node_defect,
     input  logic [     BANKS-1:0]                             i_node_zero,
+    // Nodes that a mark gives a slot of weight 0 in the second pass
+    input  logic [     BANKS-1:0]                             i_zero_add_valid,
+    input  logic [     BANKS-1:0][     NODE_W-1:0]            i_zero_add_node,
+    // Defect replay to the root table and forest ahead of a second pass
+    input  logic                                              i_replay_start,
+    output logic [     BANKS-1:0]                             o_replay_valid,
+    output logic [     BANKS-1:0][     NODE_W-1:0]            o_replay_node,
+    output logic                                              o_replay_busy,
     // Phase of the control part
     input  logic                                              i_launch,
+    input  logic                                              i_restart,
     input  logic                                              i_query_phase,
     input  logic                                              i_query_entry,
     input  logic                                              i_query_exit,
@@ -70,6 +80,9 @@ module amb_grow_bitmaps
   logic [     LANES-1:0]                res_in_range;
   logic [     LANES-1:0][  LAYER_W-1:0] res_row;
   logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] zero_r;
+  logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] defect_r;
+  logic [     BANKS-1:0]                zero_add_in_range;
+  logic [     BANKS-1:0][  LAYER_W-1:0] zero_add_row;
   logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] cand_r;
   logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] front_r;
   logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] last_front_r;
@@ -94,6 +107,10 @@ module amb_grow_bitmaps
     for (int b = 0; b < BANKS; b++) begin
       node_in_range[b] = i_node_addr[b][NODE_W-1:ANC_W] < LAYER_W'(MAX_LAYERS);
       node_row[b]      = node_in_range[b] ? i_node_addr[b][NODE_W-1:ANC_W] : '0;
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      zero_add_in_range[b] = i_zero_add_node[b][NODE_W-1:ANC_W] < LAYER_W'(MAX_LAYERS);
+      zero_add_row[b]      = zero_add_in_range[b] ? i_zero_add_node[b][NODE_W-1:ANC_W] : '0;
     end
     for (int lane = 0; lane < LANES; lane++) begin
       res_in_range[lane] = i_res_node[lane][NODE_W-1:ANC_W] < LAYER_W'(MAX_LAYERS);
@@ -194,6 +211,7 @@ module amb_grow_bitmaps
   always_ff @(posedge i_clk) begin
     if (i_bitmap_clear) begin
       zero_r       <= '0;
+      defect_r     <= '0;
       cand_r       <= '0;
       fresh_r      <= '0;
       front_r      <= '0;
@@ -204,12 +222,24 @@ module amb_grow_bitmaps
         if (i_node_valid[b] && i_node_zero[b] && node_in_range[b]) begin
           zero_r[node_row[b]][i_node_addr[b][ANC_W-1:0]] <= 1'b1;
         end
+        if (i_zero_add_valid[b] && zero_add_in_range[b]) begin
+          zero_r[zero_add_row[b]][i_zero_add_node[b][ANC_W-1:0]] <= 1'b1;
+        end
+        if (i_node_valid[b] && i_node_defect[b] && node_in_range[b]) begin
+          defect_r[node_row[b]][i_node_addr[b][ANC_W-1:0]] <= 1'b1;
+        end
       end
       if (i_launch) begin
         anchor_r <= '0;
       end
       if (i_query_entry) begin
         last_front_r <= front_r;
+      end
+
+      // Start a second pass from the defects of the load
+      if (i_restart) begin
+        front_r      <= '0;
+        last_front_r <= '0;
       end
 
       // Keep the activity of every candidate that no joined class covers. A node joined in this
@@ -239,8 +269,8 @@ module amb_grow_bitmaps
       for (int r = 0; r < MAX_LAYERS; r++) begin
         logic [ANC_SLOTS-1:0] row;
         logic [ANC_SLOTS-1:0] fresh;
-        row   = cand_r[r];
-        fresh = fresh_r[r];
+        row   = i_restart ? defect_r[r] : cand_r[r];
+        fresh = i_restart ? defect_r[r] : fresh_r[r];
         for (int b = 0; b < BANKS; b++) begin
           if (i_node_valid[b] && i_node_defect[b]
               && i_node_addr[b][NODE_W-1:ANC_W] == LAYER_W'(r)) begin
@@ -281,6 +311,17 @@ module amb_grow_bitmaps
   // Roots of odd capped clusters from the last activity pass, kept by the peeling engine
   assign o_anchor = anchor_r;
 
+  amb_grow_restore u_replay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_start(i_replay_start),
+      .i_rows (defect_r),
+      .o_valid(o_replay_valid),
+      .o_node (o_replay_node),
+      .o_busy (o_replay_busy)
+  );
+
   // Assertions
 `ifndef SYNTHESIS
   // A query follows every union of the pass, and asks only for a node that may have changed
@@ -310,6 +351,18 @@ module amb_grow_bitmaps
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_node_valid[b] |-> node_in_range[b])
     else $error("load of bank %0d writes a node outside the bitmap rows", b);
   end
+
+  // A second pass starts from an idle engine, with nothing else changing the candidates
+  a_restart_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restart |-> i_launch && i_node_valid == '0 && !i_res_fire && !i_retire_valid
+      && !o_replay_busy)
+  else $error("second pass started while the bitmaps were still changing");
+
+  a_zero_add_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_zero_add_valid != '0 |-> (i_zero_add_valid & ~zero_add_in_range) == '0)
+  else $error("zero set addition outside the bitmap rows");
 
   a_result_query_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) query_result |-> i_query_phase)

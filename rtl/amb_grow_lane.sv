@@ -12,6 +12,9 @@ module amb_grow_lane
     input  logic                                      i_zero,
     input  logic                                      i_limit,
     input  logic        [  WEIGHT_W-1:0]              i_step,
+    input  logic                                      i_pass,
+    input  logic                                      i_marked,
+    input  logic        [  WEIGHT_W-1:0]              i_corr_weight,
     input  node_entry_t                               i_own,
     input  cal_row_t                                  i_weight,
     input  logic        [SLOT_COUNT-1:0]              i_exists,
@@ -29,6 +32,10 @@ module amb_grow_lane
 
   logic [SLOT_COUNT-1:0] conflict;
   logic [SLOT_COUNT-1:0] over;
+  logic [SLOT_COUNT-1:0] slot_marked;
+
+  // Marks of the space and boundary slots, which count only in a second pass with its list whole
+  assign slot_marked = i_marked ? SLOT_COUNT'(i_own.mark) : '0;
 
   // Steps that an edge with this many half-edges left allows, bit j for a step of at most j + 1
   // An edge that grows from both ends allows half its remainder, rounded up.
@@ -47,12 +54,13 @@ module amb_grow_lane
   // written yet (a later node, or an earlier lane of this group), so both ends reach the same sum.
   // A far end grown in an earlier group has written its verdict into its fused flag.
   always_comb begin
-    o_entry   = i_own;
-    o_report  = '0;
-    o_settled = 1'b1;
-    o_limit   = '0;
-    conflict  = '0;
-    over      = '0;
+    o_entry      = i_own;
+    o_entry.pass = i_pass;
+    o_report     = '0;
+    o_settled    = 1'b1;
+    o_limit      = '0;
+    conflict     = '0;
+    over         = '0;
     for (int s = 0; s < SLOT_COUNT; s++) begin
       logic        [WEIGHT_W-1:0] weight;
       logic        [WEIGHT_W-1:0] second;
@@ -67,10 +75,16 @@ module amb_grow_lane
       logic signed [WEIGHT_W+1:0] remaining;
       logic                       blocked;
 
-      // Weight after the flags, the lower of both qubits for the boundary slot
+      // Weight after the flags and marks, the lower of both qubits for the boundary slot
       weight = flag_weight(i_own.code[s], i_weight.slot[s]);
+      if (slot_marked[s] && i_corr_weight < weight) begin
+        weight = i_corr_weight;
+      end
       if (s == int'(SLOT_BOUND)) begin
         second = flag_weight(i_own.code2, i_weight.second);
+        if (i_marked && i_own.mark2 && i_corr_weight < second) begin
+          second = i_corr_weight;
+        end
         if (second < weight) begin
           weight = second;
         end

@@ -197,6 +197,7 @@ module amb_grow_limit
       step_r  <= WEIGHT_W'(1);
     end else if (i_launch) begin
       limit_r <= '0;
+      step_r  <= WEIGHT_W'(1);
     end else if (i_grow_start) begin
       limit_r <= '0;
       step_r  <= step_next;

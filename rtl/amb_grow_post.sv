@@ -16,6 +16,9 @@ module amb_grow_post
     input  logic                                                     i_rst_n,
     input  logic                                                     i_flush,
     input  logic        [WEIGHT_W-1:0]                               i_step,
+    input  logic                                                     i_pass,
+    input  logic                                                     i_marked,
+    input  logic        [WEIGHT_W-1:0]                               i_corr_weight,
     // Group of the read stage
     input  logic                                                     i_advance,
     output logic                                                     o_free,
@@ -153,25 +156,28 @@ module amb_grow_post
   // Grow every unfused slot by the step and find the edges that fuse
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     amb_grow_lane u_lane (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_check    (i_advance && i_lane[lane]),
-        .i_zero     (i_zero),
-        .i_limit    (i_limit),
-        .i_step     (i_step),
-        .i_own      (i_own[lane]),
-        .i_weight   (i_weight[lane]),
-        .i_exists   (i_exists[lane]),
-        .i_boundary (i_boundary[lane]),
-        .i_front    (i_front[lane]),
-        .i_below    (i_below[lane]),
-        .i_peer     (i_peer[lane]),
-        .i_far_count(far_count[lane]),
-        .i_far_fused(far_fused[lane]),
-        .o_entry    (new_entry[lane]),
-        .o_report   (new_report[lane]),
-        .o_settled  (new_settled[lane]),
-        .o_limit    (new_limit[lane])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_check      (i_advance && i_lane[lane]),
+        .i_zero       (i_zero),
+        .i_limit      (i_limit),
+        .i_step       (i_step),
+        .i_pass       (i_pass),
+        .i_marked     (i_marked),
+        .i_corr_weight(i_corr_weight),
+        .i_own        (i_own[lane]),
+        .i_weight     (i_weight[lane]),
+        .i_exists     (i_exists[lane]),
+        .i_boundary   (i_boundary[lane]),
+        .i_front      (i_front[lane]),
+        .i_below      (i_below[lane]),
+        .i_peer       (i_peer[lane]),
+        .i_far_count  (far_count[lane]),
+        .i_far_fused  (far_fused[lane]),
+        .o_entry      (new_entry[lane]),
+        .o_report     (new_report[lane]),
+        .o_settled    (new_settled[lane]),
+        .o_limit      (new_limit[lane])
     );
   end
 

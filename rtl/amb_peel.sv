@@ -3,7 +3,7 @@
 module amb_peel
   import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
   import amb_pkg::SLOT_UP;
-  import amb_pkg::EPOCH_W, amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT;
+  import amb_pkg::TAG_W, amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT;
   import amb_pkg::BOUNDARY_NODE, amb_pkg::stab_type_e, amb_pkg::TYPE_X;
   import amb_pkg::window_shape_t, amb_pkg::correction_t;
   import amb_peel_pkg::PEEL_BANKS, amb_peel_pkg::PEEL_BANK_W, amb_peel_pkg::PEEL_PORTS;
@@ -21,7 +21,7 @@ module amb_peel
     input  logic                                           i_clk,
     input  logic                                           i_rst_n,
     input  logic          [     DIST_W-1:0]                i_distance,
-    input  logic          [    EPOCH_W-1:0]                i_epoch,
+    input  logic          [      TAG_W-1:0]                i_epoch,
     input  logic                                           i_flush,
     input  logic                                           i_bitmap_clear,
     input  logic                                           i_launch,
@@ -31,7 +31,7 @@ module amb_peel
     input  logic          [BANK_ADDR_W-1:0]                i_clear_word,
     input  logic                                           i_scrub_valid,
     input  logic          [BANK_ADDR_W-1:0]                i_scrub_word,
-    input  logic          [    EPOCH_W-1:0]                i_scrub_epoch,
+    input  logic          [      TAG_W-1:0]                i_scrub_epoch,
     input  logic          [      BANKS-1:0]                i_set_valid,
     input  logic          [      BANKS-1:0][   NODE_W-1:0] i_set_node,
     // Tree edges from the root table
@@ -142,8 +142,8 @@ module amb_peel
   logic                                                         scrub_check_r;
   logic          [BANK_ADDR_W-1:0]                              scrub_word_read_r;
   logic          [BANK_ADDR_W-1:0]                              scrub_word_check_r;
-  logic          [    EPOCH_W-1:0]                              scrub_epoch_read_r;
-  logic          [    EPOCH_W-1:0]                              scrub_epoch_check_r;
+  logic          [      TAG_W-1:0]                              scrub_epoch_read_r;
+  logic          [      TAG_W-1:0]                              scrub_epoch_check_r;
   forest_t       [      BANKS-1:0]                              scrub_entry_r;
 
   // Corrections

@@ -1,7 +1,7 @@
 // Peeling forest build
 
 module amb_peel_build
-  import amb_pkg::EPOCH_W, amb_pkg::NODE_W, amb_pkg::SLOT_W, amb_pkg::ANC_W;
+  import amb_pkg::TAG_W, amb_pkg::NODE_W, amb_pkg::SLOT_W, amb_pkg::ANC_W;
   import amb_pkg::NODE_COUNT, amb_pkg::BOUNDARY_NODE;
   import amb_peel_pkg::PEEL_BANKS, amb_peel_pkg::PEEL_BANK_W, amb_peel_pkg::PEEL_PORTS;
   import amb_peel_pkg::DEGREE_W, amb_peel_pkg::forest_t, amb_peel_pkg::tree_edge_t;
@@ -13,29 +13,29 @@ module amb_peel_build
     localparam int unsigned PORTS       = PEEL_PORTS,
     localparam int unsigned BANK_ADDR_W = $clog2(NODE_COUNT / BANKS)
 ) (
-    input  logic                                                 i_clk,
-    input  logic                                                 i_rst_n,
-    input  logic                                                 i_flush,
-    input  logic                                                 i_bitmap_clear,
-    input  logic      [EPOCH_W-1:0]                              i_epoch,
+    input  logic                                               i_clk,
+    input  logic                                               i_rst_n,
+    input  logic                                               i_flush,
+    input  logic                                               i_bitmap_clear,
+    input  logic      [TAG_W-1:0]                              i_epoch,
     // Read the next tree edge
-    input  logic                                                 i_enable,
+    input  logic                                               i_enable,
     // Tree edges from the root table
-    input  logic                                                 i_tree_valid,
-    output logic                                                 o_tree_ready,
-    input  logic      [  LANES-1:0]                              i_tree_lane,
-    input  logic      [  LANES-1:0][NODE_W-1:0]                  i_tree_node,
-    input  logic      [  LANES-1:0][SLOT_W-1:0]                  i_tree_slot,
-    input  logic      [  LANES-1:0][NODE_W-1:0]                  i_tree_other,
+    input  logic                                               i_tree_valid,
+    output logic                                               o_tree_ready,
+    input  logic      [LANES-1:0]                              i_tree_lane,
+    input  logic      [LANES-1:0][NODE_W-1:0]                  i_tree_node,
+    input  logic      [LANES-1:0][SLOT_W-1:0]                  i_tree_slot,
+    input  logic      [LANES-1:0][NODE_W-1:0]                  i_tree_other,
     // Forest ports wanted, and the read data
-    output logic      [  BANKS-1:0][ PORTS-1:0]                  o_ram_en,
-    output logic      [  BANKS-1:0][ PORTS-1:0]                  o_ram_we,
-    output logic      [  BANKS-1:0][ PORTS-1:0][BANK_ADDR_W-1:0] o_ram_addr,
-    output forest_t   [  BANKS-1:0][ PORTS-1:0]                  o_ram_wdata,
-    input  forest_t   [  BANKS-1:0][ PORTS-1:0]                  i_ram_rdata,
+    output logic      [BANKS-1:0][ PORTS-1:0]                  o_ram_en,
+    output logic      [BANKS-1:0][ PORTS-1:0]                  o_ram_we,
+    output logic      [BANKS-1:0][ PORTS-1:0][BANK_ADDR_W-1:0] o_ram_addr,
+    output forest_t   [BANKS-1:0][ PORTS-1:0]                  o_ram_wdata,
+    input  forest_t   [BANKS-1:0][ PORTS-1:0]                  i_ram_rdata,
     // Nodes of tree degree one
-    output node_map_t                                            o_leaves,
-    output logic                                                 o_idle
+    output node_map_t                                          o_leaves,
+    output logic                                               o_idle
 );
 
   localparam int unsigned TREE_FIFO_DEPTH = 4;

@@ -1,7 +1,7 @@
 // Peeling engine types
 
 package amb_peel_pkg;
-  import amb_pkg::EPOCH_W, amb_pkg::NODE_W, amb_pkg::SLOT_W, amb_pkg::LAYER_W, amb_pkg::ANC_W;
+  import amb_pkg::TAG_W, amb_pkg::NODE_W, amb_pkg::SLOT_W, amb_pkg::LAYER_W, amb_pkg::ANC_W;
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::SPACE_SLOTS;
   import amb_pkg::SLOT_UP, amb_pkg::SLOT_DOWN;
 
@@ -12,7 +12,7 @@ package amb_peel_pkg;
 
   // Forest entry of a node
   typedef struct packed {
-    logic [EPOCH_W-1:0]  epoch;
+    logic [TAG_W-1:0]    epoch;
     logic [DEGREE_W-1:0] degree;
     logic [SLOT_W-1:0]   slots;
     logic                defect;
@@ -41,7 +41,7 @@ package amb_peel_pkg;
     return (slot == SLOT_DOWN) ? SLOT_UP : SLOT_DOWN;
   endfunction
 
-  function automatic forest_t default_forest(logic [EPOCH_W-1:0] epoch, logic defect);
+  function automatic forest_t default_forest(logic [TAG_W-1:0] epoch, logic defect);
     forest_t entry;
     entry.epoch  = epoch;
     entry.degree = '0;
@@ -51,7 +51,7 @@ package amb_peel_pkg;
   endfunction
 
   // Entry as the current window sees it: a stale tag reads as the default
-  function automatic forest_t current_forest(forest_t read, logic [EPOCH_W-1:0] epoch);
+  function automatic forest_t current_forest(forest_t read, logic [TAG_W-1:0] epoch);
     return (read.epoch == epoch) ? read : default_forest(epoch, 1'b0);
   endfunction
 

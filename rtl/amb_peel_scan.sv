@@ -1,7 +1,7 @@
 // Peeling leaf scan of one bank
 
 module amb_peel_scan
-  import amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W, amb_pkg::EPOCH_W;
+  import amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W, amb_pkg::TAG_W;
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::NODE_COUNT;
   import amb_peel_pkg::PEEL_BANKS, amb_peel_pkg::PEEL_BANK_W, amb_peel_pkg::PEEL_PORTS;
   import amb_peel_pkg::DEGREE_W, amb_peel_pkg::forest_t;
@@ -17,7 +17,7 @@ module amb_peel_scan
     input  logic                                      i_flush,
     input  logic                                      i_start,
     input  logic                                      i_enable,
-    input  logic    [   EPOCH_W-1:0]                  i_epoch,
+    input  logic    [     TAG_W-1:0]                  i_epoch,
     input  logic    [MAX_LAYERS-1:0][  ANC_SLOTS-1:0] i_leaves,
     // Forest reads, one per port
     output logic    [     PORTS-1:0]                  o_read_en,

@@ -54,6 +54,8 @@ package amb_pkg;
   localparam logic [NODE_W-1:0] BOUNDARY_NODE = {LAYER_W'(MAX_LAYERS), ANC_W'(0)};
   localparam int unsigned LANES = 4;
   localparam int unsigned EPOCH_W = 3;
+  // Tag of the root table and the forest: the window's epoch above the pass
+  localparam int unsigned TAG_W = EPOCH_W + 1;
 
   // Ancilla rows of one stabilizer type
   localparam int unsigned GEOM_ROW_W = 4;

@@ -482,15 +482,21 @@ module amb_qec
       .i_load       (load_x),
       .i_launch     (launch),
       .i_shape      (shape_x),
+      .i_correlate  (1'b0),
+      .i_corr_weight('0),
+      .i_marks_end  (1'b0),
       .i_weights    (weights_x),
       .o_corr_valid (corr_valid_x),
       .i_corr_ready (corr_ready_x),
       .o_corr       (corr_x),
+      .o_corr_first (),
+      .o_first_done (),
       .o_done       (decode_done_x),
       .o_status     (decode_status_x),
       .o_busy       (),
       .o_init_done  (init_done[2]),
-      .o_passes     ()
+      .o_passes     (),
+      .o_mark_cycles()
   );
 
   // Decoder, Z type
@@ -509,15 +515,21 @@ module amb_qec
       .i_load       (load_z),
       .i_launch     (launch),
       .i_shape      (shape_z),
+      .i_correlate  (1'b0),
+      .i_corr_weight('0),
+      .i_marks_end  (1'b0),
       .i_weights    (weights_z),
       .o_corr_valid (corr_valid_z),
       .i_corr_ready (corr_ready_z),
       .o_corr       (corr_z),
+      .o_corr_first (),
+      .o_first_done (),
       .o_done       (decode_done_z),
       .o_status     (decode_status_z),
       .o_busy       (),
       .o_init_done  (init_done[3]),
-      .o_passes     ()
+      .o_passes     (),
+      .o_mark_cycles()
   );
 
   // Frame tracker, which takes no entry of an experiment that has ended

@@ -10,6 +10,7 @@ module amb_root
     parameter  int unsigned BOUNDARY_INDEX = int'(BOUNDARY_NODE),
     parameter  int unsigned QUERY_GROUPS   = 8,
     parameter  int unsigned FIND_SLOTS     = 4,
+    parameter  int unsigned TAG_W          = EPOCH_W,
     localparam int unsigned BANKS          = 4,
     localparam int unsigned BANK_W         = 2,
     localparam int unsigned BANK_WORDS     = NODES / BANKS,
@@ -17,7 +18,7 @@ module amb_root
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
-    input  logic    [    EPOCH_W-1:0]             i_epoch,
+    input  logic    [      TAG_W-1:0]             i_epoch,
     input  logic    [     ADDR_W-1:0]             i_cluster_cap,
     input  logic                                  i_flush,
     // Maintenance, only while idle
@@ -25,7 +26,7 @@ module amb_root
     input  logic    [BANK_ADDR_W-1:0]             i_clear_word,
     input  logic                                  i_scrub_valid,
     input  logic    [BANK_ADDR_W-1:0]             i_scrub_word,
-    input  logic    [    EPOCH_W-1:0]             i_scrub_epoch,
+    input  logic    [      TAG_W-1:0]             i_scrub_epoch,
     input  logic    [      BANKS-1:0]             i_set_valid,
     input  logic    [      BANKS-1:0][ADDR_W-1:0] i_set_node,
     // Union and activity requests
@@ -65,11 +66,11 @@ module amb_root
   localparam int unsigned STAMP_W = $clog2((TOUCHED_ROWS + 2) * WRITES) + 1;
 
   typedef struct packed {
-    logic [EPOCH_W-1:0] epoch;
-    logic [ADDR_W-1:0]  parent;
-    logic [ADDR_W-1:0]  size;
-    logic               parity;
-    logic               capped;
+    logic [TAG_W-1:0]  epoch;
+    logic [ADDR_W-1:0] parent;
+    logic [ADDR_W-1:0] size;
+    logic              parity;
+    logic              capped;
   } entry_t;
   localparam int unsigned ENTRY_W = $bits(entry_t);
 
@@ -82,7 +83,7 @@ module amb_root
   } root_t;
 
   // Window tag of the request side
-  logic    [EPOCH_W-1:0]                               epoch_r;
+  logic    [  TAG_W-1:0]                               epoch_r;
 
   // Bank read data
   logic    [  BANKS-1:0][  PORTS-1:0][    ENTRY_W-1:0] ram_rdata;
@@ -197,7 +198,7 @@ module amb_root
   entry_t  [  BANKS-1:0][  PORTS-1:0]                  ram_entry;
   logic    [  BANKS-1:0][  PORTS-1:0]                  query_ram_en;
   logic    [  BANKS-1:0][  PORTS-1:0][BANK_ADDR_W-1:0] query_ram_word;
-  logic    [  BANKS-1:0][  PORTS-1:0][    EPOCH_W-1:0] query_ram_epoch;
+  logic    [  BANKS-1:0][  PORTS-1:0][      TAG_W-1:0] query_ram_epoch;
   logic    [  BANKS-1:0][  PORTS-1:0][     ADDR_W-1:0] query_ram_parent;
   logic    [  BANKS-1:0][  PORTS-1:0]                  query_ram_parity;
   logic    [  BANKS-1:0][  PORTS-1:0]                  query_ram_capped;
@@ -228,8 +229,9 @@ module amb_root
   logic                                                maintenance;
 
   // Register the window tag for the finds, compression and root writes
-  // The tag changes only when a window opens, and the flush that opens it empties the request
-  // side, so no find, compression or root write sees the one cycle in which this copy lags.
+  // The tag changes only when a window opens or a second pass starts. The flush that opens a
+  // window empties the request side, and a second pass starts only while the table is idle, so no
+  // find, compression or root write sees the one cycle in which this copy lags.
   always_ff @(posedge i_clk) begin
     epoch_r <= i_epoch;
   end
@@ -250,7 +252,8 @@ module amb_root
       .BOUNDARY  (BOUNDARY),
       .FIND_SLOTS(FIND_SLOTS),
       .STAMP_W   (STAMP_W),
-      .ENTRY_W   (ENTRY_W)
+      .ENTRY_W   (ENTRY_W),
+      .TAG_W     (TAG_W)
   ) u_find (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -421,13 +424,14 @@ module amb_root
       .ADDR_W     (ADDR_W),
       .BOUNDARY   (BOUNDARY),
       .BANK_ADDR_W(BANK_ADDR_W),
-      .GROUPS     (QUERY_GROUPS)
+      .GROUPS     (QUERY_GROUPS),
+      .TAG_W      (TAG_W)
   ) u_query (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_flush         (i_flush),
       .i_epoch         (epoch_r),
-      .i_forget        (find_take || maintenance),
+      .i_forget        (find_take || maintenance || i_epoch != epoch_r),
       .i_req_valid     (query_valid),
       .o_req_ready     (query_ready),
       .i_req_lane      (i_req_lane),
@@ -614,7 +618,8 @@ module amb_root
   amb_root_maint #(
       .ADDR_W    (ADDR_W),
       .BANK_WORDS(BANK_WORDS),
-      .ENTRY_W   (ENTRY_W)
+      .ENTRY_W   (ENTRY_W),
+      .TAG_W     (TAG_W)
   ) u_maint (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

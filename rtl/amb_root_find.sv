@@ -7,8 +7,9 @@ module amb_root_find
     parameter  int unsigned              ADDR_W     = amb_pkg::NODE_W,
     parameter  logic        [ADDR_W-1:0] BOUNDARY   = ADDR_W'(amb_pkg::BOUNDARY_NODE),
     parameter  int unsigned              FIND_SLOTS = 4,
+    parameter  int unsigned              TAG_W      = EPOCH_W,
     parameter  int unsigned              STAMP_W    = 8,
-    parameter  int unsigned              ENTRY_W    = EPOCH_W + 2 * ADDR_W + 2,
+    parameter  int unsigned              ENTRY_W    = TAG_W + 2 * ADDR_W + 2,
     localparam int unsigned              BANKS      = 4,
     localparam int unsigned              BANK_W     = 2,
     localparam int unsigned              PORTS      = 2,
@@ -19,7 +20,7 @@ module amb_root_find
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
     input  logic                                         i_flush,
-    input  logic [EPOCH_W-1:0]                           i_epoch,
+    input  logic [  TAG_W-1:0]                           i_epoch,
     input  logic                                         i_maintenance,
     input  logic [STAMP_W-1:0]                           i_stamp,
     // Requests taken into the first free slot
@@ -59,11 +60,11 @@ module amb_root_find
 );
 
   typedef struct packed {
-    logic [EPOCH_W-1:0] epoch;
-    logic [ADDR_W-1:0]  parent;
-    logic [ADDR_W-1:0]  size;
-    logic               parity;
-    logic               capped;
+    logic [TAG_W-1:0]  epoch;
+    logic [ADDR_W-1:0] parent;
+    logic [ADDR_W-1:0] size;
+    logic              parity;
+    logic              capped;
   } entry_t;
 
   typedef struct packed {
@@ -81,7 +82,7 @@ module amb_root_find
     END_SHARE = 3'd4
   } end_state_e;
 
-  function automatic entry_t default_entry(logic [ADDR_W-1:0] addr, logic [EPOCH_W-1:0] epoch);
+  function automatic entry_t default_entry(logic [ADDR_W-1:0] addr, logic [TAG_W-1:0] epoch);
     entry_t entry;
     entry.epoch  = epoch;
     entry.parent = addr;

@@ -4,8 +4,9 @@ module amb_root_maint
   import amb_pkg::EPOCH_W;
 #(
     parameter  int unsigned ADDR_W      = amb_pkg::NODE_W,
+    parameter  int unsigned TAG_W       = EPOCH_W,
     parameter  int unsigned BANK_WORDS  = amb_pkg::NODE_COUNT / 4,
-    parameter  int unsigned ENTRY_W     = EPOCH_W + 2 * ADDR_W + 2,
+    parameter  int unsigned ENTRY_W     = TAG_W + 2 * ADDR_W + 2,
     localparam int unsigned BANKS       = 4,
     localparam int unsigned BANK_W      = 2,
     localparam int unsigned PORTS       = 2,
@@ -13,12 +14,12 @@ module amb_root_maint
 ) (
     input  logic                                                i_clk,
     input  logic                                                i_rst_n,
-    input  logic [    EPOCH_W-1:0]                              i_epoch,
+    input  logic [      TAG_W-1:0]                              i_epoch,
     input  logic                                                i_clear_valid,
     input  logic [BANK_ADDR_W-1:0]                              i_clear_word,
     input  logic                                                i_scrub_valid,
     input  logic [BANK_ADDR_W-1:0]                              i_scrub_word,
-    input  logic [    EPOCH_W-1:0]                              i_scrub_epoch,
+    input  logic [      TAG_W-1:0]                              i_scrub_epoch,
     input  logic [      BANKS-1:0]                              i_set_valid,
     input  logic [      BANKS-1:0][ADDR_W-1:0]                  i_set_node,
     input  logic [      BANKS-1:0][ PORTS-1:0][    ENTRY_W-1:0] i_rdata,
@@ -31,11 +32,11 @@ module amb_root_maint
 );
 
   typedef struct packed {
-    logic [EPOCH_W-1:0] epoch;
-    logic [ADDR_W-1:0]  parent;
-    logic [ADDR_W-1:0]  size;
-    logic               parity;
-    logic               capped;
+    logic [TAG_W-1:0]  epoch;
+    logic [ADDR_W-1:0] parent;
+    logic [ADDR_W-1:0] size;
+    logic              parity;
+    logic              capped;
   } entry_t;
 
   function automatic logic [ADDR_W-1:0] node_of(logic [BANK_ADDR_W-1:0] word,
@@ -47,7 +48,7 @@ module amb_root_maint
     return BANK_ADDR_W'(addr >> BANK_W);
   endfunction
 
-  function automatic entry_t default_entry(logic [ADDR_W-1:0] addr, logic [EPOCH_W-1:0] epoch,
+  function automatic entry_t default_entry(logic [ADDR_W-1:0] addr, logic [TAG_W-1:0] epoch,
                                            logic parity);
     entry_t entry;
     entry.epoch  = epoch;
@@ -62,8 +63,8 @@ module amb_root_maint
   logic                                  scrub_check_r;
   logic   [BANK_ADDR_W-1:0]              scrub_word_read_r;
   logic   [BANK_ADDR_W-1:0]              scrub_word_check_r;
-  logic   [    EPOCH_W-1:0]              scrub_epoch_read_r;
-  logic   [    EPOCH_W-1:0]              scrub_epoch_check_r;
+  logic   [      TAG_W-1:0]              scrub_epoch_read_r;
+  logic   [      TAG_W-1:0]              scrub_epoch_check_r;
   logic   [      BANKS-1:0][ENTRY_W-1:0] scrub_data_r;
   entry_t [      BANKS-1:0]              scrub_entry;
 

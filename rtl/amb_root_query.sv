@@ -9,42 +9,43 @@ module amb_root_query
     parameter  int unsigned              BANK_ADDR_W = 9,
     parameter  int unsigned              GROUPS      = 8,
     parameter  int unsigned              CACHED      = 4,
+    parameter  int unsigned              TAG_W       = EPOCH_W,
     localparam int unsigned              BANKS       = 4,
     localparam int unsigned              BANK_W      = 2,
     localparam int unsigned              PORTS       = 2,
     localparam int unsigned              FINDS       = GROUPS * LANES,
     localparam int unsigned              GROUP_W     = $clog2(GROUPS)
 ) (
-    input  logic                                            i_clk,
-    input  logic                                            i_rst_n,
-    input  logic                                            i_flush,
-    input  logic [EPOCH_W-1:0]                              i_epoch,
-    input  logic                                            i_forget,
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic                                          i_flush,
+    input  logic [TAG_W-1:0]                              i_epoch,
+    input  logic                                          i_forget,
     // Query groups
-    input  logic                                            i_req_valid,
-    output logic                                            o_req_ready,
-    input  logic [  LANES-1:0]                              i_req_lane,
-    input  logic [  LANES-1:0][ADDR_W-1:0]                  i_req_u,
-    input  logic [  LANES-1:0][ADDR_W-1:0]                  i_req_v,
-    input  logic [  LANES-1:0][SLOT_W-1:0]                  i_req_slot,
+    input  logic                                          i_req_valid,
+    output logic                                          o_req_ready,
+    input  logic [LANES-1:0]                              i_req_lane,
+    input  logic [LANES-1:0][ADDR_W-1:0]                  i_req_u,
+    input  logic [LANES-1:0][ADDR_W-1:0]                  i_req_v,
+    input  logic [LANES-1:0][SLOT_W-1:0]                  i_req_slot,
     // Bank read ports, free while the union stages are idle
-    output logic [  BANKS-1:0][ PORTS-1:0]                  o_ram_en,
-    output logic [  BANKS-1:0][ PORTS-1:0][BANK_ADDR_W-1:0] o_ram_word,
-    input  logic [  BANKS-1:0][ PORTS-1:0][    EPOCH_W-1:0] i_ram_epoch,
-    input  logic [  BANKS-1:0][ PORTS-1:0][     ADDR_W-1:0] i_ram_parent,
-    input  logic [  BANKS-1:0][ PORTS-1:0]                  i_ram_parity,
-    input  logic [  BANKS-1:0][ PORTS-1:0]                  i_ram_capped,
+    output logic [BANKS-1:0][ PORTS-1:0]                  o_ram_en,
+    output logic [BANKS-1:0][ PORTS-1:0][BANK_ADDR_W-1:0] o_ram_word,
+    input  logic [BANKS-1:0][ PORTS-1:0][      TAG_W-1:0] i_ram_epoch,
+    input  logic [BANKS-1:0][ PORTS-1:0][     ADDR_W-1:0] i_ram_parent,
+    input  logic [BANKS-1:0][ PORTS-1:0]                  i_ram_parity,
+    input  logic [BANKS-1:0][ PORTS-1:0]                  i_ram_capped,
     // Results in request order
-    output logic                                            o_res_valid,
-    input  logic                                            i_res_take,
-    output logic [  LANES-1:0]                              o_res_lane,
-    output logic [  LANES-1:0][ADDR_W-1:0]                  o_res_node,
-    output logic [  LANES-1:0][ADDR_W-1:0]                  o_res_other,
-    output logic [  LANES-1:0][SLOT_W-1:0]                  o_res_slot,
-    output logic [  LANES-1:0]                              o_res_active,
-    output logic [  LANES-1:0]                              o_res_capped_odd,
-    output logic [  LANES-1:0][ADDR_W-1:0]                  o_res_root,
-    output logic                                            o_empty
+    output logic                                          o_res_valid,
+    input  logic                                          i_res_take,
+    output logic [LANES-1:0]                              o_res_lane,
+    output logic [LANES-1:0][ADDR_W-1:0]                  o_res_node,
+    output logic [LANES-1:0][ADDR_W-1:0]                  o_res_other,
+    output logic [LANES-1:0][SLOT_W-1:0]                  o_res_slot,
+    output logic [LANES-1:0]                              o_res_active,
+    output logic [LANES-1:0]                              o_res_capped_odd,
+    output logic [LANES-1:0][ADDR_W-1:0]                  o_res_root,
+    output logic                                          o_empty
 );
 
   typedef enum logic [1:0] {
@@ -83,58 +84,58 @@ module amb_root_query
   endfunction
 
   // Groups in flight
-  logic        [        GROUPS-1:0]                          group_valid_r;
-  logic        [        GROUPS-1:0][  LANES-1:0]             group_lane_r;
-  logic        [        GROUPS-1:0][  LANES-1:0][ADDR_W-1:0] group_node_r;
-  logic        [        GROUPS-1:0][  LANES-1:0][ADDR_W-1:0] group_other_r;
-  logic        [        GROUPS-1:0][  LANES-1:0][SLOT_W-1:0] group_slot_r;
-  logic        [       GROUP_W-1:0]                          head_r;
-  logic        [       GROUP_W-1:0]                          tail_r;
-  logic                                                      accept;
+  logic        [        GROUPS-1:0]                         group_valid_r;
+  logic        [        GROUPS-1:0][ LANES-1:0]             group_lane_r;
+  logic        [        GROUPS-1:0][ LANES-1:0][ADDR_W-1:0] group_node_r;
+  logic        [        GROUPS-1:0][ LANES-1:0][ADDR_W-1:0] group_other_r;
+  logic        [        GROUPS-1:0][ LANES-1:0][SLOT_W-1:0] group_slot_r;
+  logic        [       GROUP_W-1:0]                         head_r;
+  logic        [       GROUP_W-1:0]                         tail_r;
+  logic                                                     accept;
 
   // Finds, one per lane of every group
-  find_state_e [         FINDS-1:0]                          find_state_r;
-  logic        [         FINDS-1:0][ ADDR_W-1:0]             find_ptr_r;
-  logic        [         FINDS-1:0][ BANK_W-1:0]             find_bank_r;
-  logic        [         FINDS-1:0]                          find_port_r;
-  logic        [         FINDS-1:0][EPOCH_W-1:0]             find_epoch_r;
-  logic        [         FINDS-1:0][ ADDR_W-1:0]             find_parent_r;
-  logic        [         FINDS-1:0]                          find_parity_r;
-  logic        [         FINDS-1:0]                          find_capped_r;
-  logic        [         FINDS-1:0][ ADDR_W-1:0]             find_root_r;
-  logic        [         FINDS-1:0]                          find_active_r;
-  logic        [         FINDS-1:0]                          find_capped_odd_r;
-  logic        [         FINDS-1:0][ ADDR_W-1:0]             find_parent;
-  logic        [         FINDS-1:0]                          find_parity;
-  logic        [         FINDS-1:0]                          find_capped;
-  logic        [         FINDS-1:0]                          find_found;
-  logic        [         FINDS-1:0]                          read_req;
-  logic        [         FINDS-1:0]                          find_hit;
-  logic        [         FINDS-1:0]                          find_hit_active;
-  logic        [         FINDS-1:0]                          find_hit_capped_odd;
-  logic        [         FINDS-1:0][ ADDR_W-1:0]             read_addr;
-  logic        [         FINDS-1:0][ ADDR_W-1:0]             found_root;
-  logic        [         FINDS-1:0]                          found_active;
-  logic        [         FINDS-1:0]                          found_capped_odd;
-  logic        [         FINDS-1:0]                          find_done;
-  logic        [         FINDS-1:0][ ADDR_W-1:0]             done_root;
-  logic        [         FINDS-1:0]                          done_active;
-  logic        [         FINDS-1:0]                          done_capped_odd;
-  logic        [         FINDS-1:0][ BANK_W-1:0]             read_bank;
-  logic        [         FINDS-1:0][        1:0]             read_rank;
-  logic        [         FINDS-1:0]                          read_grant;
-  logic        [         FINDS-1:0]                          read_port;
+  find_state_e [         FINDS-1:0]                         find_state_r;
+  logic        [         FINDS-1:0][ADDR_W-1:0]             find_ptr_r;
+  logic        [         FINDS-1:0][BANK_W-1:0]             find_bank_r;
+  logic        [         FINDS-1:0]                         find_port_r;
+  logic        [         FINDS-1:0][ TAG_W-1:0]             find_epoch_r;
+  logic        [         FINDS-1:0][ADDR_W-1:0]             find_parent_r;
+  logic        [         FINDS-1:0]                         find_parity_r;
+  logic        [         FINDS-1:0]                         find_capped_r;
+  logic        [         FINDS-1:0][ADDR_W-1:0]             find_root_r;
+  logic        [         FINDS-1:0]                         find_active_r;
+  logic        [         FINDS-1:0]                         find_capped_odd_r;
+  logic        [         FINDS-1:0][ADDR_W-1:0]             find_parent;
+  logic        [         FINDS-1:0]                         find_parity;
+  logic        [         FINDS-1:0]                         find_capped;
+  logic        [         FINDS-1:0]                         find_found;
+  logic        [         FINDS-1:0]                         read_req;
+  logic        [         FINDS-1:0]                         find_hit;
+  logic        [         FINDS-1:0]                         find_hit_active;
+  logic        [         FINDS-1:0]                         find_hit_capped_odd;
+  logic        [         FINDS-1:0][ADDR_W-1:0]             read_addr;
+  logic        [         FINDS-1:0][ADDR_W-1:0]             found_root;
+  logic        [         FINDS-1:0]                         found_active;
+  logic        [         FINDS-1:0]                         found_capped_odd;
+  logic        [         FINDS-1:0]                         find_done;
+  logic        [         FINDS-1:0][ADDR_W-1:0]             done_root;
+  logic        [         FINDS-1:0]                         done_active;
+  logic        [         FINDS-1:0]                         done_capped_odd;
+  logic        [         FINDS-1:0][BANK_W-1:0]             read_bank;
+  logic        [         FINDS-1:0][       1:0]             read_rank;
+  logic        [         FINDS-1:0]                         read_grant;
+  logic        [         FINDS-1:0]                         read_port;
 
   // Roots found since the last union, with their activity
-  logic        [        CACHED-1:0]                          cache_valid_r;
-  logic        [        CACHED-1:0][ ADDR_W-1:0]             cache_root_r;
-  logic        [        CACHED-1:0]                          cache_active_r;
-  logic        [        CACHED-1:0]                          cache_capped_odd_r;
-  logic        [$clog2(CACHED)-1:0]                          cache_next_r;
-  logic                                                      cache_fill;
-  logic        [        ADDR_W-1:0]                          cache_fill_root;
-  logic                                                      cache_fill_active;
-  logic                                                      cache_fill_capped_odd;
+  logic        [        CACHED-1:0]                         cache_valid_r;
+  logic        [        CACHED-1:0][ADDR_W-1:0]             cache_root_r;
+  logic        [        CACHED-1:0]                         cache_active_r;
+  logic        [        CACHED-1:0]                         cache_capped_odd_r;
+  logic        [$clog2(CACHED)-1:0]                         cache_next_r;
+  logic                                                     cache_fill;
+  logic        [        ADDR_W-1:0]                         cache_fill_root;
+  logic                                                     cache_fill_active;
+  logic                                                     cache_fill_capped_odd;
 
   assign o_req_ready = !group_valid_r[tail_r];
   assign accept      = i_req_valid && o_req_ready;

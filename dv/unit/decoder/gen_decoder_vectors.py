@@ -10,6 +10,7 @@ from ambmodel import TYPE_X
 from ambmodel.calib import (calibrated_table, expand_rows, pack_rows, random_table, reset_table,
                             uniform_table, weighted_layers)
 from ambmodel.cases import read_cases
+from ambmodel.correlate import MARK_LIST_SIZE, layer_range, mark_qubit, marked_layers, target_edge
 from ambmodel.decoder import DECODE_OK, SPACE, TIME, Layer, Shape, clean_layer, decode_window
 from ambmodel.generator import rates_for_density
 from ambmodel.geometry import SLOT_BOUND, geometry
@@ -360,6 +361,94 @@ def write_window(handle, index, geom, t, layers, shape, cap, kind, table):
     return result
 
 
+# Correlated weights drawn in turn, so that every set holds 0 and 15
+CORRELATED_WEIGHTS = (0, 1, 15, 2, 3, 7)
+ANC_SLOTS = 64
+
+
+def draw_marks(geom, t, rng, shape, first, kind):
+    """Marks of type t: qubits of pass-1 corrections, as a Y fault leaves them, and random ones.
+
+    Two qubits of one ancilla are often drawn in one layer, so that one node takes two or three
+    marks. A mark outside the type's layers is drawn too, and is dropped as the mark list drops
+    it. An overflow window draws more marks than the list holds.
+    """
+    marks = []
+    for kind_value, layer, qubit in first.corrections:
+        if kind_value == SPACE and rng.random() < 0.7:
+            marks.append((layer, qubit))
+    count = int(rng.integers(0, 8))
+    if kind == "overflow":
+        count = MARK_LIST_SIZE + int(rng.integers(1, 20))
+    for _ in range(count):
+        layer = int(rng.integers(0, shape.layers + 1))
+        a = int(rng.integers(geom.n_anc))
+        support = [q for s, q in enumerate(geom.slot_qubit[t][a]) if q is not None]
+        support += geom.boundary_qubits[t][a]
+        picks = rng.choice(len(support), size=min(len(support), int(rng.integers(1, 4))), replace=False)
+        for pick in picks:
+            marks.append((layer, int(support[pick])))
+    present = layer_range(shape)
+    return [mark for mark in marks if mark[0] in present]
+
+
+def mark_writes(geom, t, marks):
+    """Node-store mark bits of the marks: (node address, bit), bit 5 for the second boundary qubit."""
+    writes = []
+    for layer, qubit in marks:
+        edge = target_edge(geom, t, qubit)
+        if edge[0] == "space":
+            for a in edge[1:]:
+                slot = next(s for s in range(4)
+                            if geom.slot_exists[t][a][s] and geom.slot_qubit[t][a][s] == qubit)
+                writes.append((layer * ANC_SLOTS + a, slot))
+        else:
+            a = edge[1]
+            writes.append((layer * ANC_SLOTS + a, SLOT_BOUND if geom.boundary_qubits[t][a][0] == qubit
+                           else SLOT_BOUND + 1))
+    return writes
+
+
+def write_correlated(handle, index, geom, t, layers, shape, cap, kind, table, rng, weight):
+    """One window decoded in two passes, with the marks that pass 2 takes."""
+    weighted = weighted_layers(geom, t, table, layers)
+    first = decode_window(geom, t, weighted, shape, cluster_cap=cap)
+    marks = draw_marks(geom, t, rng, shape, first, kind)
+    overflow = len(marks) > MARK_LIST_SIZE
+    if marks and not overflow:
+        second = decode_window(geom, t, marked_layers(weighted, marks, weight), shape, cluster_cap=cap)
+    else:
+        second = first
+    writes = mark_writes(geom, t, marks[:MARK_LIST_SIZE])
+    zero = sorted({node for node, _ in writes}) if weight == 0 and not overflow else []
+    stats = second.stats
+    handle.write(
+        f"W {index} {kind} {geom.d} {shape.layers} {int(shape.bottom_open)} {int(shape.top_open)} "
+        f"{cap} {second.status} {len(second.corrections)} {stats['defects']} "
+        f"{stats['growth_rounds']} {stats['tree_edges']} {first.stats['passes'] + stats['passes']}\n"
+    )
+    handle.write(f"R {pack_rows(expand_rows(geom, t, table)):x}\n")
+    for number in range(shape.layers):
+        layer = layers[number]
+        events = pack(layer.events, 1, MAX_ANC, 0)
+        time_weight = pack(layer.time_weight, 2, MAX_ANC, WEIGHT_NORMAL)
+        space_weight = pack(layer.space_weight, 2, MAX_DATA, WEIGHT_NORMAL)
+        handle.write(f"L {number} {events:x} {time_weight:x} {space_weight:x}\n")
+    for kind_value, layer, qubit in second.corrections:
+        handle.write(f"C {kind_value} {layer} {qubit}\n")
+    handle.write(f"P {weight} {first.status} {len(first.corrections)} {first.stats['passes']} "
+                 f"{int(overflow)} {len(writes)} {len(zero)}\n")
+    for correction in first.corrections:
+        marked = mark_qubit(geom, t, correction, weighted[correction[1]].space_weight)
+        handle.write(f"F {correction[0]} {correction[1]} {correction[2]} "
+                     f"{correction[2] if marked is None else marked}\n")
+    for node, bit in writes:
+        handle.write(f"K {node} {bit}\n")
+    for node in zero:
+        handle.write(f"Z {node}\n")
+    return second, len(marks), overflow
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
@@ -374,6 +463,10 @@ def main():
                         help="timing set: calibrated tables of this scale from rates spread over a decade")
     parser.add_argument("--distances", type=int, nargs="+", default=[11, 5], help="distances of a hazard set")
     parser.add_argument("--cases", help="case file of the late_union set")
+    parser.add_argument("--correlate", action="store_true",
+                        help="decode every window in two passes, with marks and W_c for pass 2")
+    parser.add_argument("--overflow-every", type=int, default=0,
+                        help="with --correlate, draw an overflowing mark list in every Nth window")
     parser.add_argument("--out", default="decoder_vectors.txt")
     args = parser.parse_args()
 
@@ -444,10 +537,21 @@ def main():
     corrections = 0
     capped = 0
     passes = 0
+    marks = 0
+    overflows = 0
     with open(args.out, "w", encoding="ascii") as handle:
         handle.write(f"{len(windows)}\n")
         for index, (geom, layers, shape, cap, kind, table) in enumerate(windows):
-            result = write_window(handle, index, geom, t, layers, shape, cap, kind, table)
+            if args.correlate:
+                if args.overflow_every and index % args.overflow_every == args.overflow_every - 1:
+                    kind = "overflow"
+                weight = CORRELATED_WEIGHTS[index % len(CORRELATED_WEIGHTS)]
+                result, drawn, overflow = write_correlated(handle, index, geom, t, layers, shape, cap,
+                                                           kind, table, rng, weight)
+                marks += drawn
+                overflows += overflow
+            else:
+                result = write_window(handle, index, geom, t, layers, shape, cap, kind, table)
             corrections += len(result.corrections)
             capped += result.status != DECODE_OK
             passes += result.stats["passes"]
@@ -455,6 +559,8 @@ def main():
                 print(f"decoder vectors: {index + 1} of {len(windows)} windows")
     print(f"decoder vectors: {len(windows)} windows of type {t}, {corrections} corrections, "
           f"{capped} capped, {passes} growth passes, written to {args.out}")
+    if args.correlate:
+        print(f"decoder vectors: {marks} marks, {overflows} overflowing lists")
 
 
 if __name__ == "__main__":

@@ -38,6 +38,12 @@ module tb_decoder;
   logic                          init_done;
   cal_rows_t                     weights;
   logic           [PASSES_W-1:0] passes;
+  logic                          correlate;
+  logic           [WEIGHT_W-1:0] corr_weight;
+  logic                          marks_end;
+  logic                          corr_first;
+  logic                          first_done;
+  logic           [PASSES_W-1:0] mark_cycles;
 
   tb_grow_rate #(
       .LANES(`DEC_LANES)
@@ -68,7 +74,7 @@ module tb_decoder;
 
 `ifndef AMB_RAM_MACROS
   // Check each frontier against the root table's words
-  logic [3:0][NODE_COUNT/4-1:0][EPOCH_W+2*NODE_W+1:0] root_table;
+  logic [3:0][NODE_COUNT/4-1:0][TAG_W+2*NODE_W+1:0] root_table;
 
   for (genvar bank = 0; bank < 4; bank++) begin : g_root_bank
     for (genvar word = 0; word < NODE_COUNT / 4; word++) begin : g_root_word
@@ -105,10 +111,16 @@ module tb_decoder;
       .i_load       (load),
       .i_launch     (launch),
       .i_shape      (shape),
+      .i_correlate  (correlate),
+      .i_corr_weight(corr_weight),
+      .i_marks_end  (marks_end),
       .i_weights    (weights),
       .o_corr_valid (corr_valid),
       .i_corr_ready (corr_ready),
       .o_corr       (corr),
+      .o_corr_first (corr_first),
+      .o_first_done (first_done),
+      .o_mark_cycles(mark_cycles),
       .o_done       (done),
       .o_status     (status),
       .o_passes     (passes),
@@ -132,6 +144,8 @@ module tb_decoder;
   int                            mean_budget;
   int                            max_budget;
   int                            min_scan_flushes;
+  int                            correlated;
+  int                            first_marks;
   string                         vectors;
   string                         cycles_file;
 
@@ -144,8 +158,19 @@ module tb_decoder;
   int                            launch_cycle;
   int                            first_corr_cycle;
   int                            done_cycle;
-  logic           [  CORR_W-1:0] seen              [$];
+  logic           [  CORR_W-1:0] seen                   [$];
+  logic           [  CORR_W-1:0] seen_first             [$];
+  bit                            first_seen;
+  decode_status_e                first_status_seen;
+  logic           [PASSES_W-1:0] first_passes_seen;
+  int                            first_cycle;
+  longint                        mark_cycles_sum = 0;
+  longint                        first_cycles_sum = 0;
+  longint                        second_cycles_sum = 0;
+  int                            correlated_windows = 0;
+  int                            stale_checks = 0;
   bit                            done_seen;
+  bit                            marks_busy = 1'b0;
   decode_status_e                done_status;
   logic           [PASSES_W-1:0] done_passes;
   bit                            passes_held;
@@ -153,12 +178,12 @@ module tb_decoder;
   int                            scan_flushes = 0;
 
   // Timing by window kind
-  int                            kind_windows      [string];
-  longint                        kind_decode_sum   [string];
-  int                            kind_decode_max   [string];
-  longint                        kind_load_sum     [string];
-  longint                        kind_first_sum    [string];
-  int                            kind_decode_all   [string] [$];
+  int                            kind_windows           [string];
+  longint                        kind_decode_sum        [string];
+  int                            kind_decode_max        [string];
+  longint                        kind_load_sum          [string];
+  longint                        kind_first_sum         [string];
+  int                            kind_decode_all        [string] [$];
 
   // Count cycles on the falling edge, so that every process reads one value at the rising edge
   always @(negedge clk) begin
@@ -187,15 +212,37 @@ module tb_decoder;
           errors++;
           $error("correction %p outside a decode", corr);
         end
-        if (seen.size() == 0) begin
-          first_corr_cycle = cycle;
+        if (corr_first) begin
+          if (!correlate || first_seen) begin
+            errors++;
+            $error("pass-1 correction %p outside pass 1 of a correlated window", corr);
+          end
+          seen_first.push_back(corr);
+        end else begin
+          if (correlate && !first_seen) begin
+            errors++;
+            $error("correction %p of pass 2 before the end of pass 1", corr);
+          end
+          if (seen.size() == 0) begin
+            first_corr_cycle = cycle;
+          end
+          seen.push_back(corr);
         end
-        seen.push_back(corr);
+      end
+      if (first_done) begin
+        if (!decoding || !correlate || first_seen) begin
+          errors++;
+          $error("o_first_done outside pass 1 of a correlated window");
+        end
+        first_seen        = 1'b1;
+        first_status_seen = status;
+        first_passes_seen = passes;
+        first_cycle       = cycle;
       end
       if (done) begin
-        if (!decoding) begin
+        if (!decoding || (correlate && !first_seen)) begin
           errors++;
-          $error("done outside a decode");
+          $error("done outside a decode, or before the end of pass 1");
         end
         done_seen   = 1'b1;
         done_status = status;
@@ -242,8 +289,20 @@ module tb_decoder;
   int                       tree_edges;
   int                       expect_passes;
   cal_rows_t                window_weights;
-  layer_load_t              layers         [MAX_LAYERS];
-  logic        [CORR_W-1:0] expected       [         $];
+  layer_load_t              layers             [MAX_LAYERS];
+  logic        [CORR_W-1:0] expected           [         $];
+
+  // Pass 1 and the marks of a correlated window
+  int                       window_corr_weight;
+  int                       first_status;
+  int                       first_count;
+  int                       first_passes;
+  int                       mark_overflow;
+  logic        [CORR_W-1:0] expected_first     [         $];
+  logic        [CORR_W-1:0] expected_marked    [         $];
+  int                       mark_node          [         $];
+  int                       mark_bit           [         $];
+  int                       zero_node          [         $];
 
   task automatic read_window(int handle);
     int                           number;
@@ -305,7 +364,191 @@ module tb_decoder;
       entry.index = DATA_W'(corr_index);
       expected.push_back(entry);
     end
+    if (correlated != 0) begin
+      read_passes(handle);
+    end
   endtask
+
+  // Read pass 1's corrections, the mark bits and the zero set additions of a correlated window
+  task automatic read_passes(int handle);
+    int          fields;
+    int          writes;
+    int          zeros;
+    int          corr_kind;
+    int          corr_layer;
+    int          corr_index;
+    int          marked_index;
+    int          node;
+    int          bit_index;
+    correction_t entry;
+    fields = $fscanf(
+        handle,
+        " P %d %d %d %d %d %d %d",
+        window_corr_weight,
+        first_status,
+        first_count,
+        first_passes,
+        mark_overflow,
+        writes,
+        zeros
+    );
+    if (fields != 7) begin
+      $display("FAIL: malformed pass line of window %0d", window_index);
+      $fatal(1, "bad vectors");
+    end
+    expected_first.delete();
+    expected_marked.delete();
+    mark_node.delete();
+    mark_bit.delete();
+    zero_node.delete();
+    for (int k = 0; k < first_count; k++) begin
+      fields = $fscanf(handle, " F %d %d %d %d", corr_kind, corr_layer, corr_index, marked_index);
+      if (fields != 4) begin
+        $display("FAIL: malformed pass-1 correction %0d of window %0d", k, window_index);
+        $fatal(1, "bad vectors");
+      end
+      entry.kind  = corr_kind_e'(corr_kind);
+      entry.layer = LAYER_W'(corr_layer);
+      entry.index = DATA_W'(corr_index);
+      expected_first.push_back(entry);
+      entry.index = DATA_W'(marked_index);
+      expected_marked.push_back(entry);
+    end
+    for (int k = 0; k < writes; k++) begin
+      fields = $fscanf(handle, " K %d %d", node, bit_index);
+      if (fields != 2) begin
+        $display("FAIL: malformed mark %0d of window %0d", k, window_index);
+        $fatal(1, "bad vectors");
+      end
+      mark_node.push_back(node);
+      mark_bit.push_back(bit_index);
+    end
+    for (int k = 0; k < zeros; k++) begin
+      fields = $fscanf(handle, " Z %d", node);
+      if (fields != 1) begin
+        $display("FAIL: malformed zero node %0d of window %0d", k, window_index);
+        $fatal(1, "bad vectors");
+      end
+      zero_node.push_back(node);
+    end
+  endtask
+
+  // Stand in for the mark unit between the passes: set each mark bit by a read-modify-write through
+  // the node store's first port, add the zero nodes, hold the overflow, then end the marks
+  task automatic apply_marks();
+    typedef logic [NODE_ENTRY_W-1:0] word_t;
+    logic        [3:0][       1:0]                   enable;
+    logic        [3:0][       1:0]                   write;
+    node_entry_t                                     entry;
+    logic        [3:0][       1:0][NODE_ENTRY_W-1:0] data;
+    logic        [3:0][       1:0][             8:0] word;
+    logic        [3:0]                               zero_valid;
+    logic        [3:0][NODE_W-1:0]                   zero_node_bus;
+    int                                              bank;
+    marks_busy = 1'b1;
+    @(negedge clk);
+    if (mark_overflow != 0) begin
+      force u_dut.mark_overflow = 1'b1;
+    end
+    for (int k = 0; k < mark_node.size(); k++) begin
+      bank            = mark_node[k] % 4;
+      enable          = '0;
+      write           = '0;
+      word            = '0;
+      data            = '0;
+      enable[bank][0] = 1'b1;
+      word[bank][0]   = 9'(mark_node[k] / 4);
+      force u_dut.acc_en = enable;
+      force u_dut.acc_we = write;
+      force u_dut.acc_word = word;
+      @(negedge clk);
+      entry = u_dut.acc_rdata[bank][0];
+      if (mark_bit[k] == 5) begin
+        entry.mark2 = 1'b1;
+      end else begin
+        entry.mark[mark_bit[k]] = 1'b1;
+      end
+      write[bank][0] = 1'b1;
+      data[bank][0]  = entry;
+      force u_dut.acc_we = write;
+      force u_dut.acc_wdata = data;
+      @(negedge clk);
+      release u_dut.acc_en;
+      release u_dut.acc_we;
+      release u_dut.acc_word;
+      release u_dut.acc_wdata;
+    end
+    for (int k = 0; k < zero_node.size(); k++) begin
+      zero_valid                    = '0;
+      zero_node_bus                 = '0;
+      zero_valid[zero_node[k]%4]    = 1'b1;
+      zero_node_bus[zero_node[k]%4] = NODE_W'(zero_node[k]);
+      force u_dut.zero_add_valid = zero_valid;
+      force u_dut.zero_add_node = zero_node_bus;
+      @(negedge clk);
+    end
+    release u_dut.zero_add_valid;
+    release u_dut.zero_add_node;
+    marks_end <= 1'b1;
+    @(posedge clk);
+    marks_end <= 1'b0;
+    marks_busy = 1'b0;
+  endtask
+
+  // Apply the marks once pass 1 has ended
+  always begin
+    @(posedge clk);
+    if (correlated != 0 && rst_n && run && first_done) begin
+      apply_marks();
+    end
+  end
+
+  // Check every node store read of pass 2 that no growth write of pass 2 has reached: its counts
+  // and fused flags must read as zero, whatever pass 1 left in the word
+  bit                   written_second[4][NODE_COUNT/4];
+  logic [3:0][1:0]      probe_read_r;
+  logic [3:0][1:0][8:0] probe_word_r;
+  logic [3:0][1:0]      probe_fresh_r;
+
+  always @(posedge clk) begin
+    node_entry_t entry;
+    for (int b = 0; b < 4; b++) begin
+      for (int p = 0; p < 2; p++) begin
+        if (probe_read_r[b][p] && probe_fresh_r[b][p]) begin
+          entry = u_dut.acc_rdata[b][p];
+          stale_checks++;
+          if (entry.count != '0 || entry.fused != '0) begin
+            errors++;
+            $error("pass 2 read a stale pass-1 entry of node %0d: counts %h fused %b",
+                   probe_word_r[b][p] * 4 + b, entry.count, entry.fused);
+          end
+        end
+      end
+    end
+    if (!rst_n || u_dut.second_launch) begin
+      foreach (written_second[b, w]) written_second[b][w] = 1'b0;
+    end
+    probe_read_r  <= '0;
+    probe_fresh_r <= '0;
+    if (rst_n && u_dut.pass_r && u_dut.state_r != 3'd6 && !u_dut.flush) begin
+      for (int b = 0; b < 4; b++) begin
+        for (int p = 0; p < 2; p++) begin
+          if (u_dut.acc_en[b][p] && !u_dut.acc_we[b][p]) begin
+            probe_read_r[b][p]  <= 1'b1;
+            probe_word_r[b][p]  <= u_dut.acc_word[b][p];
+            probe_fresh_r[b][p] <= !written_second[b][u_dut.acc_word[b][p]];
+          end
+        end
+      end
+      for (int b = 0; b < 4; b++) begin
+        for (int p = 0; p < 2; p++) begin
+          if (u_dut.acc_en[b][p] && u_dut.acc_we[b][p]) begin
+            written_second[b][u_dut.acc_word[b][p]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   task automatic idle_cycles(int count);
     repeat (count) @(posedge clk);
@@ -373,11 +616,16 @@ module tb_decoder;
     end
     passes_held = 1'b0;
     seen.delete();
+    seen_first.delete();
     done_seen        = 1'b0;
+    first_seen       = 1'b0;
     first_corr_cycle = -1;
     quiet            = 1'b0;
-    launch <= 1'b1;
-    shape  <= next_shape;
+    release u_dut.mark_overflow;
+    launch      <= 1'b1;
+    shape       <= next_shape;
+    correlate   <= (correlated != 0);
+    corr_weight <= WEIGHT_W'(window_corr_weight);
     @(posedge clk);
     launch <= 1'b0;
     decoding     = 1'b1;
@@ -388,7 +636,7 @@ module tb_decoder;
   task automatic interrupt_decode(bit use_reset);
     int wait_cycles;
     wait_cycles = $urandom_range(1, ABANDON_CYCLES_MAX);
-    while (wait_cycles > 0 && !done_seen) begin
+    while ((wait_cycles > 0 && !done_seen) || marks_busy) begin
       @(posedge clk);
       wait_cycles--;
     end
@@ -428,6 +676,9 @@ module tb_decoder;
     hit       = 1'b0;
     while (!done_seen) begin
       @(posedge clk);
+      if (marks_busy) begin
+        continue;
+      end
       if (in_scan && !scan_seen) begin
         scans++;
       end
@@ -460,11 +711,53 @@ module tb_decoder;
     return $sformatf("(%0d, %0d, %0d)", entry.kind, entry.layer, entry.index);
   endfunction
 
+  // Compare pass 1 of a correlated window: its status, pass count and corrections
+  task automatic check_first();
+    logic [CORR_W-1:0] got [$];
+    logic [CORR_W-1:0] want[$];
+    if (!first_seen) begin
+      errors++;
+      $error("window %0d (%s, d %0d): no o_first_done", window_index, kind, d);
+      return;
+    end
+    if (first_status_seen !== decode_status_e'(first_status)) begin
+      errors++;
+      $error("window %0d (%s, d %0d): pass-1 status %0d, expected %0d", window_index, kind, d,
+             first_status_seen, first_status);
+    end
+    if (first_passes_seen !== PASSES_W'(first_passes)) begin
+      errors++;
+      $error("window %0d (%s, d %0d): %0d pass-1 growth passes, expected %0d", window_index, kind,
+             d, first_passes_seen, first_passes);
+    end
+    if (first_status != DECODE_OK) begin
+      return;
+    end
+    got  = seen_first;
+    want = (first_marks != 0) ? expected_marked : expected_first;
+    got.sort();
+    want.sort();
+    if (got != want) begin
+      errors++;
+      $error("window %0d (%s, d %0d): pass-1 corrections differ, %0d seen, %0d expected",
+             window_index, kind, d, got.size(), want.size());
+      foreach (got[k]) $display("  seen %s", describe(got[k]));
+      foreach (want[k]) $display("  want %s", describe(want[k]));
+    end
+  endtask
+
   // Compare the correction sets of one window
   task automatic check_window();
     logic [CORR_W-1:0] got        [$];
     logic [CORR_W-1:0] want       [$];
     int                mismatches;
+    if (correlated != 0) begin
+      check_first();
+      correlated_windows++;
+      mark_cycles_sum += mark_cycles;
+      first_cycles_sum += first_cycle - launch_cycle;
+      second_cycles_sum += done_cycle - first_cycle - mark_cycles;
+    end
     got  = seen;
     want = expected;
     got.sort();
@@ -615,6 +908,8 @@ module tb_decoder;
     if (!$value$plusargs("mean_budget=%d", mean_budget)) mean_budget = 0;
     if (!$value$plusargs("max_budget=%d", max_budget)) max_budget = 0;
     if (!$value$plusargs("min_scan_flushes=%d", min_scan_flushes)) min_scan_flushes = 0;
+    if (!$value$plusargs("correlate=%d", correlated)) correlated = 0;
+    if (!$value$plusargs("first_marks=%d", first_marks)) first_marks = 0;
     cycles_handle = 0;
     if ($value$plusargs("cycles_file=%s", cycles_file)) begin
       cycles_handle = $fopen(cycles_file, "w");
@@ -632,17 +927,21 @@ module tb_decoder;
     $display("decoder: type %0d, %0d lanes, %0d windows from %s, ready %0d%%", `DEC_TYPE,
              `DEC_LANES, window_total, vectors, ready_percent);
 
-    distance    = DIST_W'(MAX_DISTANCE);
-    cluster_cap = CAP_W'(NODE_COUNT);
-    run         = 1'b0;
-    open        = 1'b0;
-    load_valid  = 1'b0;
-    load        = '0;
-    launch      = 1'b0;
-    shape       = '0;
-    corr_ready  = 1'b0;
-    weights     = '0;
-    passes_held = 1'b0;
+    distance           = DIST_W'(MAX_DISTANCE);
+    cluster_cap        = CAP_W'(NODE_COUNT);
+    run                = 1'b0;
+    open               = 1'b0;
+    load_valid         = 1'b0;
+    load               = '0;
+    launch             = 1'b0;
+    shape              = '0;
+    corr_ready         = 1'b0;
+    weights            = '0;
+    passes_held        = 1'b0;
+    correlate          = 1'b0;
+    corr_weight        = '0;
+    marks_end          = 1'b0;
+    window_corr_weight = 0;
     reset_decoder();
     $display("decoder: clear pass done after reset");
 
@@ -703,6 +1002,23 @@ module tb_decoder;
 
     idle_cycles(4);
     report_timing();
+    if (correlated != 0 && correlated_windows > 0) begin
+      $display(
+          "decoder: %0d correlated windows, mean cycles: pass 1 %0.1f, marks %0.1f, pass 2 %0.1f",
+          correlated_windows, real'(first_cycles_sum) / correlated_windows,
+          real'(mark_cycles_sum) / correlated_windows,
+          real'(second_cycles_sum) / correlated_windows);
+      $display("FIGURE decode_passes type=%s pass1=%0.1f marks=%0.1f pass2=%0.1f windows=%0d",
+               `DEC_TYPE == 0 ? "x" : "z", real'(first_cycles_sum) / correlated_windows,
+               real'(mark_cycles_sum) / correlated_windows,
+               real'(second_cycles_sum) / correlated_windows, correlated_windows);
+      $display("decoder: %0d pass-2 node store reads checked for stale pass-1 entries",
+               stale_checks);
+      if (stale_checks == 0) begin
+        errors++;
+        $error("no pass-2 node store read was checked");
+      end
+    end
     if (flushes > 0) begin
       $display("decoder: %0d windows flushed, %0d of them in a growth scan", flushes, scan_flushes);
     end

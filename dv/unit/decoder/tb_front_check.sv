@@ -2,11 +2,11 @@
 
 module tb_front_check
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::ANC_W, amb_pkg::NODE_W;
-  import amb_pkg::NODE_COUNT, amb_pkg::BOUNDARY_NODE, amb_pkg::EPOCH_W;
+  import amb_pkg::NODE_COUNT, amb_pkg::BOUNDARY_NODE, amb_pkg::TAG_W;
 #(
     parameter  int unsigned BANKS      = 4,
     localparam int unsigned BANK_WORDS = NODE_COUNT / BANKS,
-    localparam int unsigned ENTRY_W    = EPOCH_W + 2 * NODE_W + 2,
+    localparam int unsigned ENTRY_W    = TAG_W + 2 * NODE_W + 2,
     localparam int unsigned STEPS_MAX  = 64
 ) (
     input logic                                               i_clk,
@@ -17,24 +17,24 @@ module tb_front_check
     input logic [MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              i_cand,
     input logic [MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              i_front,
     input logic [MAX_LAYERS-1:0][ ANC_SLOTS-1:0]              i_anchor,
-    input logic [   EPOCH_W-1:0]                              i_epoch,
+    input logic [     TAG_W-1:0]                              i_epoch,
     // Root table words and whether a union is still on its way into them
     input logic                                               i_table_busy,
     input logic [     BANKS-1:0][BANK_WORDS-1:0][ENTRY_W-1:0] i_table
 );
 
   typedef struct packed {
-    logic [EPOCH_W-1:0] epoch;
-    logic [NODE_W-1:0]  parent;
-    logic [NODE_W-1:0]  size;
-    logic               parity;
-    logic               capped;
+    logic [TAG_W-1:0]  epoch;
+    logic [NODE_W-1:0] parent;
+    logic [NODE_W-1:0] size;
+    logic              parity;
+    logic              capped;
   } entry_t;
 
   logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] cand_r;
   logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] front_r;
   logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] anchor_r;
-  logic [   EPOCH_W-1:0]                epoch_r;
+  logic [     TAG_W-1:0]                epoch_r;
   logic [           1:0]                pending_r;
   int                                   checked;
   int                                   nodes;
