@@ -90,7 +90,7 @@ module tb_decoder_smoke;
 
 `ifndef AMB_RAM_MACROS
   // Check each frontier against the root table's words
-  logic [3:0][NODE_COUNT/4-1:0][EPOCH_W+2*NODE_W+1:0] root_table;
+  logic [3:0][NODE_COUNT/4-1:0][TAG_W+2*NODE_W+1:0] root_table;
 
   for (genvar bank = 0; bank < 4; bank++) begin : g_root_bank
     for (genvar word = 0; word < NODE_COUNT / 4; word++) begin : g_root_word
