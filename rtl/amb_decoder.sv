@@ -6,6 +6,7 @@ module amb_decoder
   import amb_pkg::layer_load_t, amb_pkg::window_shape_t, amb_pkg::correction_t;
   import amb_pkg::decode_status_e, amb_pkg::DECODE_OK, amb_pkg::DECODE_CAPPED;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::cal_rows_t;
+  import amb_pkg::mark_t, amb_pkg::mark_status_t;
 #(
     parameter stab_type_e  TYPE  = TYPE_X,
     parameter int unsigned LANES = amb_pkg::LANES
@@ -35,7 +36,10 @@ module amb_decoder
     output logic                          o_busy,
     output logic                          o_init_done,
     output logic           [        15:0] o_passes,
-    output logic           [        15:0] o_mark_cycles
+    output logic           [        15:0] o_mark_cycles,
+    input  logic                          i_mark_valid,
+    input  mark_t                         i_mark,
+    output mark_status_t                  o_mark_status
 );
 
   localparam int unsigned BANKS = 4;
@@ -82,7 +86,6 @@ module amb_decoder
   // Two passes of a correlated window
   logic correlate_r;
   logic pass_r;
-  logic marks_end_r;
   logic marks_landed;
   logic mark_overflow;
   logic first_end;
@@ -99,6 +102,7 @@ module amb_decoder
   logic [COUNT_W:0] passes_sum;
   logic [COUNT_W-1:0] mark_cycles_r;
   logic [BANKS-1:0] zero_add_valid;
+  logic [BANKS-1:0] mark_node_valid;
   logic [BANKS-1:0][NODE_W-1:0] zero_add_node;
   logic [BANKS-1:0] replay_valid;
   logic [BANKS-1:0][NODE_W-1:0] replay_node;
@@ -118,6 +122,19 @@ module amb_decoder
   logic [BANKS-1:0][PORTS-1:0][BANK_ADDR_W-1:0] acc_word;
   logic [BANKS-1:0][PORTS-1:0][ENTRY_W-1:0] acc_wdata;
   logic [BANKS-1:0][PORTS-1:0][ENTRY_W-1:0] acc_rdata;
+  logic [BANKS-1:0][PORTS-1:0] grow_en;
+  logic [BANKS-1:0][PORTS-1:0] grow_we;
+  logic [BANKS-1:0][PORTS-1:0][BANK_ADDR_W-1:0] grow_word;
+  logic [BANKS-1:0][PORTS-1:0][ENTRY_W-1:0] grow_wdata;
+
+  // Marks
+  logic mark_qubits;
+  logic window_start;
+  logic marks_apply;
+  logic [BANKS-1:0][PORTS-1:0] mark_en;
+  logic [BANKS-1:0][PORTS-1:0] mark_we;
+  logic [BANKS-1:0][PORTS-1:0][BANK_ADDR_W-1:0] mark_word;
+  logic [BANKS-1:0][PORTS-1:0][ENTRY_W-1:0] mark_wdata;
 
   // Growth engine and root table
   logic req_valid;
@@ -223,6 +240,7 @@ module amb_decoder
       .i_pass          (pass_r),
       .i_marked        (pass_r && !mark_overflow),
       .i_corr_weight   (i_corr_weight),
+      .i_mark_second   (mark_qubits),
       .i_node_valid    (node_valid),
       .i_node_addr     (node_addr),
       .i_node_defect   (node_defect),
@@ -234,10 +252,10 @@ module amb_decoder
       .o_replay_node   (replay_node),
       .o_replay_busy   (replay_busy),
       .i_weights       (i_weights),
-      .o_acc_en        (acc_en),
-      .o_acc_we        (acc_we),
-      .o_acc_word      (acc_word),
-      .o_acc_wdata     (acc_wdata),
+      .o_acc_en        (grow_en),
+      .o_acc_we        (grow_we),
+      .o_acc_word      (grow_word),
+      .o_acc_wdata     (grow_wdata),
       .i_acc_rdata     (acc_rdata),
       .o_req_valid     (req_valid),
       .i_req_ready     (req_ready),
@@ -260,6 +278,53 @@ module amb_decoder
       .o_busy          (grow_busy),
       .o_passes        (grow_passes)
   );
+
+  // Name the marked qubit in the corrections of pass 1
+  assign mark_qubits = correlate_r && !pass_r;
+
+  // Apply the marks once the growth of pass 1 has ended, because the peel does not use the node
+  // store, and until pass 2 starts
+  assign window_start = (state_r == STATE_IDLE) && i_launch && i_run;
+  assign marks_apply  = correlate_r && (((state_r == STATE_DRAIN || state_r == STATE_PEEL) && !pass_r)
+      || state_r == STATE_MARKS);
+
+  amb_mark #(
+      .TYPE(TYPE)
+  ) u_mark (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (flush),
+      .i_distance   (i_distance),
+      .i_launch     (window_start),
+      .i_enable     (i_correlate),
+      .i_layers     (i_shape.layers),
+      .i_bottom_open(i_shape.bottom_open),
+      .i_mark_valid (i_mark_valid),
+      .i_mark       (i_mark),
+      .i_marks_end  (i_marks_end),
+      .i_apply      (marks_apply),
+      .o_landed     (marks_landed),
+      .o_status     (o_mark_status),
+      .o_acc_en     (mark_en),
+      .o_acc_we     (mark_we),
+      .o_acc_word   (mark_word),
+      .o_acc_wdata  (mark_wdata),
+      .i_acc_rdata  (acc_rdata),
+      .o_node_valid (mark_node_valid),
+      .o_node_addr  (zero_add_node)
+  );
+
+  // Share the node store ports between the growth engine and the marks
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        acc_en[b][p]    = grow_en[b][p] || mark_en[b][p];
+        acc_we[b][p]    = mark_en[b][p] ? mark_we[b][p] : grow_we[b][p];
+        acc_word[b][p]  = mark_en[b][p] ? mark_word[b][p] : grow_word[b][p];
+        acc_wdata[b][p] = mark_en[b][p] ? mark_wdata[b][p] : grow_wdata[b][p];
+      end
+    end
+  end
 
   amb_root #(
       .LANES(LANES),
@@ -357,13 +422,9 @@ module amb_decoder
   assign grow_launch = launch || second_launch;
   assign peel_launch = launch || second_launch;
 
-  // Mark unit boundary
-  // This decoder has no mark input yet, so every mark it accepted has landed once the end of the
-  // other type's marks is seen, and none sets a zero slot or overflows the list.
-  assign marks_landed = marks_end_r;
-  assign mark_overflow = 1'b0;
-  assign zero_add_valid = '0;
-  assign zero_add_node = '0;
+  // Give the nodes of the marks to the zero set of pass 2 when a marked slot weighs 0
+  assign zero_add_valid = (i_corr_weight == '0) ? mark_node_valid : '0;
+  assign mark_overflow = o_mark_status.overflow;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -469,12 +530,8 @@ module amb_decoder
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       correlate_r <= 1'b0;
-      marks_end_r <= 1'b0;
     end else if (state_r == STATE_IDLE && i_launch) begin
       correlate_r <= i_correlate;
-      marks_end_r <= i_correlate && i_marks_end;
-    end else if (correlate_r && i_marks_end) begin
-      marks_end_r <= 1'b1;
     end
   end
 
@@ -534,6 +591,10 @@ module amb_decoder
   a_done_with_peel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !o_corr_valid)
   else $error("decoder done with corrections still queued");
+
+  a_ports_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grow_en & mark_en) == '0)
+  else $error("growth engine and marks on one node store port");
 
   a_grow_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

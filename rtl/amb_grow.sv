@@ -29,6 +29,8 @@ module amb_grow
     input  logic                                                           i_pass,
     input  logic                                                           i_marked,
     input  logic          [  WEIGHT_W-1:0]                                 i_corr_weight,
+    // Report BOUND fusions set by the second boundary qubit with their own code
+    input  logic                                                           i_mark_second,
     // Nodes written by the load
     input  logic          [     BANKS-1:0]                                 i_node_valid,
     input  logic          [     BANKS-1:0][   NODE_W-1:0]                  i_node_addr,
@@ -325,6 +327,7 @@ module amb_grow
       .i_pass             (i_pass),
       .i_marked           (i_marked),
       .i_corr_weight      (i_corr_weight),
+      .i_mark_second      (i_mark_second),
       .i_advance          (read_advance),
       .o_free             (post_free),
       .o_idle             (post_idle),

@@ -27,7 +27,8 @@ module amb_grow_lane
     output node_entry_t                               o_entry,
     output logic        [SLOT_COUNT-1:0]              o_report,
     output logic                                      o_settled,
-    output logic        [  STEP_MAX-1:0]              o_limit
+    output logic        [  STEP_MAX-1:0]              o_limit,
+    output logic                                      o_second
 );
 
   logic [SLOT_COUNT-1:0] conflict;
@@ -61,6 +62,7 @@ module amb_grow_lane
     o_limit      = '0;
     conflict     = '0;
     over         = '0;
+    o_second     = 1'b0;
     for (int s = 0; s < SLOT_COUNT; s++) begin
       logic        [WEIGHT_W-1:0] weight;
       logic        [WEIGHT_W-1:0] second;
@@ -86,7 +88,8 @@ module amb_grow_lane
           second = i_corr_weight;
         end
         if (second < weight) begin
-          weight = second;
+          weight   = second;
+          o_second = 1'b1;
         end
       end
 

@@ -99,6 +99,10 @@ package amb_pkg;
     SLOT_UP    = 3'd6
   } slot_e;
 
+  // Tree-edge code of a BOUND fusion whose weight the second boundary qubit set, reported only
+  // where a correction names the qubit to mark
+  localparam logic [SLOT_W-1:0] SLOT_BOUND_SECOND = 3'd7;
+
   // Edge flag codes of the queue record and the node store
   localparam int unsigned CODE_W = 2;
   localparam logic [CODE_W-1:0] CODE_ERASED = 2'd0;
@@ -150,6 +154,27 @@ package amb_pkg;
     logic [SLOT_COUNT-1:0]              fused;
   } node_entry_t;
   localparam int unsigned NODE_ENTRY_W = $bits(node_entry_t);
+
+  // Correlated decoding marks
+  localparam int unsigned MARK_LIST_SIZE = 256;
+  typedef struct packed {
+    logic [LAYER_W-1:0] layer;
+    logic [DATA_W-1:0]  qubit;
+  } mark_t;
+
+  typedef struct packed {
+    logic overflow;
+    logic applied;
+  } mark_status_t;
+
+  // Nodes of a marked qubit's edge: one ancilla and BOUND for a boundary qubit, with second set
+  // for the second boundary qubit of its ancilla, else both ancillas
+  typedef struct packed {
+    logic                   pair;
+    logic                   second;
+    logic [1:0][ANC_W-1:0]  anc;
+    logic [1:0][SLOT_W-1:0] slot;
+  } mark_geom_t;
 
   // Round status
   typedef enum logic [1:0] {

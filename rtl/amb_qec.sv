@@ -496,7 +496,10 @@ module amb_qec
       .o_busy       (),
       .o_init_done  (init_done[2]),
       .o_passes     (),
-      .o_mark_cycles()
+      .o_mark_cycles(),
+      .i_mark_valid (1'b0),
+      .i_mark       ('0),
+      .o_mark_status()
   );
 
   // Decoder, Z type
@@ -529,7 +532,10 @@ module amb_qec
       .o_busy       (),
       .o_init_done  (init_done[3]),
       .o_passes     (),
-      .o_mark_cycles()
+      .o_mark_cycles(),
+      .i_mark_valid (1'b0),
+      .i_mark       ('0),
+      .o_mark_status()
   );
 
   // Frame tracker, which takes no entry of an experiment that has ended

@@ -341,8 +341,9 @@ def timing_table(geom, rng, density, scale):
     return calibrated_table(geom, rate, rng, scale)[0]
 
 
-def write_window(handle, index, geom, t, layers, shape, cap, kind, table):
-    result = decode_window(geom, t, weighted_layers(geom, t, table, layers), shape, cluster_cap=cap)
+def write_window(handle, index, geom, t, layers, shape, cap, kind, table, mark_qubits=False):
+    weighted = weighted_layers(geom, t, table, layers)
+    result = decode_window(geom, t, weighted, shape, cluster_cap=cap)
     stats = result.stats
     handle.write(
         f"W {index} {kind} {geom.d} {shape.layers} {int(shape.bottom_open)} {int(shape.top_open)} "
@@ -356,7 +357,11 @@ def write_window(handle, index, geom, t, layers, shape, cap, kind, table):
         time_weight = pack(layer.time_weight, 2, MAX_ANC, WEIGHT_NORMAL)
         space_weight = pack(layer.space_weight, 2, MAX_DATA, WEIGHT_NORMAL)
         handle.write(f"L {number} {events:x} {time_weight:x} {space_weight:x}\n")
-    for kind_value, layer, qubit in result.corrections:
+    for correction in result.corrections:
+        kind_value, layer, qubit = correction
+        # A first pass with correlation on names the qubit that a space correction marks
+        if mark_qubits and kind_value == SPACE:
+            qubit = mark_qubit(geom, t, correction, weighted[layer].space_weight)
         handle.write(f"C {kind_value} {layer} {qubit}\n")
     return result
 
@@ -364,6 +369,7 @@ def write_window(handle, index, geom, t, layers, shape, cap, kind, table):
 # Correlated weights drawn in turn, so that every set holds 0 and 15
 CORRELATED_WEIGHTS = (0, 1, 15, 2, 3, 7)
 ANC_SLOTS = 64
+MAX_LAYERS = 22
 
 
 def draw_marks(geom, t, rng, shape, first, kind):
@@ -381,15 +387,14 @@ def draw_marks(geom, t, rng, shape, first, kind):
     if kind == "overflow":
         count = MARK_LIST_SIZE + int(rng.integers(1, 20))
     for _ in range(count):
-        layer = int(rng.integers(0, shape.layers + 1))
+        layer = int(rng.integers(0, min(shape.layers + 1, MAX_LAYERS)))
         a = int(rng.integers(geom.n_anc))
         support = [q for s, q in enumerate(geom.slot_qubit[t][a]) if q is not None]
         support += geom.boundary_qubits[t][a]
         picks = rng.choice(len(support), size=min(len(support), int(rng.integers(1, 4))), replace=False)
         for pick in picks:
             marks.append((layer, int(support[pick])))
-    present = layer_range(shape)
-    return [mark for mark in marks if mark[0] in present]
+    return marks
 
 
 def mark_writes(geom, t, marks):
@@ -413,7 +418,9 @@ def write_correlated(handle, index, geom, t, layers, shape, cap, kind, table, rn
     """One window decoded in two passes, with the marks that pass 2 takes."""
     weighted = weighted_layers(geom, t, table, layers)
     first = decode_window(geom, t, weighted, shape, cluster_cap=cap)
-    marks = draw_marks(geom, t, rng, shape, first, kind)
+    sent = draw_marks(geom, t, rng, shape, first, kind)
+    present = layer_range(shape)
+    marks = [mark for mark in sent if mark[0] in present]
     overflow = len(marks) > MARK_LIST_SIZE
     if marks and not overflow:
         second = decode_window(geom, t, marked_layers(weighted, marks, weight), shape, cluster_cap=cap)
@@ -437,7 +444,8 @@ def write_correlated(handle, index, geom, t, layers, shape, cap, kind, table, rn
     for kind_value, layer, qubit in second.corrections:
         handle.write(f"C {kind_value} {layer} {qubit}\n")
     handle.write(f"P {weight} {first.status} {len(first.corrections)} {first.stats['passes']} "
-                 f"{int(overflow)} {len(writes)} {len(zero)}\n")
+                 f"{int(overflow)} {len(writes)} {len(zero)} {len(sent)} "
+                 f"{int(bool(marks) and not overflow)}\n")
     for correction in first.corrections:
         marked = mark_qubit(geom, t, correction, weighted[correction[1]].space_weight)
         handle.write(f"F {correction[0]} {correction[1]} {correction[2]} "
@@ -446,6 +454,8 @@ def write_correlated(handle, index, geom, t, layers, shape, cap, kind, table, rn
         handle.write(f"K {node} {bit}\n")
     for node in zero:
         handle.write(f"Z {node}\n")
+    for layer, qubit in sent:
+        handle.write(f"M {layer} {qubit}\n")
     return second, len(marks), overflow
 
 
@@ -467,6 +477,8 @@ def main():
                         help="decode every window in two passes, with marks and W_c for pass 2")
     parser.add_argument("--overflow-every", type=int, default=0,
                         help="with --correlate, draw an overflowing mark list in every Nth window")
+    parser.add_argument("--mark-qubits", action="store_true",
+                        help="expect the marked qubit of each space correction, as a first pass names it")
     parser.add_argument("--out", default="decoder_vectors.txt")
     args = parser.parse_args()
 
@@ -551,7 +563,8 @@ def main():
                 marks += drawn
                 overflows += overflow
             else:
-                result = write_window(handle, index, geom, t, layers, shape, cap, kind, table)
+                result = write_window(handle, index, geom, t, layers, shape, cap, kind, table,
+                                      args.mark_qubits)
             corrections += len(result.corrections)
             capped += result.status != DECODE_OK
             passes += result.stats["passes"]

@@ -44,6 +44,9 @@ module tb_decoder;
   logic                          corr_first;
   logic                          first_done;
   logic           [PASSES_W-1:0] mark_cycles;
+  logic                          mark_valid;
+  mark_t                         mark;
+  mark_status_t                  mark_status;
 
   tb_grow_rate #(
       .LANES(`DEC_LANES)
@@ -125,7 +128,10 @@ module tb_decoder;
       .o_status     (status),
       .o_passes     (passes),
       .o_busy       (busy),
-      .o_init_done  (init_done)
+      .o_init_done  (init_done),
+      .i_mark_valid (mark_valid),
+      .i_mark       (mark),
+      .o_mark_status(mark_status)
   );
 
   always #5 clk = ~clk;
@@ -146,6 +152,7 @@ module tb_decoder;
   int                            min_scan_flushes;
   int                            correlated;
   int                            first_marks;
+  int                            mark_port;
   string                         vectors;
   string                         cycles_file;
 
@@ -171,6 +178,7 @@ module tb_decoder;
   int                            stale_checks = 0;
   bit                            done_seen;
   bit                            marks_busy = 1'b0;
+  mark_status_t                  done_marks;
   decode_status_e                done_status;
   logic           [PASSES_W-1:0] done_passes;
   bit                            passes_held;
@@ -245,6 +253,7 @@ module tb_decoder;
           $error("done outside a decode, or before the end of pass 1");
         end
         done_seen   = 1'b1;
+        done_marks  = mark_status;
         done_status = status;
         done_passes = passes;
         done_cycle  = cycle;
@@ -303,6 +312,8 @@ module tb_decoder;
   int                       mark_node          [         $];
   int                       mark_bit           [         $];
   int                       zero_node          [         $];
+  mark_t                    sent_marks         [         $];
+  int                       mark_applied;
 
   task automatic read_window(int handle);
     int                           number;
@@ -378,21 +389,26 @@ module tb_decoder;
     int          corr_layer;
     int          corr_index;
     int          marked_index;
+    int          sent_count;
+    int          layer;
+    int          qubit;
     int          node;
     int          bit_index;
     correction_t entry;
     fields = $fscanf(
         handle,
-        " P %d %d %d %d %d %d %d",
+        " P %d %d %d %d %d %d %d %d %d",
         window_corr_weight,
         first_status,
         first_count,
         first_passes,
         mark_overflow,
         writes,
-        zeros
+        zeros,
+        sent_count,
+        mark_applied
     );
-    if (fields != 7) begin
+    if (fields != 9) begin
       $display("FAIL: malformed pass line of window %0d", window_index);
       $fatal(1, "bad vectors");
     end
@@ -401,6 +417,7 @@ module tb_decoder;
     mark_node.delete();
     mark_bit.delete();
     zero_node.delete();
+    sent_marks.delete();
     for (int k = 0; k < first_count; k++) begin
       fields = $fscanf(handle, " F %d %d %d %d", corr_kind, corr_layer, corr_index, marked_index);
       if (fields != 4) begin
@@ -431,6 +448,38 @@ module tb_decoder;
       end
       zero_node.push_back(node);
     end
+    for (int k = 0; k < sent_count; k++) begin
+      fields = $fscanf(handle, " M %d %d", layer, qubit);
+      if (fields != 2) begin
+        $display("FAIL: malformed sent mark %0d of window %0d", k, window_index);
+        $fatal(1, "bad vectors");
+      end
+      sent_marks.push_back({LAYER_W'(layer), DATA_W'(qubit)});
+    end
+  endtask
+
+  // Send the marks through the decoder's mark port, one a cycle with random gaps, from a random
+  // cycle of pass 1, then end them
+  task automatic send_marks();
+    idle_cycles($urandom_range(2, 40));
+    foreach (sent_marks[k]) begin
+      if (!run || !decoding) begin
+        break;
+      end
+      while ($urandom_range(
+          3
+      ) == 0) begin
+        @(posedge clk);
+      end
+      mark_valid <= 1'b1;
+      mark       <= sent_marks[k];
+      @(posedge clk);
+      mark_valid <= 1'b0;
+    end
+    mark_valid <= 1'b0;
+    marks_end  <= run && decoding;
+    @(posedge clk);
+    marks_end <= 1'b0;
   endtask
 
   // Stand in for the mark unit between the passes: set each mark bit by a read-modify-write through
@@ -498,7 +547,7 @@ module tb_decoder;
   // Apply the marks once pass 1 has ended
   always begin
     @(posedge clk);
-    if (correlated != 0 && rst_n && run && first_done) begin
+    if (correlated != 0 && mark_port == 0 && rst_n && run && first_done) begin
       apply_marks();
     end
   end
@@ -630,6 +679,11 @@ module tb_decoder;
     launch <= 1'b0;
     decoding     = 1'b1;
     launch_cycle = cycle;
+    if (correlated != 0 && mark_port != 0) begin
+      fork
+        send_marks();
+      join_none
+    end
   endtask
 
   // Drop run or reset in mid-decode, then check that nothing comes out
@@ -751,6 +805,13 @@ module tb_decoder;
     logic [CORR_W-1:0] got        [$];
     logic [CORR_W-1:0] want       [$];
     int                mismatches;
+    if (correlated != 0 && mark_port != 0
+        && (done_marks.applied !== mark_applied[0] || done_marks.overflow !== mark_overflow[0])) begin
+      errors++;
+      $error("window %0d (%s, d %0d): mark status applied %b overflow %b, expected %0d %0d",
+             window_index, kind, d, done_marks.applied, done_marks.overflow, mark_applied,
+             mark_overflow);
+    end
     if (correlated != 0) begin
       check_first();
       correlated_windows++;
@@ -910,6 +971,13 @@ module tb_decoder;
     if (!$value$plusargs("min_scan_flushes=%d", min_scan_flushes)) min_scan_flushes = 0;
     if (!$value$plusargs("correlate=%d", correlated)) correlated = 0;
     if (!$value$plusargs("first_marks=%d", first_marks)) first_marks = 0;
+    if (!$value$plusargs("mark_port=%d", mark_port)) mark_port = 0;
+
+    // Decode as a first pass with correlation on, whose corrections name the marked qubits
+    if ($test$plusargs("mark_qubits")) begin
+      force u_dut.mark_qubits = 1'b1;
+      $display("decoder: corrections name the qubits that they mark");
+    end
     cycles_handle = 0;
     if ($value$plusargs("cycles_file=%s", cycles_file)) begin
       cycles_handle = $fopen(cycles_file, "w");
@@ -941,6 +1009,8 @@ module tb_decoder;
     correlate          = 1'b0;
     corr_weight        = '0;
     marks_end          = 1'b0;
+    mark_valid         = 1'b0;
+    mark               = '0;
     window_corr_weight = 0;
     reset_decoder();
     $display("decoder: clear pass done after reset");
