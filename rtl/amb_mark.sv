@@ -87,9 +87,7 @@ module amb_mark
 `ifndef SYNTHESIS
   a_landed_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      o_landed && !i_launch && !i_flush |=> o_landed || $past(
-      i_launch
-  ))
+      o_landed && !i_launch && !i_flush |=> o_landed)
   else $error("marks landed, then not landed within the window");
 `endif
 
