@@ -90,7 +90,7 @@ module tb_decoder_smoke;
 
 `ifndef AMB_RAM_MACROS
   // Check each frontier against the root table's words
-  logic [3:0][NODE_COUNT/4-1:0][EPOCH_W+2*NODE_W+1:0] root_table;
+  logic [3:0][NODE_COUNT/4-1:0][TAG_W+2*NODE_W+1:0] root_table;
 
   for (genvar bank = 0; bank < 4; bank++) begin : g_root_bank
     for (genvar word = 0; word < NODE_COUNT / 4; word++) begin : g_root_word
@@ -128,17 +128,22 @@ module tb_decoder_smoke;
       .i_load       (load),
       .i_launch     (launch),
       .i_shape      (shape),
+      .i_correlate  (1'b0),
+      .i_corr_weight('0),
+      .i_marks_end  (1'b0),
       .o_corr_valid (corr_valid),
       .i_corr_ready (corr_ready),
       .o_corr       (corr),
       .o_done       (done),
+      .o_corr_first (),
+      .o_first_done (),
+      .o_mark_cycles(),
       .o_status     (status),
       .o_busy       (busy),
       .o_init_done  (init_done),
       .o_passes     (passes),
       .i_mark_valid (1'b0),
       .i_mark       ('0),
-      .i_marks_end  (1'b0),
       .o_mark_status()
   );
 

@@ -582,10 +582,15 @@ module tb_window;
       .i_load       (load[TYPE_X]),
       .i_launch     (launch),
       .i_shape      (shape[TYPE_X]),
+      .i_correlate  (window_correlate),
+      .i_corr_weight(corr_weight[TYPE_X]),
       .o_corr_valid (corr_valid[TYPE_X]),
       .i_corr_ready (corr_ready[TYPE_X]),
       .o_corr       (corr[TYPE_X]),
       .o_done       (done[TYPE_X]),
+      .o_corr_first (corr_first[TYPE_X]),
+      .o_first_done (first_done[TYPE_X]),
+      .o_mark_cycles(),
       .o_status     (status[TYPE_X]),
       .o_busy       (unused_busy[TYPE_X]),
       .o_init_done  (init_done[TYPE_X]),
@@ -612,10 +617,15 @@ module tb_window;
       .i_load       (load[TYPE_Z]),
       .i_launch     (launch),
       .i_shape      (shape[TYPE_Z]),
+      .i_correlate  (window_correlate),
+      .i_corr_weight(corr_weight[TYPE_Z]),
       .o_corr_valid (corr_valid[TYPE_Z]),
       .i_corr_ready (corr_ready[TYPE_Z]),
       .o_corr       (corr[TYPE_Z]),
       .o_done       (done[TYPE_Z]),
+      .o_corr_first (corr_first[TYPE_Z]),
+      .o_first_done (first_done[TYPE_Z]),
+      .o_mark_cycles(),
       .o_status     (status[TYPE_Z]),
       .o_busy       (unused_busy[TYPE_Z]),
       .o_init_done  (init_done[TYPE_Z]),
@@ -626,9 +636,21 @@ module tb_window;
       .o_mark_status(mark_status[TYPE_Z])
   );
 
-  // These decoders decode in one pass
-  assign corr_first = '0;
-  assign first_done = '0;
+  // Give each window the W_c of its vectors from its open until the next one
+  logic [WEIGHT_W-1:0] corr_weight       [TYPES] = '{WEIGHT_W'(1), WEIGHT_W'(1)};
+  int                  weight_window = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      weight_window = 0;
+    end else if (open_pulse && run) begin
+      for (int t = 0; t < TYPES; t++) begin
+        corr_weight[t] <= (weight_window < exp.windows.size())
+            ? WEIGHT_W'(exp.windows[weight_window].corr_weight[t]) : WEIGHT_W'(1);
+      end
+      weight_window++;
+    end
+  end
 
   task automatic wait_decoders();
     while (init_done != '1) @(posedge clk);
