@@ -8,7 +8,7 @@ import sys
 
 from ambmodel import TYPE_X, TYPE_Z
 
-from gen import replay
+from gen import MARKS_APPLIED, MARKS_OVERFLOW, replay
 
 KIND_MARKER = 2
 GENERATIONS = 16
@@ -26,6 +26,14 @@ class Experiment:
         self.arrivals = {}
         self.final = None
         self.reset = False
+
+
+def model_marks(result, window, t):
+    """Marker bits {OVERFLOW, APPLIED} of a window and type in the model's correlated run."""
+    if window >= len(result.correlation) or result.correlation[window][t] is None:
+        return 0
+    entry = result.correlation[window][t]
+    return (MARKS_APPLIED if entry.applied else 0) | (MARKS_OVERFLOW if entry.overflow else 0)
 
 
 class Checker:
@@ -88,7 +96,7 @@ class Checker:
                     self.error(f"{path}:{number}: unparsed line {line.strip()}")
 
     def take(self, exp, values):
-        t, kind, round_number, index, generation, cycle = values
+        t, kind, round_number, index, generation, cycle, marks = values
         if kind != KIND_MARKER:
             exp.entries[t].append((kind, round_number, index))
             return
@@ -97,7 +105,7 @@ class Checker:
             self.error(f"e{exp.number} type {t} window {len(exp.windows[t])}: generation "
                        f"{generation} was never applied")
         exp.windows[t].append({"first": round_number, "count": index, "generation": generation,
-                               "table": table, "cycle": cycle,
+                               "table": table, "cycle": cycle, "marks": marks,
                                "entries": set(exp.entries[t])})
         if len(exp.entries[t]) != len(set(exp.entries[t])):
             self.error(f"e{exp.number} type {t} window {len(exp.windows[t]) - 1}: repeated entry")
@@ -205,6 +213,10 @@ class Checker:
                 if missing or extra:
                     self.error(f"e{exp.number} type {t} window {j} (generation {window['generation']}, "
                                f"table {window['table']}): missing {missing[:6]}, unexpected {extra[:6]}")
+                marks = model_marks(result, j, t) if spec.get("correlate") else 0
+                if window["marks"] != marks:
+                    self.error(f"e{exp.number} type {t} window {j}: mark bits {window['marks']:02b}, "
+                               f"the model has {marks:02b}")
                 compared += 1
         if spec["cut"]:
             return compared

@@ -9,11 +9,12 @@ import sys
 import numpy as np
 
 from ambmodel import TYPE_X, TYPE_Z
-from ambmodel.calib import calibrated_table, random_table, reset_table
+from ambmodel import correlate as correlation
+from ambmodel.calib import calibrated_table, random_table, reset_table, with_correlated
 from ambmodel.generator import generate, rates_for_density
 from ambmodel.geometry import geometry
-from ambmodel.instance import COUNTERS, DEFAULT_REGS, IRQ_DONE, IRQ_FRAME_ERROR, IRQ_HOT, IRQ_LOST
-from ambmodel.instance import LOST_BUDGET, LOST_OVERFLOW, InstanceModel
+from ambmodel.instance import DEFAULT_REGS, IRQ_DONE, IRQ_FRAME_ERROR, IRQ_HOT, IRQ_LOST
+from ambmodel.instance import LOST_BUDGET, LOST_CAPPED, LOST_OVERFLOW, InstanceModel
 
 # The model takes a frame as arriving one cycle a word after its send cycle, plus
 # a few cycles for the readout model's tvalid gaps
@@ -43,6 +44,7 @@ CONFIG_DEFAULTS = {
 }
 
 REGISTERS = {
+    "CONFIG": 0x008,
     "COMMIT_ROUND": 0x018,
     "ROUND_PERIOD": 0x020,
     "ROUND_TIMEOUT": 0x024,
@@ -73,6 +75,7 @@ REGISTERS = {
     "TIMEOUT_ROUNDS": 0x09C,
     "WINDOWS": 0x0A0,
     "FF_REQUESTS": 0x0AC,
+    "MARK_OVERFLOWS": 0x0B0,
     "IRQ_STATUS": 0x0C0,
 }
 
@@ -85,6 +88,14 @@ AFTER_FINAL = 1 << 30
 # Feed-forward status values
 FF_LOST = 1
 
+# CONFIG fields
+CONFIG_BASIS_SHIFT = 4
+CONFIG_CORRELATE_SHIFT = 5
+
+# Marker bits of correlated decoding, applied at the bottom
+MARKS_APPLIED = 1
+MARKS_OVERFLOW = 2
+
 # Counters that a clean link leaves at zero
 ERROR_COUNTERS = ("CRC_ERRORS", "LENGTH_ERRORS", "HEADER_ERRORS", "DUPLICATES", "LATE_FRAMES",
                   "GAP_ROUNDS", "TIMEOUT_ROUNDS")
@@ -95,8 +106,10 @@ class Experiment:
 
     def __init__(self, d, rounds, seed, init_basis=0, final_basis=None, density=0.01, faults=None,
                  link_faults=(), regs=None, extra_faults=None, random_faults=True, tag_base=0,
-                 **noise):
+                 correlate=False, **noise):
         self.d = d
+        self.correlate = correlate
+        self.check_config = correlate
         self.init_basis = init_basis
         self.final_basis = init_basis if final_basis is None else final_basis
         self.seed = seed
@@ -158,11 +171,24 @@ class Experiment:
         return {"d": self.d, "init_basis": self.init_basis, "frames": self.frames,
                 "requests": self.requests, "controls": self.controls,
                 "regs": {name: value for name, value in self.regs.items() if name in DEFAULT_REGS},
-                "cut": self.cut}
+                "cut": self.cut, "correlate": self.correlate}
 
     def run_model(self):
         self.model = replay(self.spec(), self.table_of_window)
         return self.model
+
+    def config_value(self):
+        return (self.d | self.init_basis << CONFIG_BASIS_SHIFT
+                | int(self.correlate) << CONFIG_CORRELATE_SHIFT)
+
+    def window_marks(self, window, t):
+        """Marker bits of one committed window and type."""
+        if not self.correlate or window >= len(self.model.correlation):
+            return 0
+        passes = self.model.correlation[window][t]
+        if passes is None:
+            return 0
+        return (MARKS_APPLIED if passes.applied else 0) | (MARKS_OVERFLOW if passes.overflow else 0)
 
     def action(self, when, value, name, *args):
         args = list(args) + [0] * (3 - len(args))
@@ -221,7 +247,8 @@ class Experiment:
             for t in (TYPE_X, TYPE_Z) if self.expected_windows else ():
                 for window, (first, count, corrections) in enumerate(result.windows[t]):
                     generation = self.window_generation(window)
-                    handle.write(f"W {t} {first} {count} {len(corrections)} {generation}\n")
+                    marks = self.window_marks(window, t)
+                    handle.write(f"W {t} {first} {count} {len(corrections)} {generation} {marks}\n")
                     for kind, round_number, index in sorted(corrections):
                         handle.write(f"C {kind} {round_number} {index}\n")
 
@@ -261,6 +288,8 @@ class Experiment:
                             final_outcome=outcome, final_raw=raw)
         if self.deferred:
             settings["deferred"] = 1
+        if self.correlate:
+            settings["correlate"] = 1
         settings.update(self.settings)
         irq = sum(1 << bit for bit in result.irq)
         with open(base + ".cfg", "w") as handle:
@@ -272,8 +301,10 @@ class Experiment:
                 for name, value, mask in self.checks:
                     handle.write(f"check {REGISTERS[name]:03x} {value:08x} {mask:08x} {name}\n")
                 return
-            for name in COUNTERS:
-                handle.write(f"check {REGISTERS[name]:03x} {result.counters[name]:08x} ffffffff {name}\n")
+            for name, value in result.counters.items():
+                handle.write(f"check {REGISTERS[name]:03x} {value:08x} ffffffff {name}\n")
+            if self.check_config:
+                handle.write(f"check {REGISTERS['CONFIG']:03x} {self.config_value():08x} ffffffff CONFIG\n")
             handle.write(f"check {REGISTERS['IRQ_STATUS']:03x} {irq:08x} {IRQ_KNOWN:08x} IRQ_STATUS\n")
 
     def lost_by_timing(self, cause, windows):
@@ -302,7 +333,8 @@ class Experiment:
 
 def replay(spec, table_of_window):
     """Model results of one experiment with the table of each window."""
-    model = InstanceModel(spec["d"], spec["init_basis"], regs=spec["regs"], tables=table_of_window)
+    model = InstanceModel(spec["d"], spec["init_basis"], regs=spec["regs"], tables=table_of_window,
+                          correlate=spec.get("correlate", False))
     frames = spec["frames"]
     model.feed_frames(frames, cycle_of=lambda frame: frame.send_cycle + len(frame.words)
                       + WORD_MARGIN)
@@ -390,9 +422,23 @@ def scenario_faults(args):
     return "plain", experiments
 
 
+def mission_noise(d, correlate, p_data=None, p_meas=None, density=0.01):
+    """Noise options of the mission load. With correlation on, every data fault is drawn
+    as a depolarizing one."""
+    if p_data is None:
+        if not correlate:
+            return {"density": density}
+        p_data, p_meas = rates_for_density(d, density)
+    if not correlate:
+        return {"density": None, "p_data": p_data, "p_meas": p_meas}
+    return {"density": None, "p_data": 0.0, "p_meas": p_meas, "p_depol": p_data, "correlate": True}
+
+
 def scenario_rate(args):
     d = 11
-    exp = Experiment(d, args.windows * d + 2 * d, args.seed, init_basis=args.basis, density=0.01)
+    exp = Experiment(d, args.windows * d + 2 * d, args.seed, init_basis=args.basis,
+                     **mission_noise(d, args.correlate))
+    exp.passes_report = args.correlate
     spread_requests(exp, old=True)
     exp.settings.update(measure=1, target_decode=600, target_ff_p99=800, rsp_stall_percent=0,
                         gap_percent=5)
@@ -481,9 +527,12 @@ def scenario_burst(args):
     d = 11
     start = 4 * d
     rounds = start + args.burst + args.after
+    noise = mission_noise(d, args.correlate)
+    noise.pop("density")
     exp = burst_experiment(d, start, args.burst, rounds, args.density, args.seed,
                            init_basis=args.basis,
-                           regs={"ROUND_PERIOD": 2000, "THROTTLE_1": (24 << 16) | 32})
+                           regs={"ROUND_PERIOD": 2000, "THROTTLE_1": (24 << 16) | 32}, **noise)
+    exp.passes_report = args.correlate
     spread_requests(exp)
     # Set level 1 low enough that the burst crosses it, because the peak alone may stay
     # below the reset threshold. The ports show a frame's last word, not its queue write,
@@ -812,13 +861,15 @@ def scenario_final_early(args):
 def scenario_trace_disable(args):
     d = args.distance
     final = args.window < 0
+    correlate = args.correlate
 
     # Pick a window with enough corrections to make its trace last, and for a normal
     # window a carried defect that the next pass must not see
     for attempt in range(50):
         seed = args.seed + 100 * attempt
         if final:
-            exp = Experiment(d, 3 * d + 2, seed, init_basis=1, final_basis=0, density=0.2)
+            exp = Experiment(d, 3 * d + 2, seed, init_basis=1, final_basis=0, density=0.2,
+                             correlate=correlate)
             exp.run_model()
             window = len(exp.model.windows[TYPE_X]) - 1
             first = exp.model.windows[TYPE_X][window][0]
@@ -828,7 +879,8 @@ def scenario_trace_disable(args):
             # Frames up to the window's launch round, and none after it
             window = args.window
             launch = window * d + 2 * d - 1
-            exp = Experiment(d, 40, seed, init_basis=0, density=0.12, regs={"ROUND_TIMEOUT": 50000})
+            exp = Experiment(d, 40, seed, init_basis=0, density=0.12, regs={"ROUND_TIMEOUT": 50000},
+                             correlate=correlate)
             exp.frames = exp.frames[:launch + 1]
             exp.request(window * d + 2, exp.frame_index(window * d + 2))
             exp.request(launch + 20, exp.frame_index(window * d + 3))
@@ -848,7 +900,7 @@ def scenario_trace_disable(args):
                         gap_percent=0, rsp_stall_percent=0, drain_cycles=600)
 
     # A full experiment after the sweep
-    clean = Experiment(d, 30, args.seed + 1, init_basis=1, density=0.03)
+    clean = Experiment(d, 30, args.seed + 1, init_basis=1, density=0.03, correlate=correlate)
     spread_requests(clean)
     return "trace_disable", [exp, clean]
 
@@ -867,7 +919,8 @@ class TableBook:
     def write(self, out, prefix=""):
         with open(os.path.join(out, prefix + "tables"), "w") as handle:
             for number, table in enumerate(self.tables):
-                words = " ".join(f"{value:08x}" for _, value in table.register_words())
+                words = table.register_words() + [table.correlated_word()]
+                words = " ".join(f"{value:08x}" for _, value in words)
                 handle.write(f"T {number} {words}\n")
         with open(os.path.join(out, prefix + "tables.pkl"), "wb") as handle:
             pickle.dump(self.tables, handle)
@@ -1307,14 +1360,28 @@ def report_passes(exp):
         print(f"METRIC model_passes_{label}_mean {passes.mean():.2f} passes per window, "
               f"p99 {np.percentile(passes, 99):.0f}, max {passes.max()}, "
               f"unit rounds mean {rounds.mean():.2f} max {rounds.max()}")
+        if not exp.correlate:
+            continue
+
+        # Growth passes of each decode pass and the marks of the type's list
+        entries = [passes[t] for passes in exp.model.correlation if passes[t] is not None]
+        for number, label_pass in ((0, "first"), (1, "second")):
+            values = np.array([entry.passes[number] for entry in entries])
+            print(f"METRIC model_{label_pass}_pass_{label}_mean {values.mean():.2f} growth passes, "
+                  f"p99 {np.percentile(values, 99):.0f}, max {values.max()}")
+        marks = np.array([len(entry.marks) for entry in entries])
+        applied = sum(entry.applied for entry in entries)
+        print(f"METRIC model_marks_{label}_mean {marks.mean():.2f} marks per window, "
+              f"p99 {np.percentile(marks, 99):.0f}, max {marks.max()}, "
+              f"applied in {applied} of {len(entries)} windows")
 
 
 def scenario_rate_cal(args):
     d = 11
     book = TableBook()
     data_rates, meas_rates, table = calibrated_rates(d, 0.01, args.seed)
-    exp = Experiment(d, args.windows * d + 2 * d, args.seed, init_basis=args.basis, density=None,
-                     p_data=data_rates, p_meas=meas_rates)
+    exp = Experiment(d, args.windows * d + 2 * d, args.seed, init_basis=args.basis,
+                     **mission_noise(d, args.correlate, data_rates, meas_rates))
     spread_requests(exp, old=True)
     exp.settings.update(measure=1, target_decode=600, target_ff_p99=800, rsp_stall_percent=0,
                         gap_percent=5)
@@ -1332,9 +1399,11 @@ def scenario_burst_cal(args):
     rounds = start + args.burst + args.after
     book = TableBook()
     data_rates, meas_rates, table = calibrated_rates(d, 0.01, args.seed)
+    noise = mission_noise(d, args.correlate, data_rates, meas_rates)
+    noise.pop("density")
     exp = burst_experiment(d, start, args.burst, rounds, args.density, args.seed,
-                           init_basis=args.basis, p_data=data_rates, p_meas=meas_rates,
-                           regs={"ROUND_PERIOD": 2000, "THROTTLE_1": (24 << 16) | 32})
+                           init_basis=args.basis,
+                           regs={"ROUND_PERIOD": 2000, "THROTTLE_1": (24 << 16) | 32}, **noise)
     spread_requests(exp)
     exp.settings.update(measure=2, burst_start_round=start, burst_end_round=start + args.burst - 1,
                         throttle_rise=32, throttle_release=24, target_peak=192,
@@ -1346,6 +1415,523 @@ def scenario_burst_cal(args):
     static_table(exp, book, number, 1)
     exp.passes_report = True
     return "calibration", [exp]
+
+
+# Correlated decoding
+
+def depol_rate(d, density):
+    """Depolarizing data rate that gives the density's data part, with p_data moved into it."""
+    p_data, p_meas = rates_for_density(d, density)
+    return p_data, p_meas
+
+
+def corr_table(book, table, weights):
+    return book.add(with_correlated(table, weights))
+
+
+def start_table(exp, book, number, generation):
+    """Write a table and APPLY it while disabled, so that every window decodes with it."""
+    exp.action("start", 0, "table", number)
+    exp.action("start", 0, "apply")
+    exp.action("start", 0, "status", -2, 0)
+    exp.action("start", 0, "shadow")
+    static_table(exp, book, number, generation)
+
+
+def mark_summary(exp):
+    """Windows and types that applied marks, overflowed, and the marks dropped."""
+    applied = overflow = dropped = marks = 0
+    for passes in exp.model.correlation:
+        for entry in passes:
+            if entry is None:
+                continue
+            applied += int(entry.applied)
+            overflow += int(entry.overflow)
+            dropped += len(entry.dropped)
+            marks += len(entry.marks)
+    return applied, overflow, dropped, marks
+
+
+def decoded(result):
+    return [sorted(c) for t in (TYPE_X, TYPE_Z) for _, _, c in result.windows[t]]
+
+
+class model_hook:
+    """Replace a function of the model's correlation module while replaying."""
+
+    def __init__(self, name, function):
+        self.name = name
+        self.function = function
+
+    def __enter__(self):
+        self.saved = getattr(correlation, self.name)
+        setattr(correlation, self.name, self.function)
+
+    def __exit__(self, *exc):
+        setattr(correlation, self.name, self.saved)
+
+
+def changes_decode(exp, table_of_window=None, correlate=True, hook=None):
+    """Whether a replay with another table, correlation or model hook decodes differently."""
+    spec = dict(exp.spec(), correlate=correlate)
+    if hook is None:
+        result = replay(spec, table_of_window or exp.table_of_window)
+    else:
+        with hook:
+            result = replay(spec, table_of_window or exp.table_of_window)
+    return decoded(result) != decoded(exp.model)
+
+
+def require(shown, what):
+    print(f"gen: {what}: changes the decode in {shown} cases")
+    if shown == 0:
+        sys.exit(f"gen: no experiment depends on {what}")
+
+
+def report_marks(experiments):
+    for index, exp in enumerate(experiments):
+        applied, overflow, dropped, marks = mark_summary(exp)
+        print(f"gen: e{index}: {marks} marks, {applied} window types applied marks, "
+              f"{overflow} overflowed, {dropped} marks dropped")
+
+
+def check_correlation(experiments):
+    """Stop unless marks apply and the correlated pass changes some window's decode."""
+    report_marks(experiments)
+    if not any(mark_summary(exp)[0] for exp in experiments):
+        sys.exit("gen: no window applies marks")
+    require(sum(changes_decode(exp, correlate=False) for exp in experiments), "correlation")
+
+
+def check_weight(experiments, value, other):
+    """Stop unless changing a W_c of value to other changes some decode."""
+    shown = 0
+    for exp in experiments:
+        for t in (TYPE_X, TYPE_Z):
+            table = exp.table_of_window(0)
+            if int(table.correlated[t]) != value:
+                continue
+            changed = table.copy()
+            changed.correlated[t] = other
+            shown += changes_decode(exp, lambda window: changed)
+    require(shown, f"W_c {value}")
+
+
+def correlated_experiment(d, rounds, seed, density=0.02, depol=0.01, y_faults=0, rng=None,
+                          faults=None, **options):
+    """Experiment with correlation on, depolarizing data faults and extra Y faults."""
+    geom = geometry(d)
+    faults = list(faults or [])
+    for _ in range(y_faults):
+        faults.append(("data", int(rng.integers(rounds)), int(rng.integers(geom.n_data)), "Y"))
+    p_data, _ = rates_for_density(d, depol) if depol else (0.0, 0.0)
+    return Experiment(d, rounds, seed, density=density, faults=faults, correlate=True,
+                      p_depol=p_data, **options)
+
+
+def scenario_corr_random(args):
+    d = args.distance
+    geom = geometry(d)
+    rng = np.random.default_rng(args.seed)
+    book = TableBook()
+    rounds = {3: 30, 5: 40, 7: 50, 9: 50, 11: 50}[d]
+    weights = [(0, 15), (15, 0), (int(rng.integers(16)), int(rng.integers(16)))]
+    experiments = []
+    for index, pair in enumerate(weights):
+        init_basis = index % 2
+        final_basis = int(rng.integers(2))
+        faults = []
+        features = {}
+        table = feature_table(geom, rng, init_basis, final_basis, rounds, faults, features)
+        number = corr_table(book, table, pair)
+
+        # Hot and stuck ancillas, flags, an erased round from a dropped frame, and Y faults
+        hot_type = int(rng.integers(2))
+        exp = correlated_experiment(d, rounds, args.seed * 10 + index, rng=rng, faults=faults,
+                                    y_faults=rounds // 2, init_basis=init_basis,
+                                    final_basis=final_basis, leak_rate=0.01, erase_rate=0.005,
+                                    hot=((hot_type, int(rng.integers(geom.n_anc)), 0.3),),
+                                    stuck=((1 - hot_type, int(rng.integers(geom.n_anc))),),
+                                    link_faults=[("drop", int(rng.integers(3, rounds - 2)))],
+                                    regs={"HOT_THRESHOLD": 8}, tag_base=64 * index)
+        spread_requests(exp)
+        start_table(exp, book, number, index + 1)
+        exp.features = features
+        exp.run_model()
+        experiments.append(exp)
+    check_features(experiments)
+    check_correlation(experiments)
+    check_weight(experiments, 0, 2)
+    check_weight(experiments, 15, 1)
+    return "calibration", experiments
+
+
+def canonical_mark(geom, t, correction, space_weight):
+    """A mark that always names the canonical boundary qubit, as a faulty design would."""
+    kind, _, qubit = correction
+    if kind != correlation.SPACE:
+        return None
+    return qubit
+
+
+def scenario_corr_boundary(args):
+    rng = np.random.default_rng(args.seed)
+    book = TableBook()
+    experiments = []
+    for index, (d, init_basis) in enumerate(((7, 0), (11, 1))):
+        geom = geometry(d)
+        rounds = 6 * d
+        table = reset_table()
+        faults = []
+        r = 2
+
+        # Y on the qubit that sets a two-qubit boundary slot's weight, in both orders and on
+        # a tie, with the other graph's edge of both qubits dear so that only a mark there
+        # makes pass 2 take it
+        for t in (TYPE_X, TYPE_Z):
+            candidates = rng.permutation(two_boundary_ancillas(geom, t))
+            for a, weights in zip(candidates[:3], ((14, 4), (4, 14), (6, 6))):
+                low, high = sorted(geom.boundary_qubits[t][int(a)])
+                table.data(t)[low], table.data(t)[high] = weights
+                table.data(1 - t)[low] = table.data(1 - t)[high] = 12
+                target = high if weights[1] < weights[0] else low
+                faults.append(("data", r, int(target), "Y"))
+                r += 3
+
+        # Y on the only boundary qubit of an ancilla
+        for t in (TYPE_X, TYPE_Z):
+            single = [a for a in range(geom.n_anc) if len(geom.boundary_qubits[t][a]) == 1]
+            for a in rng.permutation(single)[:2]:
+                q = int(geom.boundary_qubits[t][int(a)][0])
+                table.data(1 - t)[q] = 10
+                faults.append(("data", r, q, "Y"))
+                r += 3
+        if r >= rounds:
+            sys.exit("gen: the boundary cases do not fit the rounds")
+        number = corr_table(book, table, 1)
+        exp = Experiment(d, rounds, args.seed * 10 + index, init_basis=init_basis, density=None,
+                         random_faults=False, faults=faults, correlate=True,
+                         tag_base=64 * index)
+        spread_requests(exp)
+        start_table(exp, book, number, index + 1)
+        exp.run_model()
+        experiments.append(exp)
+    check_correlation(experiments)
+    require(sum(changes_decode(exp, hook=model_hook("mark_qubit", canonical_mark))
+                for exp in experiments), "the mark on the qubit that sets the boundary weight")
+    return "calibration", experiments
+
+
+def drop_repeated(geom, source, corrections, layers, target_shape):
+    """Mark lists without the later marks on a node that an earlier mark of the layer touched."""
+    marks, dropped = saved_mark_list(geom, source, corrections, layers, target_shape)
+    kept, touched = [], set()
+    target = 1 - source
+    for layer, qubit in marks:
+        nodes = {(layer, a) for a in geom.stabilizers_of[target][qubit]}
+        if nodes & touched:
+            continue
+        touched |= nodes
+        kept.append((layer, qubit))
+    return kept, dropped
+
+
+saved_mark_list = correlation.mark_list
+
+
+def same_node_runs(exp, node, t):
+    """Longest run of back-to-back marks of type t on one node, over every window."""
+    best = 0
+    geom = geometry(exp.d)
+    for passes in exp.model.correlation:
+        entry = passes[t]
+        if entry is None:
+            continue
+        run = 0
+        previous = None
+        for layer, qubit in entry.marks:
+            if node in geom.stabilizers_of[t][qubit] and layer == previous:
+                run += 1
+            else:
+                run = 1 if node in geom.stabilizers_of[t][qubit] else 0
+            previous = layer if run else None
+            best = max(best, run)
+    return best
+
+
+def scenario_corr_same_node(args):
+    d = 11
+    geom = geometry(d)
+    node = 7
+    support = geom.support[TYPE_Z][node]
+    book = TableBook()
+    rounds = 5 * d
+    experiments = []
+
+    # Two marks: Y on qubits 24 and 25, which the X graph corrects as {24, 25} once 13 and 14
+    # are dear. Their Z-graph edges are dear too, so that pass 2 takes both only when both
+    # marks land.
+    table = reset_table()
+    table.x_data[[13, 14]] = 15
+    table.z_data[[24, 25]] = 15
+    faults = [("data", r, q, "Y") for r in range(2, rounds - 2, 6) for q in (24, 25)]
+    two = Experiment(d, rounds, args.seed, init_basis=0, density=None, random_faults=False,
+                     faults=faults, correlate=True)
+    spread_requests(two)
+    start_table(two, book, corr_table(book, table, 1), 1)
+
+    # Three marks: qubits 13, 14 and 24 cheap in the X graph and 25 dear
+    table = reset_table()
+    for q, x_weight, z_weight in zip(support, (1, 1, 1, 15), (6, 7, 8, 9)):
+        table.x_data[q] = x_weight
+        table.z_data[q] = z_weight
+    faults = [("data", r, q, "Y") for r in range(3, rounds - 2, 6) for q in (13, 14, 24)]
+    three = Experiment(d, rounds, args.seed + 1, init_basis=1, density=None, random_faults=False,
+                       faults=faults, correlate=True, tag_base=64)
+    spread_requests(three)
+    start_table(three, book, corr_table(book, table, 1), 2)
+
+    # The same patterns in a noisy stream
+    table = reset_table()
+    table.x_data[[13, 14]] = 15
+    table.z_data[[24, 25]] = 15
+    faults = [("data", r, q, "Y") for r in range(4, 4 * d, 5) for q in (24, 25)]
+    noisy = Experiment(d, 4 * d, args.seed + 2, init_basis=0, density=0.01, faults=faults,
+                       correlate=True, tag_base=128)
+    spread_requests(noisy)
+    start_table(noisy, book, corr_table(book, table, 0), 3)
+    experiments = [two, three, noisy]
+    for exp in experiments:
+        exp.run_model()
+    check_correlation(experiments)
+    for exp, count in ((two, 2), (three, 3)):
+        run = same_node_runs(exp, node, TYPE_Z)
+        print(f"gen: {run} marks back to back on Z ancilla {node}")
+        if run < count:
+            sys.exit(f"gen: no window marks Z ancilla {node} {count} times back to back")
+        require(int(changes_decode(exp, hook=model_hook("mark_list", drop_repeated))),
+                f"{count} marks on one node")
+    return "calibration", experiments
+
+
+def scenario_corr_dropped(args):
+    d = args.distance
+    geom = geometry(d)
+    rng = np.random.default_rng(args.seed)
+    experiments = []
+    rounds = 3 * d
+    for init_basis in (0, 1):
+        for final_basis in (0, 1):
+            # Y faults in round 0, where the open-bottom type has no layer, and just before
+            # the data measurement, whose layer only the measured type has
+            faults = [("data", 0, int(q), "Y") for q in rng.permutation(geom.n_data)[:3]]
+            faults += [("data", rounds, int(q), "Y") for q in rng.permutation(geom.n_data)[:3]]
+            exp = Experiment(d, rounds, args.seed * 10 + len(experiments), init_basis=init_basis,
+                             final_basis=final_basis, density=0.01, faults=faults, correlate=True,
+                             tag_base=32 * len(experiments))
+            spread_requests(exp)
+            exp.run_model()
+            first = [m for entry in exp.model.correlation[0] if entry is not None
+                     for m in entry.dropped if m[0] == 0]
+            last = [m for entry in exp.model.correlation[-1] if entry is not None
+                    for m in entry.dropped if m[0] > 0]
+            print(f"gen: init basis {init_basis}, final basis {final_basis}: {len(first)} marks "
+                  f"dropped at layer 0, {len(last)} at the final layer")
+            if not first or not last:
+                sys.exit("gen: a basis pair drops no mark at the first or the final layer")
+            experiments.append(exp)
+    report_marks(experiments)
+    return "plain", experiments
+
+
+def scenario_corr_overflow(args):
+    d = 11
+    geom = geometry(d)
+    rng = np.random.default_rng(args.seed)
+    rounds = 6 * d
+
+    # Y faults on qubits that share no ancilla, in every layer of window 1. Dear time-like
+    # edges keep their corrections space-like, so that its lists take more than 256 marks.
+    faults = []
+    for r in range(d, 3 * d):
+        used = set()
+        for q in rng.permutation(geom.n_data):
+            ancillas = {(t, a) for t in (TYPE_X, TYPE_Z) for a in geom.stabilizers_of[t][int(q)]}
+            if ancillas & used:
+                continue
+            used |= ancillas
+            faults.append(("data", r, int(q), "Y"))
+    book = TableBook()
+    table = reset_table()
+    table.time[:] = 15
+    exp = Experiment(d, rounds, args.seed, init_basis=0, density=None, random_faults=False,
+                     faults=faults, correlate=True,
+                     regs={"WINDOW_BUDGET": 0xFFFF, "STALL_TIME": 0xFFFF, "ROUND_TIMEOUT": 50000})
+    spread_requests(exp)
+    start_table(exp, book, corr_table(book, table, 1), 1)
+    exp.settings["gap_percent"] = 0
+    exp.run_model()
+    report_marks([exp])
+    sizes = [[len(entry.marks) for entry in passes if entry is not None]
+             for passes in exp.model.correlation]
+    print(f"gen: marks per window and type {sizes}")
+    if exp.model.counters["MARK_OVERFLOWS"] == 0:
+        sys.exit("gen: no mark list overflows")
+    if exp.model.lost_causes:
+        sys.exit("gen: the model loses the patch")
+    return "calibration", [exp]
+
+
+def scenario_corr_flags(args):
+    rng = np.random.default_rng(args.seed)
+    book = TableBook()
+    experiments = []
+    for index, (d, weights) in enumerate(((7, None), (5, (0, 0)), (9, (3, 1)))):
+        geom = geometry(d)
+        rounds = 150 if d < 9 else 100
+        drops = sorted(int(r) for r in rng.choice(np.arange(5, rounds - 3), 3, replace=False))
+        exp = correlated_experiment(d, rounds, args.seed * 10 + index, rng=rng, density=0.01,
+                                    depol=0.01, y_faults=rounds, init_basis=index % 2,
+                                    final_basis=int(rng.integers(2)), leak_rate=0.004,
+                                    erase_rate=0.003,
+                                    hot=((TYPE_X, int(rng.integers(geom.n_anc)), 0.3),
+                                         (TYPE_Z, int(rng.integers(geom.n_anc)), 0.2)),
+                                    link_faults=[("drop", r) for r in drops],
+                                    regs={"HOT_THRESHOLD": 8}, tag_base=64 * index)
+        spread_requests(exp)
+        if weights is None:
+            # W_c at its reset value of 1, from the reset table
+            static_table(exp, book, 0, 0)
+        else:
+            start_table(exp, book, corr_table(book, reset_table(), weights), index)
+        exp.run_model()
+        experiments.append(exp)
+    check_correlation(experiments)
+    return "calibration", experiments
+
+
+def scenario_corr_config(args):
+    experiments = []
+    d = 5
+
+    # A CONFIG write while enabled is refused, whichever way it would turn CORRELATE
+    for index, correlate in enumerate((False, True, False)):
+        exp = Experiment(d, 40, args.seed + index, init_basis=index % 2, density=0.03,
+                         correlate=correlate, tag_base=64 * index)
+        exp.check_config = True
+        spread_requests(exp)
+        flipped = exp.config_value() ^ (1 << CONFIG_CORRELATE_SHIFT)
+        for frame in (3, 12, 25):
+            exp.action("frame", frame, "config", flipped & 0xF, flipped >> CONFIG_BASIS_SHIFT, 1)
+        experiments.append(exp)
+    return "plain", experiments
+
+
+def scenario_corr_apply_traffic(args):
+    d = 5
+    geom = geometry(d)
+    rng = np.random.default_rng(args.seed)
+    book = TableBook()
+    rounds = 400
+    qubit = 17
+
+    # Y errors on the qubit whose weight moves between 0 and 6, and W_c moving through 0 and 15
+    faults = [("data", r, qubit, "Y") for r in range(3, rounds, 5)]
+    exp = correlated_experiment(d, rounds, args.seed, rng=rng, density=0.04, depol=0.02,
+                                y_faults=rounds // 2, faults=faults, init_basis=0)
+    spread_requests(exp)
+    tables = []
+    for k in range(18):
+        table = random_table(geom, rng, low=1)
+        weight = 0 if k % 2 == 0 else 6
+        table.x_data[qubit] = weight
+        table.z_data[qubit] = weight
+        pair = ((0, 15), (15, 0), (1, 1))[k % 3] if k < 6 else tuple(int(w) for w in rng.integers(16, size=2))
+        tables.append(corr_table(book, table, pair))
+    exp.action("start", 0, "table", tables[0])
+    exp.action("start", 0, "apply")
+    frame = 12
+    for number in tables[1:]:
+        frame += int(rng.integers(12, 22))
+        exp.action("frame", frame, "idle")
+        exp.action("frame", frame, "wait", int(rng.integers(80)))
+        exp.action("frame", frame, "table", number)
+        exp.action("frame", frame, "apply")
+    exp.action("final", 0, "idle")
+    exp.action("final", 0, "status", len(tables) % 16, 0)
+    if frame >= rounds - 10:
+        sys.exit("gen: the APPLY schedule runs past the frames")
+    exp.book = book
+    exp.window_tables = [tables[0]]
+    exp.window_gens = [1]
+    exp.deferred = True
+    exp.settings["gap_percent"] = 5
+    return "calibration", [exp]
+
+
+def scenario_corr_core_reset(args):
+    d = 7
+    experiments = []
+
+    # Window 1 launches once round 3d-1 has arrived, at about 80 cycles a round. Core
+    # resets at stepped offsets from there cover its load, both passes, the marks and
+    # its commit, whatever their timing.
+    launch = (3 * d - 1) * 80
+    for index, offset in enumerate(range(0, args.count * args.step, args.step)):
+        exp = Experiment(d, 40, args.seed + index, init_basis=index % 2, density=0.04,
+                         correlate=True, p_depol=0.005, tag_base=(16 * index) & 0xFF)
+        spread_requests(exp)
+        exp.settings.update(action=1, action_at=launch + offset, reset_cycles=13,
+                            reset_access=index % 3, reset_delay=1 + index % 4)
+        experiments.append(exp)
+    exp = Experiment(d, 40, args.seed + 99, init_basis=1, density=0.03, correlate=True)
+    spread_requests(exp)
+    experiments.append(exp)
+    print(f"gen: core resets at {launch} plus 0 to {(args.count - 1) * args.step} cycles after the enable")
+    return "plain", experiments
+
+
+def scenario_corr_lost(args):
+    experiments = []
+
+    # A capped cluster that is still odd at the end of pass 1, as in top.lost
+    d = 5
+    exp = Experiment(d, 40, args.seed, init_basis=0, density=0.05, correlate=True,
+                     regs={"CLUSTER_CAP": 2, "ROUND_TIMEOUT": 6000})
+    spread_requests(exp)
+    exp.run_model()
+    launch = len(exp.model.windows[TYPE_X]) * d + 2 * d - 1
+    exp.link_faults = [("delay", r, 8000) for r in range(launch + 1, 41)]
+    exp.frames = exp.experiment.frames(link_faults=exp.link_faults)
+    exp.clean_link = False
+    exp.run_model()
+    if LOST_CAPPED not in exp.model.lost_causes:
+        sys.exit("gen: the capped window does not lose the patch")
+    experiments.append(exp)
+
+    # The window budget blown with correlation on, then a clean experiment
+    d = 11
+    exp = Experiment(d, 60, args.seed + 1, init_basis=1, density=0.03, correlate=True,
+                     regs={"WINDOW_BUDGET": 20})
+    exp.request(2, 3)
+    exp.request(5, 30)
+    exp.request(1, len(exp.frames))
+    exp.lost_by_timing(LOST_BUDGET, windows=False)
+    exp.checks += [("WINDOWS", 0, 0xFFFFFFFF), ("COMMIT_ROUND", 0xFFFFFFFF, 0xFFFFFFFF)]
+    exp.settings["min_frames_ok"] = 2 * d
+    experiments.append(exp)
+    clean = Experiment(d, 40, args.seed + 2, init_basis=0, density=0.01, correlate=True)
+    spread_requests(clean)
+    experiments.append(clean)
+    return "plain", experiments
+
+
+def scenario_corr_trace_disable(args):
+    args.correlate = True
+    kind, experiments = scenario_trace_disable(args)
+    sweep = experiments[0]
+    sweep.settings.update(sweep_from_previous=1, sweep_step=args.step)
+    return kind, experiments
 
 
 SCENARIOS = {
@@ -1378,6 +1964,17 @@ SCENARIOS = {
     "cal_modes": scenario_cal_modes,
     "rate_cal": scenario_rate_cal,
     "burst_cal": scenario_burst_cal,
+    "corr_random": scenario_corr_random,
+    "corr_boundary": scenario_corr_boundary,
+    "corr_same_node": scenario_corr_same_node,
+    "corr_dropped": scenario_corr_dropped,
+    "corr_overflow": scenario_corr_overflow,
+    "corr_flags": scenario_corr_flags,
+    "corr_config": scenario_corr_config,
+    "corr_apply_traffic": scenario_corr_apply_traffic,
+    "corr_core_reset": scenario_corr_core_reset,
+    "corr_lost": scenario_corr_lost,
+    "corr_trace_disable": scenario_corr_trace_disable,
 }
 
 
@@ -1415,6 +2012,9 @@ def main():
     parser.add_argument("--after", type=int, default=460)
     parser.add_argument("--density", type=float, default=0.10)
     parser.add_argument("--window", type=int, default=1)
+    parser.add_argument("--correlate", action="store_true",
+                        help="correlation on, with the data faults depolarizing")
+    parser.add_argument("--step", type=int, default=1)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 

@@ -44,11 +44,13 @@ module tb_env
     input logic [31:0] trace_x_round,
     input logic [ 6:0] trace_x_index,
     input logic [ 3:0] trace_x_gen,
+    input logic [ 1:0] trace_x_marks,
     input logic        trace_z_valid,
     input logic [ 1:0] trace_z_kind,
     input logic [31:0] trace_z_round,
     input logic [ 6:0] trace_z_index,
     input logic [ 3:0] trace_z_gen,
+    input logic [ 1:0] trace_z_marks,
 
     // Interrupt and the instance's view of the APB bus
     input logic irq,
@@ -142,6 +144,8 @@ module tb_env
   int            sweep_low = 0;
   int            sweep_high = 0;
   int            sweep_limit = 0;
+  int            sweep_step = 1;
+  longint        sweep_previous = -1;
   bit            sweep_hit                 [int];
   int            sweep_tries               [int];
   logic          disable_watch = 1'b0;
@@ -209,11 +213,13 @@ module tb_env
       .trace_x_round(trace_x_round),
       .trace_x_index(trace_x_index),
       .trace_x_gen  (trace_x_gen),
+      .trace_x_marks(trace_x_marks),
       .trace_z_valid(trace_z_valid),
       .trace_z_kind (trace_z_kind),
       .trace_z_round(trace_z_round),
       .trace_z_index(trace_z_index),
-      .trace_z_gen  (trace_z_gen)
+      .trace_z_gen  (trace_z_gen),
+      .trace_z_marks(trace_z_marks)
   );
 
   initial begin
@@ -228,7 +234,7 @@ module tb_env
     apb_start     = START_NOW;
     finished      = 1'b0;
     foreach (stall_reasons[k]) stall_reasons[k] = 0;
-    foreach (shadow_words[k]) shadow_words[k] = TABLE_RESET_WORD & table_mask(k);
+    foreach (shadow_words[k]) shadow_words[k] = table_reset_word(k);
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -334,10 +340,10 @@ module tb_env
     for (logic [11:0] address = REG_FRAMES_OK; address <= REG_FF_REQUESTS; address += 12'd4) begin
       check_reg(address, 32'd0, 32'hFFFF_FFFF, "counter after reset");
     end
+    check_reg(REG_MARK_OVERFLOWS, 32'd0, 32'hFFFF_FFFF, "MARK_OVERFLOWS after reset");
     check_reg(REG_TABLE_STATUS, 32'd0, 32'hFFFF_FFFF, "TABLE_STATUS after reset");
     for (int k = 0; k < TABLE_WORDS; k++) begin
-      check_reg(table_address(k), TABLE_RESET_WORD & table_mask(k), 32'hFFFF_FFFF,
-                "table word after reset");
+      check_reg(table_address(k), table_reset_word(k), 32'hFFFF_FFFF, "table word after reset");
     end
   endtask
 
@@ -345,13 +351,13 @@ module tb_env
 
   // Forget the tables and copies, as a core reset does
   function automatic void table_reset();
-    foreach (shadow_words[k]) shadow_words[k] = TABLE_RESET_WORD & table_mask(k);
+    foreach (shadow_words[k]) shadow_words[k] = table_reset_word(k);
     shadow_table = 0;
     generation   = 0;
     if (dump_fd != 0) $fdisplay(dump_fd, "R %0d", cycle);
   endfunction
 
-  // Tables: T number, then the 47 words in hex
+  // Tables: T number, then the 48 words in hex
   task automatic read_tables(string path);
     int    fd;
     int    code;
@@ -1593,6 +1599,14 @@ module tb_env
         sweep_first = first - origin;
         sweep_end   = last - origin;
       end
+      sweep_previous = -1;
+      if (w > 0 && scoreboard.marker_cycle[0].size() >= w && scoreboard.marker_cycle[1].size() >= w)
+      begin
+        sweep_previous = scoreboard.marker_cycle[0][w-1] - origin;
+        if (scoreboard.marker_cycle[1][w-1] - origin > sweep_previous) begin
+          sweep_previous = scoreboard.marker_cycle[1][w-1] - origin;
+        end
+      end
       sweep_latency = disable_effect - issue;
       offset        = disable_effect - first;
       placement     = "after the markers";
@@ -1651,17 +1665,35 @@ module tb_env
     sweep_calibrate = 1'b1;
   endfunction
 
+  // Offsets from 12 cycles before the trace on are all taken. Earlier ones, which reach back
+  // into the decode, are taken every sweep_step cycles.
+  function automatic logic sweep_required(int offset);
+    return offset >= -12 || (offset - sweep_low) % sweep_step == 0;
+  endfunction
+
   // Choose the next pass after one has run, or report the sweep and return 0
   function automatic logic sweep_next();
     int    tries;
     int    missing;
+    int    required;
     string text;
     if (sweep_calibrate) begin
       sweep_calibrate = 1'b0;
       if (sweep_first < 0) return 1'b0;
-      sweep_low   = -int'(setting("sweep_before", 12));
+      sweep_low = -int'(setting("sweep_before", 12));
+
+      // Reach back to just after the previous window's last marker, through the window's
+      // whole decode, which the ports do not show
+      if (setting("sweep_from_previous", 0) != 0 && sweep_previous >= 0) begin
+        sweep_low = -int'(sweep_first - sweep_previous) + 8;
+      end
       sweep_high  = int'(sweep_end - sweep_first) + int'(setting("sweep_after", 2));
-      sweep_limit = 3 * (sweep_high - sweep_low + 1) + 10;
+      sweep_step  = int'(setting("sweep_step", 1));
+      sweep_limit = 0;
+      for (int offset = sweep_low; offset <= sweep_high; offset++) begin
+        if (sweep_required(offset)) sweep_limit += 3;
+      end
+      sweep_limit += 10;
       $display(
           "[%s] window trace from cycle %0d to %0d after the enable; disable from offset %0d to %0d, at most %0d passes",
           name, sweep_first, sweep_end, sweep_low, sweep_high, sweep_limit);
@@ -1675,7 +1707,13 @@ module tb_env
     sweep_pass++;
     if (sweep_pass <= sweep_limit) begin
       sweep_target = sweep_low;
-      while (sweep_target <= sweep_high && sweep_hit.exists(sweep_target)) sweep_target++;
+      while (sweep_target <= sweep_high && (sweep_hit.exists(
+          sweep_target
+      ) || !sweep_required(
+          sweep_target
+      ))) begin
+        sweep_target++;
+      end
       if (sweep_target <= sweep_high) begin
         // Delay the frames of a missed target by a few core cycles. The APB clock admits
         // the write on its own edges, which fall on about one core cycle in three.
@@ -1689,13 +1727,15 @@ module tb_env
     missing = 0;
     text    = "";
     for (int offset = sweep_low; offset <= sweep_high; offset++) begin
-      if (!sweep_hit.exists(offset)) begin
+      if (sweep_required(offset) && !sweep_hit.exists(offset)) begin
         missing++;
         text = {text, $sformatf(" %0d", offset)};
       end
     end
+    required = 0;
+    for (int offset = sweep_low; offset <= sweep_high; offset++) required += sweep_required(offset);
     $display("[%s] disable sweep: %0d passes, %0d of %0d offsets reached", name, sweep_pass - 1,
-             sweep_high - sweep_low + 1 - missing, sweep_high - sweep_low + 1);
+             required - missing, required);
     if (missing != 0) error(name, $sformatf("disable offsets never reached:%s", text));
     return 1'b0;
   endfunction
@@ -1778,7 +1818,8 @@ module tb_env
     if (setting("register_checks", 0) != 0) check_register_access();
 
     // Configure while disabled
-    write_reg(REG_CONFIG, 32'(setting("initial_distance", d)) | (32'(init_basis) << 4));
+    write_reg(REG_CONFIG, 32'(setting("initial_distance", d
+              )) | (32'(init_basis) << 4) | (32'(setting("correlate", 0)) << CONFIG_CORRELATE));
     foreach (write_addr[k]) write_reg(write_addr[k], write_data[k]);
     write_reg(REG_CTRL, 32'h2);
     write_reg(REG_IRQ_STATUS, 32'h3F);

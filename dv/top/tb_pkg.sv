@@ -22,22 +22,29 @@ package tb_pkg;
   localparam logic [11:0] REG_WINDOWS = 12'h0A0;
   localparam logic [11:0] REG_GRANTS = 12'h0A4;
   localparam logic [11:0] REG_FF_REQUESTS = 12'h0AC;
+  localparam logic [11:0] REG_MARK_OVERFLOWS = 12'h0B0;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h0C0;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h0C4;
   localparam logic [11:0] REG_TABLE_X = 12'h100;
   localparam logic [11:0] REG_TABLE_Z = 12'h140;
   localparam logic [11:0] REG_TABLE_TIME = 12'h180;
+  localparam logic [11:0] REG_TABLE_CORR = 12'h1BC;
   localparam logic [31:0] ID_VALUE = 32'h414D_4251;
 
-  // Calibration table words: 16 X, 16 Z and 15 time words, eight weights each
-  localparam int TABLE_WORDS = 47;
+  // Calibration table words: 16 X, 16 Z and 15 time words of eight weights each, then
+  // TABLE_CORR with W_c of each graph
+  localparam int TABLE_WORDS = 48;
+  localparam int TABLE_CORR_WORD = 47;
   localparam logic [31:0] TABLE_RESET_WORD = 32'h2222_2222;
+  localparam logic [31:0] TABLE_CORR_RESET = 32'h0000_0011;
   localparam logic [31:0] TABLE_LAST_DATA_MASK = 32'h0000_000F;
+  localparam logic [31:0] TABLE_CORR_MASK = 32'h0000_00FF;
 
   // Register fields
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_CLEAR_COUNTERS = 1;
   localparam int CTRL_APPLY = 2;
+  localparam int CONFIG_CORRELATE = 5;
   localparam int TABLE_PENDING = 8;
   localparam int STATUS_ENABLED = 0;
   localparam int STATUS_INITIALIZING = 1;
@@ -143,15 +150,21 @@ package tb_pkg;
     return {kind, round, index};
   endfunction
 
-  // Address and implemented bits of table word k in the order X, Z, time
+  // Address, implemented bits and reset value of table word k in the order X, Z, time, W_c
   function automatic logic [11:0] table_address(int k);
     if (k < 16) return REG_TABLE_X + 12'(4 * k);
     if (k < 32) return REG_TABLE_Z + 12'(4 * (k - 16));
+    if (k == TABLE_CORR_WORD) return REG_TABLE_CORR;
     return REG_TABLE_TIME + 12'(4 * (k - 32));
   endfunction
 
   function automatic logic [31:0] table_mask(int k);
+    if (k == TABLE_CORR_WORD) return TABLE_CORR_MASK;
     return (k == 15 || k == 31) ? TABLE_LAST_DATA_MASK : 32'hFFFF_FFFF;
+  endfunction
+
+  function automatic logic [31:0] table_reset_word(int k);
+    return (k == TABLE_CORR_WORD) ? TABLE_CORR_RESET : TABLE_RESET_WORD & table_mask(k);
   endfunction
 
   function automatic string kind_name(logic [1:0] kind);

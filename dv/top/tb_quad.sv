@@ -121,11 +121,13 @@ module tb_quad;
     logic [31:0] trace_x_round;
     logic [ 6:0] trace_x_index;
     logic [ 3:0] trace_x_gen;
+    logic [ 1:0] trace_x_marks;
     logic        trace_z_valid;
     logic [ 1:0] trace_z_kind;
     logic [31:0] trace_z_round;
     logic [ 6:0] trace_z_index;
     logic [ 3:0] trace_z_gen;
+    logic [ 1:0] trace_z_marks;
     logic        irq;
     logic        apb_reset_unused;
     logic        core_clk = 1'b0;
@@ -174,11 +176,13 @@ module tb_quad;
         .o_trace_x_round (trace_x_round),
         .o_trace_x_index (trace_x_index),
         .o_trace_x_gen   (trace_x_gen),
+        .o_trace_x_marks (trace_x_marks),
         .o_trace_z_valid (trace_z_valid),
         .o_trace_z_kind  (trace_z_kind),
         .o_trace_z_round (trace_z_round),
         .o_trace_z_index (trace_z_index),
         .o_trace_z_gen   (trace_z_gen),
+        .o_trace_z_marks (trace_z_marks),
         .o_irq           (irq)
     );
 
@@ -216,11 +220,13 @@ module tb_quad;
         .trace_x_round (trace_x_round),
         .trace_x_index (trace_x_index),
         .trace_x_gen   (trace_x_gen),
+        .trace_x_marks (trace_x_marks),
         .trace_z_valid (trace_z_valid),
         .trace_z_kind  (trace_z_kind),
         .trace_z_round (trace_z_round),
         .trace_z_index (trace_z_index),
         .trace_z_gen   (trace_z_gen),
+        .trace_z_marks (trace_z_marks),
         .irq           (irq),
         .bus_pready    (slave_pready[i]),
         .bus_pslverr   (slave_pslverr[i]),

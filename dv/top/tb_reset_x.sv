@@ -68,11 +68,13 @@ module tb_reset_x;
   logic  [31:0] trace_x_round;
   logic  [ 6:0] trace_x_index;
   logic  [ 3:0] trace_x_gen;
+  logic  [ 1:0] trace_x_marks;
   logic         trace_z_valid;
   logic  [ 1:0] trace_z_kind;
   logic  [31:0] trace_z_round;
   logic  [ 6:0] trace_z_index;
   logic  [ 3:0] trace_z_gen;
+  logic  [ 1:0] trace_z_marks;
   logic         irq;
 
   // Checking state
@@ -132,11 +134,13 @@ module tb_reset_x;
       .o_trace_x_round (trace_x_round),
       .o_trace_x_index (trace_x_index),
       .o_trace_x_gen   (trace_x_gen),
+      .o_trace_x_marks (trace_x_marks),
       .o_trace_z_valid (trace_z_valid),
       .o_trace_z_kind  (trace_z_kind),
       .o_trace_z_round (trace_z_round),
       .o_trace_z_index (trace_z_index),
       .o_trace_z_gen   (trace_z_gen),
+      .o_trace_z_marks (trace_z_marks),
       .o_irq           (irq)
   );
 
@@ -293,8 +297,9 @@ module tb_reset_x;
     end
     check_reg(REG_IRQ_ENABLE, 32'd0, 32'hFFFF_FFFF);
     check_reg(REG_TABLE_STATUS, 32'd0, 32'hFFFF_FFFF);
+    check_reg(REG_MARK_OVERFLOWS, 32'd0, 32'hFFFF_FFFF);
     for (int k = 0; k < TABLE_WORDS; k++) begin
-      check_reg(table_address(k), TABLE_RESET_WORD & table_mask(k), 32'hFFFF_FFFF);
+      check_reg(table_address(k), table_reset_word(k), 32'hFFFF_FFFF);
     end
     repeat (4) @(posedge clk);
 

@@ -12,11 +12,13 @@ module tb_scoreboard
     input logic   [31:0] trace_x_round,
     input logic   [ 6:0] trace_x_index,
     input logic   [ 3:0] trace_x_gen,
+    input logic   [ 1:0] trace_x_marks,
     input logic          trace_z_valid,
     input logic   [ 1:0] trace_z_kind,
     input logic   [31:0] trace_z_round,
     input logic   [ 6:0] trace_z_index,
-    input logic   [ 3:0] trace_z_gen
+    input logic   [ 3:0] trace_z_gen,
+    input logic   [ 1:0] trace_z_marks
 );
 
   localparam int MAX_DATA = 121;
@@ -64,6 +66,7 @@ module tb_scoreboard
   // are left to the post-simulation checker
   logic              compare_entries = 1'b1;
   int                expect_gen             [2] [          $];
+  int                expect_marks           [2] [          $];
   int                dump_fd = 0;
 
   initial begin
@@ -138,7 +141,8 @@ module tb_scoreboard
     $fclose(fd);
   endtask
 
-  // Expected windows: W type first count entries generation, then C kind round index per entry
+  // Expected windows: W type first count entries generation marks, then C kind round index per
+  // entry
   task automatic load_trace(string path);
     int     fd;
     int     code;
@@ -148,6 +152,7 @@ module tb_scoreboard
     int     count;
     int     size;
     int     generation;
+    int     marks;
     int     kind;
     longint round;
     int     index;
@@ -158,6 +163,7 @@ module tb_scoreboard
       expect_size[k].delete();
       expect_entry[k].delete();
       expect_gen[k].delete();
+      expect_marks[k].delete();
     end
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -165,10 +171,11 @@ module tb_scoreboard
       return;
     end
     forever begin
-      code = $fscanf(fd, "%s %d %d %d %d %d", tag, t, first, count, size, generation);
-      if (code != 6 || tag != "W") break;
+      code = $fscanf(fd, "%s %d %d %d %d %d %d", tag, t, first, count, size, generation, marks);
+      if (code != 7 || tag != "W") break;
       expect_first[t].push_back(first);
       expect_gen[t].push_back(generation);
+      expect_marks[t].push_back(marks);
       expect_count[t].push_back(count);
       expect_offset[t].push_back(expect_entry[t].size());
       expect_size[t].push_back(size);
@@ -353,7 +360,7 @@ module tb_scoreboard
   endtask
 
   task automatic take(int t, logic [1:0] kind, logic [31:0] round, logic [6:0] index,
-                      logic [3:0] generation);
+                      logic [3:0] generation, logic [1:0] marks);
     trace_key_t key;
     key = trace_key(kind, round, index);
     if (!running) begin
@@ -363,12 +370,16 @@ module tb_scoreboard
     end
     entries_seen++;
     if (dump_fd != 0) begin
-      $fdisplay(dump_fd, "E %0d %0d %0d %0d %0d %0d", t, kind, round, index, generation, cycle);
+      $fdisplay(dump_fd, "E %0d %0d %0d %0d %0d %0d %0d", t, kind, round, index, generation, cycle,
+                marks);
     end
 
-    // Corrections carry generation 0
+    // Corrections carry generation 0 and no mark bits
     if (kind != KIND_MARKER && generation !== 4'd0) begin
       error(NAME, $sformatf("type %0d: %s carries generation %0d", t, key_text(key), generation));
+    end
+    if (kind != KIND_MARKER && marks !== 2'd0) begin
+      error(NAME, $sformatf("type %0d: %s carries mark bits %b", t, key_text(key), marks));
     end
 
     // Note the cycle of each window's first entry, or of its marker if it has none
@@ -435,6 +446,16 @@ module tb_scoreboard
                 expect_gen[t][w]
                 ));
         end
+        // Check the mark bits {OVERFLOW, APPLIED} of the window's list
+        if (compare_entries && w < expect_marks[t].size() && marks !== 2'(expect_marks[t][w])) begin
+          error(NAME, $sformatf(
+                "type %0d window %0d: marker mark bits %b, expected %b",
+                t,
+                w,
+                marks,
+                2'(expect_marks[t][w])
+                ));
+        end
         if (w > 0 && generation !== 4'(marker_gen[t][w-1])
             && generation !== 4'(marker_gen[t][w-1] + 1)) begin
           error(NAME, $sformatf(
@@ -487,10 +508,10 @@ module tb_scoreboard
   // Outputs count only once the first reset has reached them
   always @(posedge clk) begin
     if (armed && trace_x_valid === 1'b1) begin
-      take(0, trace_x_kind, trace_x_round, trace_x_index, trace_x_gen);
+      take(0, trace_x_kind, trace_x_round, trace_x_index, trace_x_gen, trace_x_marks);
     end
     if (armed && trace_z_valid === 1'b1) begin
-      take(1, trace_z_kind, trace_z_round, trace_z_index, trace_z_gen);
+      take(1, trace_z_kind, trace_z_round, trace_z_index, trace_z_gen, trace_z_marks);
     end
   end
 

@@ -66,11 +66,13 @@ module tb_top;
   logic [31:0] trace_x_round;
   logic [ 6:0] trace_x_index;
   logic [ 3:0] trace_x_gen;
+  logic [ 1:0] trace_x_marks;
   logic        trace_z_valid;
   logic [ 1:0] trace_z_kind;
   logic [31:0] trace_z_round;
   logic [ 6:0] trace_z_index;
   logic [ 3:0] trace_z_gen;
+  logic [ 1:0] trace_z_marks;
   logic        irq;
   logic        finished;
 
@@ -129,11 +131,13 @@ module tb_top;
       .o_trace_x_round (trace_x_round),
       .o_trace_x_index (trace_x_index),
       .o_trace_x_gen   (trace_x_gen),
+      .o_trace_x_marks (trace_x_marks),
       .o_trace_z_valid (trace_z_valid),
       .o_trace_z_kind  (trace_z_kind),
       .o_trace_z_round (trace_z_round),
       .o_trace_z_index (trace_z_index),
       .o_trace_z_gen   (trace_z_gen),
+      .o_trace_z_marks (trace_z_marks),
       .o_irq           (irq)
   );
 
@@ -201,11 +205,13 @@ module tb_top;
       .trace_x_round (trace_x_round),
       .trace_x_index (trace_x_index),
       .trace_x_gen   (trace_x_gen),
+      .trace_x_marks (trace_x_marks),
       .trace_z_valid (trace_z_valid),
       .trace_z_kind  (trace_z_kind),
       .trace_z_round (trace_z_round),
       .trace_z_index (trace_z_index),
       .trace_z_gen   (trace_z_gen),
+      .trace_z_marks (trace_z_marks),
       .irq           (irq),
       .bus_pready    (pready),
       .bus_pslverr   (pslverr),
