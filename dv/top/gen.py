@@ -1920,6 +1920,24 @@ def scenario_corr_lost(args):
     exp.checks += [("WINDOWS", 0, 0xFFFFFFFF), ("COMMIT_ROUND", 0xFFFFFFFF, 0xFFFFFFFF)]
     exp.settings["min_frames_ok"] = 2 * d
     experiments.append(exp)
+    # One window at d = 11 decoded in one pass, then the same frames with correlation on and
+    # WINDOW_BUDGET just above the first run's decode time, which pass 1 meets and pass 2 blows
+    frames = Experiment(d, d + 1, args.seed + 3, init_basis=0, density=0.04)
+    frames.request(2, 3)
+    frames.request(d, len(frames.frames))
+    experiments.append(frames)
+    exp = Experiment(d, d + 1, args.seed + 3, init_basis=0, density=0.04, correlate=True)
+    exp.request(2, 3)
+    exp.request(d, len(exp.frames))
+    exp.lost_by_timing(LOST_BUDGET, windows=False)
+    exp.checks += [("WINDOWS", 0, 0xFFFFFFFF), ("COMMIT_ROUND", 0xFFFFFFFF, 0xFFFFFFFF)]
+    exp.settings["budget_margin"] = args.margin
+    exp.run_model()
+    passes = exp.model.correlation[0] if exp.model.correlation else None
+    if passes is None or not any(entry is not None and entry.applied for entry in passes):
+        sys.exit("gen: the budget window applies no mark, so its pass 2 may be too short")
+    experiments.append(exp)
+
     clean = Experiment(d, 40, args.seed + 2, init_basis=0, density=0.01, correlate=True)
     spread_requests(clean)
     experiments.append(clean)
@@ -2015,6 +2033,7 @@ def main():
     parser.add_argument("--correlate", action="store_true",
                         help="correlation on, with the data faults depolarizing")
     parser.add_argument("--step", type=int, default=1)
+    parser.add_argument("--margin", type=int, default=16)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 

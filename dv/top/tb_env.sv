@@ -99,6 +99,7 @@ module tb_env
 
   // Measurements
   longint        origin = 0;
+  longint        last_decode_max = -1;
   longint        depth_estimate = 0;
   longint        cross_cycle = -1;
   longint        level_cycle = -1;
@@ -1767,6 +1768,7 @@ module tb_env
     int            final_basis;
     longint        final_round;
     longint        expect_lost;
+    logic   [31:0] config_value;
     longint        watchdog;
     string         action;
     logic   [31:0] data;
@@ -1818,9 +1820,22 @@ module tb_env
     if (setting("register_checks", 0) != 0) check_register_access();
 
     // Configure while disabled
-    write_reg(REG_CONFIG, 32'(setting("initial_distance", d
-              )) | (32'(init_basis) << 4) | (32'(setting("correlate", 0)) << CONFIG_CORRELATE));
+    config_value                   = 32'(setting("initial_distance", d)) | (32'(init_basis) << 4);
+    config_value[CONFIG_CORRELATE] = setting("correlate", 0) != 0;
+    write_reg(REG_CONFIG, config_value);
     foreach (write_addr[k]) write_reg(write_addr[k], write_data[k]);
+
+    // Set the budget just above the previous experiment's longest decode, which decoded the
+    // same window in one pass, so that only the second pass can run past it
+    if (setting("budget_margin", -1) >= 0) begin
+      if (last_decode_max <= 0) begin
+        error(name, "no decode time of a previous experiment to set WINDOW_BUDGET from");
+      end
+      write_reg(REG_WINDOW_BUDGET, 32'(last_decode_max + setting("budget_margin", 0)));
+      $display("[%s] WINDOW_BUDGET %0d, the previous maximum decode time %0d plus %0d", name,
+               last_decode_max + setting("budget_margin", 0), last_decode_max, setting(
+               "budget_margin", 0));
+    end
     write_reg(REG_CTRL, 32'h2);
     write_reg(REG_IRQ_STATUS, 32'h3F);
     run_actions("start");
@@ -1974,6 +1989,7 @@ module tb_env
     check_reg(REG_GRANTS, 32'(sequencer.grants), 32'hFFFF_FFFF, "GRANTS");
     check_reg(REG_FF_REQUESTS, 32'(sequencer.request_accept.size()), 32'hFFFF_FFFF, "FF_REQUESTS");
     read_reg(REG_DECODE_TIME, data);
+    last_decode_max = longint'(data[31:16]);
     read_reg(REG_QUEUE_DEPTH, depth_register);
     $display(
         "[%s] DECODE_TIME average %0d maximum %0d, queue peak %0d, %0d grants, stall in %0d cycles",

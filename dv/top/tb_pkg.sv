@@ -12,6 +12,7 @@ package tb_pkg;
   localparam logic [11:0] REG_COMMIT_ROUND = 12'h018;
   localparam logic [11:0] REG_FINAL_OUTCOME = 12'h01C;
   localparam logic [11:0] REG_ROUND_PERIOD = 12'h020;
+  localparam logic [11:0] REG_WINDOW_BUDGET = 12'h030;
   localparam logic [11:0] REG_STALL_DEPTH = 12'h03C;
   localparam logic [11:0] REG_THROTTLE_1 = 12'h044;
   localparam logic [11:0] REG_THROTTLE_4 = 12'h050;
