@@ -32,10 +32,12 @@ module tb_cover
     input logic [ 1:0] trace_x_kind,
     input logic [31:0] trace_x_round,
     input logic [ 6:0] trace_x_index,
+    input logic [ 1:0] trace_x_marks,
     input logic        trace_z_valid,
     input logic [ 1:0] trace_z_kind,
     input logic [31:0] trace_z_round,
-    input logic [ 6:0] trace_z_index
+    input logic [ 6:0] trace_z_index,
+    input logic [ 1:0] trace_z_marks
 );
 
   localparam int SYND_BITS = 128;
@@ -221,6 +223,15 @@ module tb_cover
   cover_stall_with_ff_pending :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(depth_stall) && outstanding > 0);
 
+  // Mark bits are {OVERFLOW, APPLIED}
+  cover_marks_applied :
+  cover property (@(posedge clk) (trace_x_valid && trace_x_kind == KIND_MARKER && trace_x_marks[0])
+                  || (trace_z_valid && trace_z_kind == KIND_MARKER && trace_z_marks[0]));
+
+  cover_marks_overflow :
+  cover property (@(posedge clk) (trace_x_valid && trace_x_kind == KIND_MARKER && trace_x_marks[1])
+                  || (trace_z_valid && trace_z_kind == KIND_MARKER && trace_z_marks[1]));
+
   cover_reset_beside_decoding :
   cover property (@(posedge clk) $fell(rst_n) && quiet < TRAFFIC_CYCLES && neighbours_decoding);
 
@@ -245,8 +256,10 @@ bind tb_env tb_cover #(
     .trace_x_kind (trace_x_kind),
     .trace_x_round(trace_x_round),
     .trace_x_index(trace_x_index),
+    .trace_x_marks(trace_x_marks),
     .trace_z_valid(trace_z_valid),
     .trace_z_kind (trace_z_kind),
     .trace_z_round(trace_z_round),
-    .trace_z_index(trace_z_index)
+    .trace_z_index(trace_z_index),
+    .trace_z_marks(trace_z_marks)
 );
