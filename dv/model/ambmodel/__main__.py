@@ -6,7 +6,7 @@ import sys
 import numpy as np
 
 from . import TYPE_X, TYPE_Z
-from .calib import calibrated_table
+from .calib import calibrated_table, reset_table, with_correlated
 from .decoder import decode_window
 from .generator import generate, rates_for_density
 from .geometry import geometry
@@ -37,6 +37,16 @@ def hex_weights(weights):
     return f"{value:x}"
 
 
+def correlated_weights(text):
+    """W_c of the X and Z graphs from "X,Z", or one value for both."""
+    values = [int(value) for value in text.split(",")]
+    if len(values) == 1:
+        values *= 2
+    if len(values) != 2 or not all(0 <= value <= 15 for value in values):
+        raise argparse.ArgumentTypeError("W_c takes one or two weights of 0 to 15")
+    return tuple(values)
+
+
 def summarize(samples, keys, out):
     out.write(f"{'item':<14}{'mean':>10}{'p50':>8}{'p99':>8}{'max':>8}\n")
     for key in keys:
@@ -58,7 +68,9 @@ def command_stats(args):
             rate, _ = rates_for_density(args.d, args.density)
             table, p_data, p_meas = calibrated_table(geom, rate, np.random.default_rng(seed), args.scale)
             rates = {"p_data": p_data, "p_meas": p_meas}
-        exp = generate(args.d, args.rounds, seed, leak_rate=args.leak, erase_rate=args.erase, **rates)
+        exp = generate(args.d, args.rounds, seed, leak_rate=args.leak, erase_rate=args.erase,
+                       p_depol=args.depol, **rates)
+        table = with_correlated(table if table is not None else reset_table(), args.wc)
         model = InstanceModel(args.d, 0, tables=table, correlate=args.correlate)
         model.feed_frames(exp.frames())
         results = model.results()
@@ -72,7 +84,8 @@ def command_stats(args):
         seed += 1
     samples = samples[:args.windows]
     table = f" calibrated scale={args.scale}" if args.scale else ""
-    correlate = " correlated" if args.correlate else ""
+    correlate = f" correlated W_c={args.wc[0]},{args.wc[1]}" if args.correlate else ""
+    correlate += f" depolarizing={args.depol}" if args.depol else ""
     print(f"d={args.d} density={args.density} leak={args.leak} erase={args.erase}{table}{correlate} "
           f"decodes={len(samples)}")
     summarize(samples, STAT_KEYS + (CORRELATED_KEYS if args.correlate else ()), sys.stdout)
@@ -119,9 +132,10 @@ def command_experiment(args):
     """Frames of one experiment and the instance's expected results."""
     exp = generate(args.d, args.rounds, args.seed, init_basis=args.init_basis,
                    final_basis=args.final_basis, density=args.density,
-                   leak_rate=args.leak, erase_rate=args.erase)
+                   leak_rate=args.leak, erase_rate=args.erase, p_depol=args.depol)
     frames = exp.frames(jitter=args.jitter)
-    model = InstanceModel(args.d, args.init_basis, correlate=args.correlate)
+    model = InstanceModel(args.d, args.init_basis, tables=with_correlated(reset_table(), args.wc),
+                          correlate=args.correlate)
     model.feed_frames(frames)
     results = model.results()
     with open(args.frames, "w") as out:
@@ -169,6 +183,10 @@ def main(argv=None):
     stats.add_argument("--scale", type=float, default=0.0,
                        help="calibrated table of this scale from rates spread over a decade")
     stats.add_argument("--correlate", action="store_true", help="decode in two passes with marks")
+    stats.add_argument("--wc", type=correlated_weights, default=(1, 1),
+                       help="W_c of the X and Z graphs, X,Z or one value")
+    stats.add_argument("--depol", type=float, default=0.0,
+                       help="depolarizing data error rate on top of the density's")
     stats.add_argument("--seed", type=int, default=1)
     stats.set_defaults(run=command_stats)
 
@@ -193,6 +211,10 @@ def main(argv=None):
     experiment.add_argument("--final-basis", type=int, default=0)
     experiment.add_argument("--jitter", type=int, default=0)
     experiment.add_argument("--correlate", action="store_true", help="decode in two passes with marks")
+    experiment.add_argument("--wc", type=correlated_weights, default=(1, 1),
+                            help="W_c of the X and Z graphs, X,Z or one value")
+    experiment.add_argument("--depol", type=float, default=0.0,
+                            help="depolarizing data error rate on top of the density's")
     experiment.add_argument("--seed", type=int, default=1)
     experiment.add_argument("--frames", required=True)
     experiment.add_argument("--expected", required=True)
