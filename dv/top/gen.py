@@ -1419,12 +1419,6 @@ def scenario_burst_cal(args):
 
 # Correlated decoding
 
-def depol_rate(d, density):
-    """Depolarizing data rate that gives the density's data part, with p_data moved into it."""
-    p_data, p_meas = rates_for_density(d, density)
-    return p_data, p_meas
-
-
 def corr_table(book, table, weights):
     return book.add(with_correlated(table, weights))
 
@@ -1622,9 +1616,13 @@ def scenario_corr_boundary(args):
     return "calibration", experiments
 
 
+# The model's own mark list, kept for the hook below
+model_mark_list = correlation.mark_list
+
+
 def drop_repeated(geom, source, corrections, layers, target_shape):
     """Mark lists without the later marks on a node that an earlier mark of the layer touched."""
-    marks, dropped = saved_mark_list(geom, source, corrections, layers, target_shape)
+    marks, dropped = model_mark_list(geom, source, corrections, layers, target_shape)
     kept, touched = [], set()
     target = 1 - source
     for layer, qubit in marks:
@@ -1634,9 +1632,6 @@ def drop_repeated(geom, source, corrections, layers, target_shape):
         touched |= nodes
         kept.append((layer, qubit))
     return kept, dropped
-
-
-saved_mark_list = correlation.mark_list
 
 
 def same_node_runs(exp, node, t):
