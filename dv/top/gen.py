@@ -92,6 +92,9 @@ FF_LOST = 1
 CONFIG_BASIS_SHIFT = 4
 CONFIG_CORRELATE_SHIFT = 5
 
+# Position of TABLE_CORR among the table words
+TABLE_CORR_WORD = 47
+
 # Marker bits of correlated decoding, applied at the bottom
 MARKS_APPLIED = 1
 MARKS_OVERFLOW = 2
@@ -1816,6 +1819,9 @@ def scenario_corr_config(args):
         exp.check_config = True
         spread_requests(exp)
         flipped = exp.config_value() ^ (1 << CONFIG_CORRELATE_SHIFT)
+        if index == 0:
+            # Reserved bits of TABLE_CORR read as zero
+            exp.action("start", 0, "reserved", TABLE_CORR_WORD)
         for frame in (3, 12, 25):
             exp.action("frame", frame, "config", flipped & 0xF, flipped >> CONFIG_BASIS_SHIFT, 1)
         experiments.append(exp)
