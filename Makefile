@@ -49,7 +49,7 @@ TESTS          ?=
 RANDOM_STATE   ?=
 COV_MIN        ?= 90
 COVER_POINTS   ?= lost_round_in_buffer stuck_ancilla boundary_cluster stall_with_ff_pending \
-                  reset_beside_decoding
+                  reset_beside_decoding marks_applied marks_overflow
 RUNNER_ALL      = $(PYTHON) dv/run_tests.py --build $(BUILD) -j $(JOBS) --compile-jobs $(COMPILE_JOBS) \
                   --known-failures $(KNOWN_FAILURES) --model-tests $(MODEL_TESTS) \
                   $(if $(RANDOM_STATE),--random-state $(RANDOM_STATE))
