@@ -161,6 +161,14 @@ module amb_qec
   logic                                                      first_done_z;
   mark_status_t                                              mark_status_x;
   mark_status_t                                              mark_status_z;
+  logic                                                      mark_valid_x;
+  logic                                                      mark_valid_z;
+  mark_t                                                     mark_x;
+  mark_t                                                     mark_z;
+  logic                                                      marks_end_x;
+  logic                                                      marks_end_z;
+  logic                                                      mark_overflow_x;
+  logic                                                      mark_overflow_z;
 
   // Window outputs
   logic                                                      trace_x_valid;
@@ -258,7 +266,7 @@ module amb_qec
       .o_initializing        (initializing),
       .o_distance            (distance),
       .o_init_basis          (init_basis),
-      .o_correlate           (),
+      .o_correlate           (correlate),
       .o_round_period        (round_period),
       .o_round_timeout       (round_timeout),
       .o_start_timeout       (start_timeout),
@@ -302,7 +310,7 @@ module amb_qec
       .i_count_windows       (window_commit),
       .i_count_grants        (o_tinj_grant),
       .i_count_ff_requests   (count_request),
-      .i_count_mark_overflows('0),
+      .i_count_mark_overflows({mark_overflow_z, mark_overflow_x}),
       .o_shadow              (shadow_table),
       .o_table_pending       (table_pending),
       .o_config_write        (config_write),
@@ -470,12 +478,12 @@ module amb_qec
       .i_status_z        (decode_status_z),
       .i_mark_status_x   (mark_status_x),
       .i_mark_status_z   (mark_status_z),
-      .o_mark_valid_x    (),
-      .o_mark_x          (),
-      .o_marks_end_x     (),
-      .o_mark_valid_z    (),
-      .o_mark_z          (),
-      .o_marks_end_z     (),
+      .o_mark_valid_x    (mark_valid_x),
+      .o_mark_x          (mark_x),
+      .o_marks_end_x     (marks_end_x),
+      .o_mark_valid_z    (mark_valid_z),
+      .o_mark_z          (mark_z),
+      .o_marks_end_z     (marks_end_z),
       .o_trace_x_valid   (trace_x_valid),
       .o_trace_x         (trace_x),
       .o_trace_z_valid   (trace_z_valid),
@@ -487,8 +495,8 @@ module amb_qec
       .o_final_raw       (final_raw),
       .o_window_launch   (window_launch),
       .o_window_commit   (window_commit),
-      .o_mark_overflow_x (),
-      .o_mark_overflow_z (),
+      .o_mark_overflow_x (mark_overflow_x),
+      .o_mark_overflow_z (mark_overflow_z),
       .o_commit_round    (commit_round),
       .o_commit_any      (commit_any),
       .o_done            (experiment_done),
@@ -520,7 +528,11 @@ module amb_qec
       .o_status     (decode_status_x),
       .o_busy       (),
       .o_init_done  (init_done[2]),
-      .o_passes     ()
+      .o_passes     (),
+      .i_mark_valid (mark_valid_x),
+      .i_mark       (mark_x),
+      .i_marks_end  (marks_end_x),
+      .o_mark_status(mark_status_x)
   );
 
   // Decoder, Z type
@@ -547,17 +559,18 @@ module amb_qec
       .o_status     (decode_status_z),
       .o_busy       (),
       .o_init_done  (init_done[3]),
-      .o_passes     ()
+      .o_passes     (),
+      .i_mark_valid (mark_valid_z),
+      .i_mark       (mark_z),
+      .i_marks_end  (marks_end_z),
+      .o_mark_status(mark_status_z)
   );
 
-  // Hold correlation off until the decoders and the registers take part in it
-  assign correlate     = 1'b0;
+  // Decode in one pass until the decoders take part in correlation
   assign corr_first_x  = 1'b0;
   assign corr_first_z  = 1'b0;
   assign first_done_x  = 1'b0;
   assign first_done_z  = 1'b0;
-  assign mark_status_x = '0;
-  assign mark_status_z = '0;
 
   // Frame tracker, which takes no entry of an experiment that has ended
   assign frame_x_valid = trace_x_valid && !trace_stale;

@@ -40,6 +40,7 @@ module tb_window;
     decode_status_e first_status[TYPES];
     bit first_pulse[TYPES];
     mark_status_t marks[TYPES];
+    int corr_weight[TYPES];
     correction_t first_x[$];
     correction_t first_z[$];
     layer_load_t loads_x[$];
@@ -408,6 +409,7 @@ module tb_window;
           w.first_status[t] = DECODE_OK;
           w.first_pulse[t]  = 1'b1;
           w.marks[t]        = '0;
+          w.corr_weight[t]  = 1;
           if (x.correlate) begin
             int first_status;
             int pulse;
@@ -415,7 +417,7 @@ module tb_window;
             int applied;
             void'($fscanf(
                 handle,
-                "%s %d %d %d %d %d %d %d",
+                "%s %d %d %d %d %d %d %d %d",
                 keyword,
                 w.first_delay[t],
                 w.second_start[t],
@@ -423,6 +425,7 @@ module tb_window;
                 pulse,
                 overflow,
                 applied,
+                w.corr_weight[t],
                 corrections
             ));
             w.first_status[t]   = decode_status_e'(first_status);
@@ -586,7 +589,11 @@ module tb_window;
       .o_status     (status[TYPE_X]),
       .o_busy       (unused_busy[TYPE_X]),
       .o_init_done  (init_done[TYPE_X]),
-      .o_passes     ()
+      .o_passes     (),
+      .i_mark_valid (mark_valid[TYPE_X]),
+      .i_mark       (mark[TYPE_X]),
+      .i_marks_end  (marks_end[TYPE_X]),
+      .o_mark_status(mark_status[TYPE_X])
   );
 
   amb_decoder #(
@@ -612,14 +619,16 @@ module tb_window;
       .o_status     (status[TYPE_Z]),
       .o_busy       (unused_busy[TYPE_Z]),
       .o_init_done  (init_done[TYPE_Z]),
-      .o_passes     ()
+      .o_passes     (),
+      .i_mark_valid (mark_valid[TYPE_Z]),
+      .i_mark       (mark[TYPE_Z]),
+      .i_marks_end  (marks_end[TYPE_Z]),
+      .o_mark_status(mark_status[TYPE_Z])
   );
 
   // These decoders decode in one pass
-  assign corr_first          = '0;
-  assign first_done          = '0;
-  assign mark_status[TYPE_X] = '0;
-  assign mark_status[TYPE_Z] = '0;
+  assign corr_first = '0;
+  assign first_done = '0;
 
   task automatic wait_decoders();
     while (init_done != '1) @(posedge clk);
