@@ -438,6 +438,13 @@ def scenario(name, seed):
                                    delay=(0, rng.choice((10, 80, 300))), correlate=True))
         exps.append(Experiment(5, BASIS_Z, 20, BASIS_X, base + 20))
         exps.append(Experiment(11, BASIS_X, 40, BASIS_Z, base + 21, density=0.1, correlate=True))
+    elif name == "corr_decoders":
+        # Both passes of the decoders of the design, small enough for their bench
+        for k, (d, init_basis, final_round, final_basis) in enumerate(
+                ((3, BASIS_Z, 14, BASIS_X), (5, BASIS_X, 17, BASIS_Z), (7, BASIS_Z, 20, BASIS_Z))):
+            exps.append(Experiment(d, init_basis, final_round, final_basis, base + k,
+                                   density=rng.choice((0.03, 0.08)), pace=(0, 60),
+                                   delay=(0, 0), correlate=True))
     elif name == "corr_route":
         # Pass-1 corrections of every kind and layer, mark status at random, back to back windows
         for k in range(8):

@@ -839,14 +839,15 @@ module tb_window;
 
   for (genvar t = 0; t < TYPES; t++) begin : g_marks
     localparam int SOURCE = TYPES - 1 - t;
-    mark_t     expected            [$];
-    int        sb_cycle = 0;
-    int        launch_at = 0;
-    int        source_done_at = -1;
-    int        sb_launches = 0;
-    int        sb_commits = 0;
-    bit        ended = 1'b0;
-    window_vec w;
+    mark_t       expected            [$];
+    correction_t first_owed          [$];
+    int          sb_cycle = 0;
+    int          launch_at = 0;
+    int          source_done_at = -1;
+    int          sb_launches = 0;
+    int          sb_commits = 0;
+    bit          ended = 1'b0;
+    window_vec   w;
 
     always @(posedge clk) begin
       sb_cycle++;
@@ -868,6 +869,10 @@ module tb_window;
           checks++;
           if (expected.size() != 0) fail($sformatf("type %0d: %0d marks lost", t, expected.size()));
           expected.delete();
+          first_owed.delete();
+          if (w != null && exp.correlate) begin
+            first_owed = (SOURCE == TYPE_X) ? w.first_x : w.first_z;
+          end
         end
 
         // Take the source's pass-1 corrections at once
@@ -877,6 +882,25 @@ module tb_window;
             fail($sformatf("type %0d: pass-1 correction held back", SOURCE));
           end else begin
             first_taken++;
+`ifdef REAL_DECODERS
+            // The decoders of the design must give the model's pass 1 with its marked qubits
+            begin
+              int found[$];
+              found = first_owed.find_first_index(item) with (item == corr[SOURCE]);
+              checks++;
+              if (found.size() == 0) begin
+                fail($sformatf(
+                     "type %0d: pass-1 correction %0d/%0d/%0d not in the model's pass 1",
+                     SOURCE,
+                     corr[SOURCE].kind,
+                     corr[SOURCE].layer,
+                     corr[SOURCE].index
+                     ));
+              end else begin
+                first_owed.delete(found[0]);
+              end
+            end
+`endif
             if (corr[SOURCE].kind == CORR_SPACE) begin
               mark_t item;
               item.layer = corr[SOURCE].layer;
@@ -887,6 +911,10 @@ module tb_window;
         end
         if (first_done[SOURCE]) begin
           source_done_at = sb_cycle;
+`ifdef REAL_DECODERS
+          expect_equal($sformatf("type %0d pass-1 corrections missing at its end", SOURCE),
+                       first_owed.size(), 0);
+`endif
         end
 
         if (mark_valid[t]) begin
