@@ -11,6 +11,10 @@ module amb_mark_geom
     output mark_geom_t              o_geom
 );
 
+  // Keep the table out of line coverage, because Verilator folds each function into a lookup
+  // and counts no hit on its items. The mark_geom.model test compares every entry with the
+  // reference model's geometry instead.
+  /* verilator coverage_off */
   // Nodes of the X graph at d = 3
   function automatic mark_geom_t geom_x3(logic [DATA_W-1:0] qubit);
     case (qubit)
@@ -650,6 +654,8 @@ module amb_mark_geom
       default: return '0;
     endcase
   endfunction
+
+  /* verilator coverage_on */
 
   // Pick the table of the distance
   always_comb begin

@@ -97,6 +97,12 @@ def render():
         ");",
         "",
     ]
+    lines += [
+        "  // Keep the table out of line coverage, because Verilator folds each function into a lookup",
+        "  // and counts no hit on its items. The mark_geom.model test compares every entry with the",
+        "  // reference model's geometry instead.",
+        "  /* verilator coverage_off */",
+    ]
     for t in (TYPE_X, TYPE_Z):
         name = TYPE_NAMES[t]
         for d in DISTANCES:
@@ -111,6 +117,8 @@ def render():
             lines.append("    endcase")
             lines.append("  endfunction")
             lines.append("")
+    lines.append("  /* verilator coverage_on */")
+    lines.append("")
     lines.append("  // Pick the table of the distance")
     lines.append("  always_comb begin")
     lines.append("    case (i_distance)")

@@ -102,6 +102,27 @@ module tb_mark_geom;
       $display("FAIL: %0d vector entries read", entries);
       $fatal(1, "short vectors");
     end
+    // Expect no node at a distance that the code does not have
+    for (int d_bad = 0; d_bad < (1 << DIST_W); d_bad++) begin
+      if (d_bad % 2 == 1 && d_bad >= MIN_DISTANCE && d_bad <= MAX_DISTANCE) begin
+        continue;
+      end
+      distance = DIST_W'(d_bad);
+      for (int q = 0; q < DATA_SLOTS; q += 17) begin
+        qubit = DATA_W'(q);
+        #1;
+        for (int t = 0; t < TYPES; t++) begin
+          checks++;
+          if (geom[t] != '0) begin
+            errors++;
+            $error("distance %0d type %0d qubit %0d: entry %h, expected none", d_bad, t, q,
+                   geom[t]);
+          end
+        end
+      end
+    end
+    $display("mark_geom: illegal distances give no node, %0d checks, %0d errors", checks, errors);
+
     if (errors != 0) begin
       $display("FAIL: %0d of %0d checks failed", errors, checks);
       $fatal(1, "mismatch");
