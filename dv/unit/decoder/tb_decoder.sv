@@ -151,7 +151,6 @@ module tb_decoder;
   int                            max_budget;
   int                            min_scan_flushes;
   int                            correlated;
-  int                            first_marks;
   int                            mark_port;
   string                         vectors;
   string                         cycles_file;
@@ -307,7 +306,6 @@ module tb_decoder;
   int                       first_count;
   int                       first_passes;
   int                       mark_overflow;
-  logic        [CORR_W-1:0] expected_first     [         $];
   logic        [CORR_W-1:0] expected_marked    [         $];
   int                       mark_node          [         $];
   int                       mark_bit           [         $];
@@ -412,7 +410,6 @@ module tb_decoder;
       $display("FAIL: malformed pass line of window %0d", window_index);
       $fatal(1, "bad vectors");
     end
-    expected_first.delete();
     expected_marked.delete();
     mark_node.delete();
     mark_bit.delete();
@@ -426,8 +423,6 @@ module tb_decoder;
       end
       entry.kind  = corr_kind_e'(corr_kind);
       entry.layer = LAYER_W'(corr_layer);
-      entry.index = DATA_W'(corr_index);
-      expected_first.push_back(entry);
       entry.index = DATA_W'(marked_index);
       expected_marked.push_back(entry);
     end
@@ -788,7 +783,7 @@ module tb_decoder;
       return;
     end
     got  = seen_first;
-    want = (first_marks != 0) ? expected_marked : expected_first;
+    want = expected_marked;
     got.sort();
     want.sort();
     if (got != want) begin
@@ -970,7 +965,6 @@ module tb_decoder;
     if (!$value$plusargs("max_budget=%d", max_budget)) max_budget = 0;
     if (!$value$plusargs("min_scan_flushes=%d", min_scan_flushes)) min_scan_flushes = 0;
     if (!$value$plusargs("correlate=%d", correlated)) correlated = 0;
-    if (!$value$plusargs("first_marks=%d", first_marks)) first_marks = 0;
     if (!$value$plusargs("mark_port=%d", mark_port)) mark_port = 0;
 
     // Decode as a first pass with correlation on, whose corrections name the marked qubits
