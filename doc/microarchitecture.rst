@@ -874,7 +874,37 @@ against the reference model (``make test TESTS='decoder.corr*'``). In the
 others it stands in for the mark unit between the passes: it sets the mark
 bits by a read-modify-write through the node store's ports, adds the zero
 nodes and holds the overflow, then pulses ``i_marks_end``, so the pass-2 logic
-is checked apart from the mark unit. It also checks every node
+is checked apart from the mark unit.
+
+The cost of the two passes at the decoder is measured on windows of
+independent events with the reset table, where every pass-1 correction of the
+window's own type marks its qubit with a probability of 0.7 and a few random
+marks are added. The gap between the passes is the defect replay and the last
+mark writes. Pass 2 is cheaper than pass 1 because the marked edges are
+lighter, so fewer growth passes are needed.
+
+.. list-table:: Mean cycles of the two passes (``make test TESTS='decoder.corr_timing_1pct,decoder.corr_marks_z_calib'``)
+   :header-rows: 1
+
+   * - Windows
+     - Pass 1
+     - Gap
+     - Pass 2
+   * - 1% events at d = 11, X graph, 200 windows
+     - 1,269.5
+     - 13.7
+     - 1,024.2
+   * - calibrated set at d = 3 to 11, Z graph, 104 windows
+     - 1,034.8
+     - 14.9
+     - 771.4
+
+The 1% windows take 2,307.5 cycles from launch to done on average, and 4,280 at
+the 99th percentile. Each pass costs about what the single pass of
+``decoder.timing_1pct`` costs on the same kind of window, so the decoder alone
+misses the 600-cycle mean by about twice as much as that test does. The
+targets with correlation on are measured at the top level with depolarizing
+faults. It also checks every node
 store read of pass 2 whose word no growth write of pass 2 has reached, where
 ``count`` and ``fused`` must read as zero.
 
