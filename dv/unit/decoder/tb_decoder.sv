@@ -665,7 +665,11 @@ module tb_decoder;
     first_seen       = 1'b0;
     first_corr_cycle = -1;
     quiet            = 1'b0;
-    release u_dut.mark_overflow;
+    // Release only what the stand-in forced, because a released net keeps its value in Verilator
+    // until its driver changes
+    if (correlated != 0 && mark_port == 0) begin
+      release u_dut.mark_overflow;
+    end
     launch      <= 1'b1;
     shape       <= next_shape;
     correlate   <= (correlated != 0);
