@@ -1836,10 +1836,12 @@ def scenario_corr_apply_traffic(args):
     rounds = 400
     qubit = 17
 
-    # Y errors on the qubit whose weight moves between 0 and 6, and W_c moving through 0 and 15
+    # Y errors on the qubit whose weight moves between 0 and 6, and W_c moving through 0 and 15.
+    # Two passes at d = 5 must keep up with a round a microsecond on average, or the queue
+    # overflows, so the load is lighter than that of top.cal_apply_traffic.
     faults = [("data", r, qubit, "Y") for r in range(3, rounds, 5)]
-    exp = correlated_experiment(d, rounds, args.seed, rng=rng, density=0.04, depol=0.02,
-                                y_faults=rounds // 2, faults=faults, init_basis=0)
+    exp = correlated_experiment(d, rounds, args.seed, rng=rng, density=0.01, depol=0.01,
+                                y_faults=rounds // 8, faults=faults, init_basis=0)
     spread_requests(exp)
     tables = []
     for k in range(18):
@@ -1867,6 +1869,8 @@ def scenario_corr_apply_traffic(args):
     exp.window_gens = [1]
     exp.deferred = True
     exp.settings["gap_percent"] = 5
+    exp.run_model()
+    check_correlation([exp])
     return "calibration", [exp]
 
 
@@ -1921,13 +1925,21 @@ def scenario_corr_lost(args):
     exp.checks += [("WINDOWS", 0, 0xFFFFFFFF), ("COMMIT_ROUND", 0xFFFFFFFF, 0xFFFFFFFF)]
     exp.settings["min_frames_ok"] = 2 * d
     experiments.append(exp)
-    # One window at d = 11 decoded in one pass, then the same frames with correlation on and
-    # WINDOW_BUDGET just above the first run's decode time, which pass 1 meets and pass 2 blows
-    frames = Experiment(d, d + 1, args.seed + 3, init_basis=0, density=0.04)
+    # Errors in the commit region of window 0 only, decoded in one pass, then the same frames
+    # with correlation on and WINDOW_BUDGET just above the first run's longest decode, which
+    # window 0's pass 1 meets and its pass 2 blows. Frames go on after the loss.
+    rng = np.random.default_rng(args.seed + 3)
+    geom = geometry(d)
+    faults = [("data", int(rng.integers(d)), int(rng.integers(geom.n_data)), "XYZY"[int(rng.integers(4))])
+              for _ in range(30)]
+    faults += [("meas", int(rng.integers(d)), int(rng.integers(2)), int(rng.integers(geom.n_anc)))
+               for _ in range(10)]
+    noise = {"density": None, "random_faults": False, "faults": faults}
+    frames = Experiment(d, 4 * d, args.seed + 3, init_basis=0, **noise)
     frames.request(2, 3)
     frames.request(d, len(frames.frames))
     experiments.append(frames)
-    exp = Experiment(d, d + 1, args.seed + 3, init_basis=0, density=0.04, correlate=True)
+    exp = Experiment(d, 4 * d, args.seed + 3, init_basis=0, correlate=True, **noise)
     exp.request(2, 3)
     exp.request(d, len(exp.frames))
     exp.lost_by_timing(LOST_BUDGET, windows=False)
