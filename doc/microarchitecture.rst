@@ -37,7 +37,7 @@ Units
      - active calibration table, generation, expansion by ancilla and slot
    * - amb_decoder
      - X, Z
-     - groups amb_graph, amb_grow, amb_root and amb_peel
+     - groups amb_graph, amb_grow, amb_root, amb_peel and amb_mark
    * - amb_frame
      - 1
      - Pauli frame, observables, history, feed-forward FIFO and responses,
@@ -326,10 +326,14 @@ Calibration table
 amb_regs holds the shadow table that APB reaches, sets PENDING on APPLY and
 refuses a shadow write while PENDING is set. amb_calib holds the active
 table, its generation and the table expanded by ancilla and slot for each
-type, which the decoders read. Both tables are ``cal_table_t``, 1,448 bits
+type, which the decoders read. Both tables are ``cal_table_t``, 1,456 bits
 each, and the expanded rows are ``cal_rows_t``, 1,920 bits per type. All of
 them are flops, because a growth lane reads the whole row of its node in one
-cycle.
+cycle. The top eight bits of the table hold W_c of each graph (TABLE_CORR).
+W_c is not expanded, and amb_calib drives the active table's W_c straight to
+the decoders on ``o_corr_weight``. It changes only with a copy, which is taken
+at a commit or while disabled, so it is stable while a window decodes. A copy
+restarts the expansion also when only W_c has changed.
 
 .. list-table:: amb_calib
    :header-rows: 1
@@ -370,6 +374,11 @@ cycle.
      - out
      - GEN_W
      - generation of the active table
+   * - ``o_corr_weight``
+     - out
+     - STAB_TYPES x WEIGHT_W
+     - W_c of the active table, indexed by stabilizer type, for the
+       decoders' ``i_corr_weight``
    * - ``o_rows_x``, ``o_rows_z``
      - out
      - cal_rows_t
@@ -467,6 +476,54 @@ of its window. A copy taken at a commit changes ``i_table_generation`` while
 that window's corrections are still leaving, and the next window latches the
 new value at its first load. The latched generation therefore travels with
 the commit to the send sequence and is held there until the marker has left.
+
+Two passes
+~~~~~~~~~~
+
+With correlation on, amb_window runs each window as load, pass 1, marks,
+pass 2 and commit. It copies ``i_correlate`` (CONFIG.CORRELATE) when it
+decides the launch, and drives the copy to both decoders as ``o_correlate``,
+so the window manager and the decoders always agree on a window's mode. The
+register can change only while the instance is disabled, so a copy per
+window gives the same result as a copy per run.
+
+Each type has an amb_window_marks that takes that type's pass-1 corrections
+(``o_corr_first`` set) and turns them into marks for the other decoder.
+
+* A pass-1 correction is accepted in the cycle it is offered, because the
+  other decoder never holds a mark back. It never reaches the ring, so it is
+  neither committed nor counted in the carried defects.
+* A SPACE correction leaves one cycle later as a ``mark_t`` of its layer and
+  index. A TIME correction marks nothing. The decoder that receives the mark
+  drops it when its layer holds no node of that type.
+* ``i_marks_end`` of the other decoder is pulsed two cycles after
+  ``o_first_done``, which puts it at least one cycle after the last mark.
+  When the type has no graph (no layer, or one layer with ``bottom_open``
+  set), the pulse comes two cycles after the launch instead, and a later
+  ``o_first_done`` of that type is ignored. The pulse is sent once per
+  window.
+
+Each decoder starts its own pass 2, so the window manager only collects
+pass-2 corrections and waits for both ``o_done`` pulses, as with correlation
+off. A pass-1 status of CAPPED raises patch lost as a final status does, and
+the window does not commit. The budget timer runs from the launch to the
+commit, so it covers both passes and the marks.
+
+At the commit, amb_window latches each decoder's ``o_mark_status`` for the
+marker, because the next window may launch before the marker leaves. The
+marker's ``marks`` field is this status with correlation on and zero with it
+off. For each type whose list overflowed, ``o_mark_overflow_x`` or
+``o_mark_overflow_z`` pulses with ``o_window_commit``, so a window that is
+lost is not counted. With correlation off, no mark or end of marks is sent,
+every correction goes to the ring and the trace equals version 1.1's.
+
+A disable, patch lost or core reset flushes the marks and a pending end of
+marks together with the rest of the window, in either pass. The decoders
+abandon both passes on the same ``i_run``.
+
+The backlog monitor measures a window from ``o_window_launch`` to
+``o_window_commit``, so DECODE_TIME and the window-time threshold include
+both passes, the marks and the wait for the slower type.
 
 ``layer_load_t`` carries the layer number, the events after the carry XOR,
 every ancilla's time flag code (the edge to the next layer) and every data
@@ -586,6 +643,10 @@ next stage, where a stale word reads as the default entry.
      - in
      - 1, GEN_W
      - from amb_calib, the first load of a window waits for ready
+   * - ``i_correlate``
+     - in
+     - 1
+     - CONFIG.CORRELATE, copied at each launch
    * - queue read and release, ``i_depth``, ``i_newest_final``
      - 
      - 
@@ -593,7 +654,7 @@ next stage, where a stale word reads as the default entry.
    * - ``o_open``, ``o_load_valid_x``, ``o_load_valid_z``,
        ``i_load_ready_x``, ``i_load_ready_z``, ``o_load_x``, ``o_load_z``,
        ``o_launch``,
-       ``o_shape_x``, ``o_shape_z``
+       ``o_shape_x``, ``o_shape_z``, ``o_correlate``
      - out
      - 
      - to both decoders
@@ -602,6 +663,20 @@ next stage, where a stale word reads as the default entry.
      - in
      - 
      - from both decoders
+   * - ``i_corr_first_x``, ``i_corr_first_z``, ``i_first_done_x``,
+       ``i_first_done_z``, ``i_mark_status_x``, ``i_mark_status_z``
+     - in
+     - 
+     - pass-1 flags and mark status from both decoders
+   * - ``o_mark_valid_x``, ``o_mark_x``, ``o_marks_end_x`` and the same for
+       Z
+     - out
+     - mark_t
+     - marks for the decoder of that type, from the other type's pass 1
+   * - ``o_mark_overflow_x``, ``o_mark_overflow_z``
+     - out
+     - 1
+     - pulses to MARK_OVERFLOWS with the commit
    * - ``o_trace_x_valid``, ``o_trace_x``, ``o_trace_z_valid``, ``o_trace_z``
      - out
      - trace_t
@@ -754,10 +829,294 @@ s, or at launch when type s has no graph. A pass-1 status of capped raises
 patch lost as a final status does. The window budget runs from launch to the
 later ``o_done``.
 
+Two passes
+^^^^^^^^^^
+
+The decoder samples ``i_correlate`` with ``i_launch``. With it low, the
+window runs once and the decoder behaves as in version 1.1. With it high, the
+decoder runs the same load twice, and its control adds one state between the
+passes.
+
+.. list-table:: Decoder states of a correlated window
+   :header-rows: 1
+
+   * - State
+     - Pass 1
+     - Pass 2
+   * - ``STATE_GROW``
+     - growth from the load
+     - growth from the replayed defects, with the marks
+   * - ``STATE_DRAIN``
+     - marks may land from here on, since growth no longer uses the node store
+     - as pass 1
+   * - ``STATE_PEEL``
+     - corrections leave with ``o_corr_first``, then ``o_first_done``
+     - corrections leave as committed ones, then ``o_done``
+   * - ``STATE_MARKS``
+     - 
+     - after ``o_first_done``: the defect replay, then the wait for the marks
+
+In the cycle of ``o_first_done`` the root table and the peeling engine take a
+flush. Both are idle then, but the root table still holds the touched roots of
+the last unions of pass 1, and a find in pass 2 would take them for current.
+The pass bit of the decoder (``pass_r``) is set in the next cycle. The root
+table and the forest carry it below the window's epoch in their tag, which is
+``TAG_W`` = ``EPOCH_W`` + 1 bits wide (parameter ``TAG_W`` of amb_root, and
+the ``epoch`` field of ``forest_t``), so every word of pass 1 reads as the
+default entry in pass 2. The graph store takes the same bit as the pass in
+progress, and its read path returns ``count`` and ``fused`` as zero for an
+entry whose ``pass`` differs. The growth lanes write ``pass`` with every grown
+entry. The peeling engine's leaf and peeled maps are cleared by a pulse of its
+late map clear one cycle after the flush, as after ``i_open``.
+
+The growth engine keeps the defects of the load in a flop map of its own
+(``defect_r`` in amb_grow_bitmaps). In the cycle after ``o_first_done``, a
+replay scan (amb_grow_restore) walks that map row by row and writes up to one
+defect a bank a cycle through the load's defect port of the root table and the
+forest, skipping rows without a defect. A row takes as many cycles as its
+busiest bank has defects. Pass 2 then starts with a second launch of the
+growth and peeling engines once the replay has ended and every mark for the
+type has landed. This launch resets the candidate, fresh, frontier and anchor
+maps from the defect map, and resets the step, the pass count and the capped
+flag as the first launch does. The zero map keeps the nodes of the load, and a
+node that a mark gives a slot of weight 0 (only with W_c = 0) is added to it
+while the marks land, so the zero-weight scan of pass 2 fuses those edges
+first, in ascending node and slot order. A zero node whose marks are then
+ignored because the list overflowed reports no edge, so it costs one scanned
+group and changes nothing.
+
+Every slot weight of the growth engine is formed in amb_grow_lane, which
+serves the zero-weight scan, the limit scan and the growth scan. In pass 2,
+with the list whole (``i_marked``), a space or BOUND slot whose mark bit is
+set weighs min(w, W_c), and for BOUND the lower of the canonical qubit's
+weight after its mark and the second qubit's weight after ``mark2``. Both ends
+of a space edge hold the mark, so they agree, which ``a_both_ends_agree``
+checks.
+
+The mark unit applies marks (``i_apply``) from the end of the growth of pass 1
+until pass 2 starts, and pass 2 waits for its ``o_landed``. Its written nodes
+go to the zero map when W_c is 0, and its overflow flag clears ``i_marked``.
+
+.. list-table:: Decoder outputs of a correlated window
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - ``o_passes``
+     - growth passes of pass 1 at ``o_first_done``, and of both passes
+       together from ``o_done`` until the next launch (saturating), which the
+       reference model gives as the sum of ``TypePasses.passes``
+   * - ``o_mark_cycles``
+     - cycles in ``STATE_MARKS``, from the cycle after ``o_first_done`` to
+       the second launch
+   * - ``o_status``
+     - with ``o_first_done`` the capped flag of pass 1, with ``o_done`` that
+       of pass 2
+
+The scrubber rewrites a word under the tag of pass 1 and never runs in
+``STATE_MARKS``, and a tag returns only after 2^EPOCH_W windows with two tags
+a window as with one, because the pass bit doubles the tags. ``SCRUB_QUOTA``
+is therefore unchanged. ``a_scrub_first_pass`` checks that no scrub, clear or
+load defect write happens under the tag of pass 2, and ``a_quota_covers_bank``
+that the quota covers a bank before a tag returns.
+
+.. list-table:: Assertions of the two passes
+   :header-rows: 1
+
+   * - Assertion
+     - Module
+     - Rule
+   * - ``a_pass_change_idle``
+     - amb_decoder
+     - pass 1 ends only with the root table, the growth engine and the
+       correction port idle
+   * - ``a_second_only_correlated``, ``a_one_second_pass``
+     - amb_decoder
+     - a second pass only with correlation on, and never a third
+   * - ``a_replay_between_passes``
+     - amb_decoder
+     - replayed defects only in ``STATE_MARKS`` and never with a load write
+   * - ``a_restart_quiet``
+     - amb_grow_bitmaps
+     - the second launch meets no load, result or retired group
+   * - ``a_bank_of_node``, ``a_start_idle``
+     - amb_grow_restore
+     - each replayed node belongs to its bank, and a replay starts idle
+
+The decoder testbench runs every window of its correlated tests in both passes
+against the reference model (``make test TESTS='decoder.corr*'``). In the
+``decoder.corr_marks*`` tests it sends the marks through ``i_mark``. In the
+others it stands in for the mark unit between the passes: it sets the mark
+bits by a read-modify-write through the node store's ports, adds the zero
+nodes and holds the overflow, then pulses ``i_marks_end``, so the pass-2 logic
+is checked apart from the mark unit.
+
+The cost of the two passes at the decoder is measured on windows of
+independent events with the reset table, where every pass-1 correction of the
+window's own type marks its qubit with a probability of 0.7 and a few random
+marks are added. The gap between the passes is the defect replay and the last
+mark writes. Pass 2 is cheaper than pass 1 because the marked edges are
+lighter, so fewer growth passes are needed.
+
+.. list-table:: Mean cycles of the two passes (``make test TESTS='decoder.corr_timing_1pct,decoder.corr_marks_z_calib'``)
+   :header-rows: 1
+
+   * - Windows
+     - Pass 1
+     - Gap
+     - Pass 2
+   * - 1% events at d = 11, X graph, 200 windows
+     - 1,269.5
+     - 13.7
+     - 1,024.2
+   * - calibrated set at d = 3 to 11, Z graph, 104 windows
+     - 1,034.8
+     - 14.9
+     - 771.4
+
+The 1% windows take 2,307.5 cycles from launch to done on average, and 4,280 at
+the 99th percentile. Each pass costs about what the single pass of
+``decoder.timing_1pct`` costs on the same kind of window, so the decoder alone
+misses the 600-cycle mean by about twice as much as that test does. The
+targets with correlation on are measured at the top level with depolarizing
+faults. It also checks every node
+store read of pass 2 whose word no growth write of pass 2 has reached, where
+``count`` and ``fused`` must read as zero.
+
+Mark list and mark writes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+amb_mark takes the marks of one decoder and sets their bits in its node
+store. amb_mark_list holds the list, amb_mark_write reads the list and writes
+the node store, and amb_mark_geom is the constant table that maps a qubit to
+its nodes.
+
+.. list-table:: amb_mark ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_launch``
+     - in
+     - a window starts: the list, the counts and the end flag are cleared,
+       and ``i_enable``, ``i_layers`` and ``i_bottom_open`` are sampled
+   * - ``i_enable``
+     - in
+     - correlation on for the window, else every mark is ignored
+   * - ``i_mark_valid``, ``i_mark``, ``i_marks_end``
+     - in
+     - the decoder's mark ports
+   * - ``i_apply``
+     - in
+     - the decoder's own growth of pass 1 has ended, so the node store ports
+       are free
+   * - ``o_landed``
+     - out
+     - ``i_marks_end`` has been seen and every accepted mark is written
+   * - ``o_status``
+     - out
+     - ``applied`` (at least one mark accepted and no overflow) and
+       ``overflow``, valid from ``o_landed`` until the next launch
+   * - ``o_acc_*``, ``i_acc_rdata``
+     - 
+     - node store ports of the four banks, shared with amb_grow in the decoder
+   * - ``o_node_valid``, ``o_node_addr``
+     - out
+     - the nodes written in this cycle, one per bank (the zero set of pass 2
+       takes them when W_c is 0)
+
+The list is a 256 x 12 amb_ram_2p, written at its tail by each accepted mark
+and read at its head by amb_mark_write. A mark is accepted when correlation is
+on, its layer holds nodes of the type and fewer than 256 marks have been
+accepted in the window. The next mark that would be accepted sets the overflow
+flag instead, and from then on the list takes nothing and is no longer read.
+Every mark can therefore arrive in the cycle after the one before, and a list
+that fills before ``i_apply`` never loses one.
+
+amb_mark_geom is generated by ``rtl/gen/gen_mark_geom.py`` from the plaquette
+layout of the code, and the generator's ``--check`` option compares it with
+the committed file. The mark_geom.model test reads every entry of both types
+at every distance and compares it with the reference model's geometry.
+
+.. list-table:: amb_mark_geom entry (``mark_geom_t``)
+   :header-rows: 1
+
+   * - Field
+     - Contents
+   * - ``pair``
+     - the qubit lies between two ancillas of the type
+   * - ``second``
+     - a boundary qubit that is not the canonical one of its ancilla
+   * - ``anc[2]``
+     - the two ancillas, lower index first, or the one ancilla in
+       ``anc[0]``
+   * - ``slot[2]``
+     - the slot of the edge at each ancilla, BOUND for a boundary qubit
+
+amb_mark_write is a pipeline that never stalls behind its first stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - fetch
+     - reads the list head while ``i_apply`` is high and the issue stage is
+       free
+   * - issue
+     - looks the qubit up and reads each node on port 0 of its bank. Two
+       nodes on one bank take two cycles, every other mark one
+   * - merge
+     - sets the mark bit (``mark[slot]``, or ``mark2`` for a second boundary
+       qubit) on the read entry
+   * - write
+     - writes the entry back on port 1 of its bank
+
+A mark therefore lands four cycles after it is fetched, and marks stream at
+one a cycle. Two marks on one node back to back would lose the first
+one's bit, because its write lands in the cycle of the second read or after
+it. The merge stage compares the node with the entries of the write stage and
+of the write one cycle earlier, and takes the newer of the two that match in
+place of the read data, so two, three or four marks on one node in
+consecutive cycles all land. Only mark bits change while marks are written,
+so an entry read from the store is otherwise the growth engine's last write,
+and a stale entry reads as the default with no mark.
+
+In the decoder, amb_mark drives a node store port in a cycle where the growth
+engine does not, which an assertion checks, and ``i_apply`` is high in the
+drain and peel states of a window. The mark.x and mark.z tests drive amb_mark
+on amb_graph against the model's marks of random window pairs at d = 3, 7
+and 11, with marks before and after ``i_apply``, two to four marks on one node,
+pairs on one bank, both qubits of every two-qubit boundary slot in both
+orders, dropped marks, lists of 256, 257 and 296 marks, and a window
+abandoned while its marks land. The bench reads every word of the store after
+``o_landed`` and compares the whole entry. At d = 11 and 10% density, 92
+marks on 148 nodes landed 109 cycles after ``i_apply`` in mark.x (make test
+TESTS=mark.x).
+
+The marked qubit of a boundary correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pass-1 correction on a boundary slot with two qubits must name the qubit
+whose weight after its flags set the slot's weight, and the canonical one on a
+tie. amb_grow_lane knows which qubit set the weight when it grows the slot, and
+amb_grow_post reports such a fusion with the tree-edge code
+``SLOT_BOUND_SECOND`` (7) in place of BOUND when the second qubit is strictly
+lighter and amb_grow's ``i_mark_second`` is high. The root table and the forest
+carry the code unchanged, and amb_peel_lane turns it into a SPACE correction
+on the second boundary qubit, the highest boundary corner of the ancilla. The
+report order treats the code as BOUND. With ``i_mark_second`` low, no tree edge
+takes code 7, so the corrections of pass 2 and of correlation off are those of
+version 1.1. The decoder drives ``i_mark_second`` from ``mark_qubits``. The
+decoder.mark_qubits tests force it high and compare the corrections with the
+model's marked qubits (random calibrated tables, both weight orders of a
+two-qubit boundary slot, and boundary slots of weight 0).
+
 Graph store
 ~~~~~~~~~~~
 
-amb_graph keeps one ``node_entry_t`` of 55 bits per node in four banks. The
+amb_graph keeps one ``node_entry_t`` of 62 bits per node in four banks. The
 entry holds flag codes, not weights, so a table copy never touches the node
 store.
 
@@ -768,8 +1127,17 @@ store.
      - Bits
      - Contents
    * - ``epoch``
-     - 54:52
+     - 61:59
      - window tag
+   * - ``pass``
+     - 58
+     - pass that wrote the growth fields
+   * - ``mark2``
+     - 57
+     - mark of the second boundary qubit
+   * - ``mark[5]``
+     - 56:52
+     - mark of each space slot and of BOUND (its canonical qubit)
    * - ``defect``
      - 51
      - detection event after the carry XOR
@@ -789,8 +1157,8 @@ store.
 A space slot takes the space code of its data qubit in the layer, BOUND the
 code of the canonical boundary qubit and ``code2`` that of the second one,
 DOWN the time code of the layer below and UP the time code of its own layer.
-The default entry of a stale tag has every code normal, counts 0 and no
-fusion. For an ancilla with one boundary qubit, ``code2`` must not lower the
+The default entry of a stale tag has every code normal, counts 0, no
+fusion, no mark and ``pass`` 0. For an ancilla with one boundary qubit, ``code2`` must not lower the
 BOUND weight. Normal and a copy of the BOUND code both serve, because the row's
 ``second`` then equals ``slot[BOUND]``.
 
@@ -2280,9 +2648,9 @@ index, so that four lanes can reach four nodes in one cycle.
      - 256 x 60
    * - Node store
      - amb_graph, each
-     - window tag, defect, flag codes, second boundary code, growth counts
-       and fused flags per slot
-     - 4 banks of 352 x 55
+     - window tag, pass, marks, defect, flag codes, second boundary code,
+       growth counts and fused flags per slot
+     - 4 banks of 352 x 62
    * - Root table
      - amb_root, each
      - window tag, parent, size, parity, capped flag
@@ -2333,4 +2701,13 @@ copy cycle. In a cycle with both, the copy wins and the APPLY is lost, which
 the register map allows because PENDING was already set. A table write is
 refused while PENDING is set in the cycle of the access, also in the copy
 cycle. TABLE_STATUS.GENERATION reads ``i_table_generation``. A core reset
-returns every shadow entry to 2 and clears PENDING.
+returns every shadow weight to 2 and each W_c to 1 (``CAL_TABLE_RESET`` in
+amb_pkg), and clears PENDING. TABLE_CORR is decoded as the word after the last
+TABLE_TIME word in amb_regs_table.
+
+For correlated decoding amb_regs drives CONFIG.CORRELATE on ``o_correlate``,
+which is stable while enabled, and counts MARK_OVERFLOWS from
+``i_count_mark_overflows``. That input has one bit per stabilizer type, which
+amb_window pulses in the commit cycle of a window for each type whose mark
+list overflowed. Both bits in one cycle add two, and the count saturates like
+the other counters. The other counters keep their single-event inputs.

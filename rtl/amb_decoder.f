@@ -5,6 +5,7 @@ amb_grow_slots.sv
 amb_grow_ports.sv
 amb_grow_lane.sv
 amb_grow_limit.sv
+amb_grow_restore.sv
 amb_grow_bitmaps.sv
 amb_grow_ctrl.sv
 amb_grow_read.sv
@@ -24,4 +25,8 @@ amb_peel_corr.sv
 amb_peel_scan.sv
 amb_peel_build.sv
 amb_peel.sv
+amb_mark_geom.sv
+amb_mark_list.sv
+amb_mark_write.sv
+amb_mark.sv
 amb_decoder.sv

@@ -14,6 +14,7 @@ package amb_pkg;
   localparam int unsigned QUBIT_W = 8;
 
   // Stabilizer types
+  localparam int unsigned STAB_TYPES = 2;
   typedef enum logic {
     TYPE_X = 1'b0,
     TYPE_Z = 1'b1
@@ -54,6 +55,8 @@ package amb_pkg;
   localparam logic [NODE_W-1:0] BOUNDARY_NODE = {LAYER_W'(MAX_LAYERS), ANC_W'(0)};
   localparam int unsigned LANES = 4;
   localparam int unsigned EPOCH_W = 3;
+  // Tag of the root table and the forest: the window's epoch above the pass
+  localparam int unsigned TAG_W = EPOCH_W + 1;
 
   // Ancilla rows of one stabilizer type
   localparam int unsigned GEOM_ROW_W = 4;
@@ -97,6 +100,10 @@ package amb_pkg;
     SLOT_UP    = 3'd6
   } slot_e;
 
+  // Tree-edge code of a BOUND fusion whose weight the second boundary qubit set, reported only
+  // where a correction names the qubit to mark
+  localparam logic [SLOT_W-1:0] SLOT_BOUND_SECOND = 3'd7;
+
   // Edge flag codes of the queue record and the node store
   localparam int unsigned CODE_W = 2;
   localparam logic [CODE_W-1:0] CODE_ERASED = 2'd0;
@@ -106,6 +113,7 @@ package amb_pkg;
   // Calibrated edge weights in half-edges
   localparam int unsigned WEIGHT_W = 4;
   localparam logic [WEIGHT_W-1:0] WEIGHT_RESET = 4'd2;
+  localparam logic [WEIGHT_W-1:0] CORR_WEIGHT_RESET = 4'd1;
   localparam int unsigned GEN_W = 4;
   localparam int unsigned CAL_TIME_ENTRIES = 2 * MAX_ANC;
 
@@ -119,13 +127,23 @@ package amb_pkg;
     endcase
   endfunction
 
-  // Active calibration table, indexed by the frame format's qubit numbering
+  // Active calibration table, indexed by the frame format's qubit numbering and, for the
+  // correlated weights, by stabilizer type
   typedef struct packed {
+    logic [STAB_TYPES-1:0][WEIGHT_W-1:0]       correlated;
     logic [CAL_TIME_ENTRIES-1:0][WEIGHT_W-1:0] time_anc;
     logic [MAX_DATA-1:0][WEIGHT_W-1:0]         data_z;
     logic [MAX_DATA-1:0][WEIGHT_W-1:0]         data_x;
   } cal_table_t;
   localparam int unsigned CAL_TABLE_W = $bits(cal_table_t);
+
+  // Reset table: every weight 2, every correlated weight 1
+  localparam cal_table_t CAL_TABLE_RESET = '{
+      correlated: {STAB_TYPES{CORR_WEIGHT_RESET}},
+      time_anc: {CAL_TIME_ENTRIES{WEIGHT_RESET}},
+      data_z: {MAX_DATA{WEIGHT_RESET}},
+      data_x: {MAX_DATA{WEIGHT_RESET}}
+  };
 
   // Expanded weights of one ancilla: one per slot, and the second boundary qubit
   typedef struct packed {
@@ -138,6 +156,9 @@ package amb_pkg;
   localparam int unsigned COUNT_W = 4;
   typedef struct packed {
     logic [EPOCH_W-1:0]                 epoch;
+    logic                               pass;
+    logic                               mark2;
+    logic [SPACE_SLOTS:0]               mark;
     logic                               defect;
     logic [SLOT_COUNT-1:0][CODE_W-1:0]  code;
     logic [CODE_W-1:0]                  code2;
@@ -145,6 +166,27 @@ package amb_pkg;
     logic [SLOT_COUNT-1:0]              fused;
   } node_entry_t;
   localparam int unsigned NODE_ENTRY_W = $bits(node_entry_t);
+
+  // Correlated decoding marks
+  localparam int unsigned MARK_LIST_SIZE = 256;
+  typedef struct packed {
+    logic [LAYER_W-1:0] layer;
+    logic [DATA_W-1:0]  qubit;
+  } mark_t;
+
+  typedef struct packed {
+    logic overflow;
+    logic applied;
+  } mark_status_t;
+
+  // Nodes of a marked qubit's edge: one ancilla and BOUND for a boundary qubit, with second set
+  // for the second boundary qubit of its ancilla, else both ancillas
+  typedef struct packed {
+    logic                   pair;
+    logic                   second;
+    logic [1:0][ANC_W-1:0]  anc;
+    logic [1:0][SLOT_W-1:0] slot;
+  } mark_geom_t;
 
   // Round status
   typedef enum logic [1:0] {
@@ -236,6 +278,7 @@ package amb_pkg;
     corr_kind_e         kind;
     logic [ROUND_W-1:0] round;
     logic [DATA_W-1:0]  index;
+    mark_status_t       marks;
     logic [GEN_W-1:0]   generation;
   } trace_t;
 

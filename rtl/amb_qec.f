@@ -12,6 +12,7 @@ amb_ingest.sv
 amb_detect.sv
 amb_synq.sv
 amb_window_load.sv
+amb_window_marks.sv
 amb_window_ring.sv
 amb_window.sv
 amb_graph.sv
@@ -20,6 +21,7 @@ amb_grow_slots.sv
 amb_grow_ports.sv
 amb_grow_lane.sv
 amb_grow_limit.sv
+amb_grow_restore.sv
 amb_grow_bitmaps.sv
 amb_grow_ctrl.sv
 amb_grow_read.sv
@@ -39,6 +41,10 @@ amb_peel_corr.sv
 amb_peel_scan.sv
 amb_peel_build.sv
 amb_peel.sv
+amb_mark_geom.sv
+amb_mark_list.sv
+amb_mark_write.sv
+amb_mark.sv
 amb_decoder.sv
 amb_frame.sv
 amb_monitor.sv

@@ -45,11 +45,13 @@ module amb_qec
     output logic [   ROUND_W-1:0] o_trace_x_round,
     output logic [    DATA_W-1:0] o_trace_x_index,
     output logic [     GEN_W-1:0] o_trace_x_gen,
+    output logic [           1:0] o_trace_x_marks,
     output logic                  o_trace_z_valid,
     output logic [           1:0] o_trace_z_kind,
     output logic [   ROUND_W-1:0] o_trace_z_round,
     output logic [    DATA_W-1:0] o_trace_z_index,
     output logic [     GEN_W-1:0] o_trace_z_gen,
+    output logic [           1:0] o_trace_z_marks,
     output logic                  o_irq
 );
 
@@ -57,146 +59,165 @@ module amb_qec
   localparam int unsigned CROSS_ADDR_LSB = 2;
 
   // Instance state
-  logic                                                      enable;
-  logic                                                      run;
-  logic                                                      start;
-  logic                                                      initializing;
-  logic                                                      patch_lost;
-  logic           [             INIT_UNITS-1:0]              init_done;
+  logic                                                       enable;
+  logic                                                       run;
+  logic                                                       start;
+  logic                                                       initializing;
+  logic                                                       patch_lost;
+  logic           [             INIT_UNITS-1:0]               init_done;
 
   // Configuration
-  logic           [                 DIST_W-1:0]              distance;
-  basis_e                                                    init_basis;
-  logic           [                CYCLE_W-1:0]              round_period;
-  logic           [                CYCLE_W-1:0]              round_timeout;
-  logic           [                ROUND_W-1:0]              start_timeout;
-  logic           [                        7:0]              link_limit;
-  logic           [                CYCLE_W-1:0]              window_budget;
-  logic           [                 NODE_W-1:0]              cluster_cap;
-  logic           [                DEPTH_W-1:0]              hot_threshold;
-  logic           [                DEPTH_W-1:0]              stall_depth_rise;
-  logic           [                DEPTH_W-1:0]              stall_depth_release;
-  logic           [                CYCLE_W-1:0]              stall_time;
-  logic           [        THROTTLE_LEVELS-1:0][DEPTH_W-1:0] throttle_rise;
-  logic           [        THROTTLE_LEVELS-1:0][DEPTH_W-1:0] throttle_release;
-  logic           [        THROTTLE_LEVELS-1:0][CYCLE_W-1:0] grant_spacing;
-  logic           [                CYCLE_W-1:0]              rate_hyst;
-  logic           [            AVG_SHIFT_W-1:0]              avg_shift;
+  logic           [                 DIST_W-1:0]               distance;
+  basis_e                                                     init_basis;
+  logic           [                CYCLE_W-1:0]               round_period;
+  logic           [                CYCLE_W-1:0]               round_timeout;
+  logic           [                ROUND_W-1:0]               start_timeout;
+  logic           [                        7:0]               link_limit;
+  logic           [                CYCLE_W-1:0]               window_budget;
+  logic           [                 NODE_W-1:0]               cluster_cap;
+  logic           [                DEPTH_W-1:0]               hot_threshold;
+  logic           [                DEPTH_W-1:0]               stall_depth_rise;
+  logic           [                DEPTH_W-1:0]               stall_depth_release;
+  logic           [                CYCLE_W-1:0]               stall_time;
+  logic           [        THROTTLE_LEVELS-1:0][ DEPTH_W-1:0] throttle_rise;
+  logic           [        THROTTLE_LEVELS-1:0][ DEPTH_W-1:0] throttle_release;
+  logic           [        THROTTLE_LEVELS-1:0][ CYCLE_W-1:0] grant_spacing;
+  logic           [                CYCLE_W-1:0]               rate_hyst;
+  logic           [            AVG_SHIFT_W-1:0]               avg_shift;
 
   // Weight table
-  cal_table_t                                                shadow_table;
-  logic                                                      table_pending;
-  logic                                                      table_copy;
-  logic           [                  GEN_W-1:0]              table_generation;
-  logic                                                      table_ready;
-  logic                                                      config_write;
-  cal_rows_t                                                 weights_x;
-  cal_rows_t                                                 weights_z;
+  cal_table_t                                                 shadow_table;
+  logic                                                       table_pending;
+  logic                                                       table_copy;
+  logic           [                  GEN_W-1:0]               table_generation;
+  logic                                                       table_ready;
+  logic                                                       config_write;
+  logic                                                       correlate;
+  logic                                                       window_correlate;
+  logic           [             STAB_TYPES-1:0][WEIGHT_W-1:0] corr_weight;
+  cal_rows_t                                                  weights_x;
+  cal_rows_t                                                  weights_z;
 
   // Register crossing
-  logic                                                      cross_req;
-  logic           [APB_ADDR_W-1:CROSS_ADDR_LSB]              cross_addr;
-  logic                                                      cross_write;
-  logic           [             APB_DATA_W-1:0]              cross_wdata;
-  logic           [             APB_STRB_W-1:0]              cross_strb;
-  logic                                                      cross_ack;
-  logic           [             APB_DATA_W-1:0]              cross_rdata;
-  logic                                                      cross_error;
-  logic                                                      core_ready;
-  logic                                                      core_irq;
+  logic                                                       cross_req;
+  logic           [APB_ADDR_W-1:CROSS_ADDR_LSB]               cross_addr;
+  logic                                                       cross_write;
+  logic           [             APB_DATA_W-1:0]               cross_wdata;
+  logic           [             APB_STRB_W-1:0]               cross_strb;
+  logic                                                       cross_ack;
+  logic           [             APB_DATA_W-1:0]               cross_rdata;
+  logic                                                       cross_error;
+  logic                                                       core_ready;
+  logic                                                       core_irq;
 
   // Ingest to detection
-  logic                                                      rec_valid;
-  logic                                                      rec_ready;
-  round_rec_t                                                rec;
-  logic                                                      detect_ready_x;
-  logic                                                      detect_ready_z;
-  logic                                                      detect_valid_x;
-  logic                                                      detect_valid_z;
-  detect_out_t                                               detect_x;
-  detect_out_t                                               detect_z;
-  logic                                                      hot_rise_x;
-  logic                                                      hot_rise_z;
-  logic                                                      first_round;
+  logic                                                       rec_valid;
+  logic                                                       rec_ready;
+  round_rec_t                                                 rec;
+  logic                                                       detect_ready_x;
+  logic                                                       detect_ready_z;
+  logic                                                       detect_valid_x;
+  logic                                                       detect_valid_z;
+  detect_out_t                                                detect_x;
+  detect_out_t                                                detect_z;
+  logic                                                       hot_rise_x;
+  logic                                                       hot_rise_z;
+  logic                                                       first_round;
 
   // Queue
-  logic                                                      queue_rd_valid;
-  logic           [           QUEUE_ADDR_W-1:0]              queue_rd_offset;
-  logic                                                      queue_rd_data_valid;
-  queue_rec_t                                                queue_rd_rec;
-  logic                                                      queue_release;
-  logic           [                LAYER_W-1:0]              queue_release_count;
-  logic           [                DEPTH_W-1:0]              depth;
-  logic                                                      newest_final;
+  logic                                                       queue_rd_valid;
+  logic           [           QUEUE_ADDR_W-1:0]               queue_rd_offset;
+  logic                                                       queue_rd_data_valid;
+  queue_rec_t                                                 queue_rd_rec;
+  logic                                                       queue_release;
+  logic           [                LAYER_W-1:0]               queue_release_count;
+  logic           [                DEPTH_W-1:0]               depth;
+  logic                                                       newest_final;
 
   // Window to decoders
-  logic                                                      window_open;
-  logic                                                      load_valid_x;
-  logic                                                      load_valid_z;
-  logic                                                      load_ready_x;
-  logic                                                      load_ready_z;
-  layer_load_t                                               load_x;
-  layer_load_t                                               load_z;
-  logic                                                      launch;
-  window_shape_t                                             shape_x;
-  window_shape_t                                             shape_z;
-  logic                                                      corr_valid_x;
-  logic                                                      corr_ready_x;
-  correction_t                                               corr_x;
-  logic                                                      corr_valid_z;
-  logic                                                      corr_ready_z;
-  correction_t                                               corr_z;
-  logic                                                      decode_done_x;
-  logic                                                      decode_done_z;
-  decode_status_e                                            decode_status_x;
-  decode_status_e                                            decode_status_z;
+  logic                                                       window_open;
+  logic                                                       load_valid_x;
+  logic                                                       load_valid_z;
+  logic                                                       load_ready_x;
+  logic                                                       load_ready_z;
+  layer_load_t                                                load_x;
+  layer_load_t                                                load_z;
+  logic                                                       launch;
+  window_shape_t                                              shape_x;
+  window_shape_t                                              shape_z;
+  logic                                                       corr_valid_x;
+  logic                                                       corr_ready_x;
+  correction_t                                                corr_x;
+  logic                                                       corr_valid_z;
+  logic                                                       corr_ready_z;
+  correction_t                                                corr_z;
+  logic                                                       decode_done_x;
+  logic                                                       decode_done_z;
+  decode_status_e                                             decode_status_x;
+  decode_status_e                                             decode_status_z;
+
+  // Correlated decoding
+  logic                                                       corr_first_x;
+  logic                                                       corr_first_z;
+  logic                                                       first_done_x;
+  logic                                                       first_done_z;
+  mark_status_t                                               mark_status_x;
+  mark_status_t                                               mark_status_z;
+  logic                                                       mark_valid_x;
+  logic                                                       mark_valid_z;
+  mark_t                                                      mark_x;
+  mark_t                                                      mark_z;
+  logic                                                       marks_end_x;
+  logic                                                       marks_end_z;
+  logic                                                       mark_overflow_x;
+  logic                                                       mark_overflow_z;
 
   // Window outputs
-  logic                                                      trace_x_valid;
-  trace_t                                                    trace_x;
-  logic                                                      trace_z_valid;
-  trace_t                                                    trace_z;
-  logic                                                      trace_stale;
-  logic                                                      frame_x_valid;
-  logic                                                      frame_z_valid;
-  logic                                                      final_valid;
-  logic           [                ROUND_W-1:0]              final_round;
-  basis_e                                                    final_basis;
-  logic                                                      final_raw;
-  logic                                                      window_launch;
-  logic                                                      window_commit;
-  logic           [                ROUND_W-1:0]              commit_round;
-  logic                                                      commit_any;
-  logic                                                      experiment_done;
+  logic                                                       trace_x_valid;
+  trace_t                                                     trace_x;
+  logic                                                       trace_z_valid;
+  trace_t                                                     trace_z;
+  logic                                                       trace_stale;
+  logic                                                       frame_x_valid;
+  logic                                                       frame_z_valid;
+  logic                                                       final_valid;
+  logic           [                ROUND_W-1:0]               final_round;
+  basis_e                                                     final_basis;
+  logic                                                       final_raw;
+  logic                                                       window_launch;
+  logic                                                       window_commit;
+  logic           [                ROUND_W-1:0]               commit_round;
+  logic                                                       commit_any;
+  logic                                                       experiment_done;
 
   // Monitor and status
-  logic           [            LOST_CAUSES-1:0]              lost_event;
-  logic           [            LOST_CAUSES-1:0]              lost_cause;
-  stall_reason_e                                             stall_reason;
-  logic           [                CYCLE_W-1:0]              avg_decode;
-  logic           [                CYCLE_W-1:0]              max_decode;
-  logic           [                DEPTH_W-1:0]              peak_depth;
-  logic                                                      outcome_valid;
-  basis_e                                                    outcome_basis;
-  logic                                                      outcome_value;
-  logic                                                      outcome_raw;
-  ff_status_e                                                ff_rsp_status;
+  logic           [            LOST_CAUSES-1:0]               lost_event;
+  logic           [            LOST_CAUSES-1:0]               lost_cause;
+  stall_reason_e                                              stall_reason;
+  logic           [                CYCLE_W-1:0]               avg_decode;
+  logic           [                CYCLE_W-1:0]               max_decode;
+  logic           [                DEPTH_W-1:0]               peak_depth;
+  logic                                                       outcome_valid;
+  basis_e                                                     outcome_basis;
+  logic                                                       outcome_value;
+  logic                                                       outcome_raw;
+  ff_status_e                                                 ff_rsp_status;
 
   // Event pulses
-  logic                                                      lost_link;
-  logic                                                      lost_start;
-  logic                                                      lost_overflow;
-  logic                                                      lost_budget;
-  logic                                                      lost_capped;
-  logic                                                      count_ok;
-  logic                                                      count_crc;
-  logic                                                      count_length;
-  logic                                                      count_header;
-  logic                                                      count_duplicate;
-  logic                                                      count_late;
-  logic                                                      count_timeout;
-  logic                                                      count_gap;
-  logic                                                      count_request;
+  logic                                                       lost_link;
+  logic                                                       lost_start;
+  logic                                                       lost_overflow;
+  logic                                                       lost_budget;
+  logic                                                       lost_capped;
+  logic                                                       count_ok;
+  logic                                                       count_crc;
+  logic                                                       count_length;
+  logic                                                       count_header;
+  logic                                                       count_duplicate;
+  logic                                                       count_late;
+  logic                                                       count_timeout;
+  logic                                                       count_gap;
+  logic                                                       count_request;
 
   // APB front end
   amb_apb_bridge u_apb_bridge (
@@ -247,6 +268,7 @@ module amb_qec
       .o_initializing        (initializing),
       .o_distance            (distance),
       .o_init_basis          (init_basis),
+      .o_correlate           (correlate),
       .o_round_period        (round_period),
       .o_round_timeout       (round_timeout),
       .o_start_timeout       (start_timeout),
@@ -290,6 +312,7 @@ module amb_qec
       .i_count_windows       (window_commit),
       .i_count_grants        (o_tinj_grant),
       .i_count_ff_requests   (count_request),
+      .i_count_mark_overflows({mark_overflow_z, mark_overflow_x}),
       .o_shadow              (shadow_table),
       .o_table_pending       (table_pending),
       .o_config_write        (config_write),
@@ -309,6 +332,7 @@ module amb_qec
       .i_commit      (window_commit),
       .o_copy        (table_copy),
       .o_generation  (table_generation),
+      .o_corr_weight (corr_weight),
       .o_rows_x      (weights_x),
       .o_rows_z      (weights_z),
       .o_ready       (table_ready)
@@ -420,6 +444,7 @@ module amb_qec
       .i_window_budget   (window_budget),
       .i_table_ready     (table_ready),
       .i_table_generation(table_generation),
+      .i_correlate       (correlate),
       .o_rd_valid        (queue_rd_valid),
       .o_rd_offset       (queue_rd_offset),
       .i_rd_valid        (queue_rd_data_valid),
@@ -438,16 +463,29 @@ module amb_qec
       .o_launch          (launch),
       .o_shape_x         (shape_x),
       .o_shape_z         (shape_z),
+      .o_correlate       (window_correlate),
       .i_corr_valid_x    (corr_valid_x),
       .o_corr_ready_x    (corr_ready_x),
       .i_corr_x          (corr_x),
       .i_corr_valid_z    (corr_valid_z),
       .o_corr_ready_z    (corr_ready_z),
       .i_corr_z          (corr_z),
+      .i_corr_first_x    (corr_first_x),
+      .i_corr_first_z    (corr_first_z),
+      .i_first_done_x    (first_done_x),
+      .i_first_done_z    (first_done_z),
       .i_done_x          (decode_done_x),
       .i_done_z          (decode_done_z),
       .i_status_x        (decode_status_x),
       .i_status_z        (decode_status_z),
+      .i_mark_status_x   (mark_status_x),
+      .i_mark_status_z   (mark_status_z),
+      .o_mark_valid_x    (mark_valid_x),
+      .o_mark_x          (mark_x),
+      .o_marks_end_x     (marks_end_x),
+      .o_mark_valid_z    (mark_valid_z),
+      .o_mark_z          (mark_z),
+      .o_marks_end_z     (marks_end_z),
       .o_trace_x_valid   (trace_x_valid),
       .o_trace_x         (trace_x),
       .o_trace_z_valid   (trace_z_valid),
@@ -459,6 +497,8 @@ module amb_qec
       .o_final_raw       (final_raw),
       .o_window_launch   (window_launch),
       .o_window_commit   (window_commit),
+      .o_mark_overflow_x (mark_overflow_x),
+      .o_mark_overflow_z (mark_overflow_z),
       .o_commit_round    (commit_round),
       .o_commit_any      (commit_any),
       .o_done            (experiment_done),
@@ -482,15 +522,24 @@ module amb_qec
       .i_load       (load_x),
       .i_launch     (launch),
       .i_shape      (shape_x),
+      .i_correlate  (window_correlate),
+      .i_corr_weight(corr_weight[TYPE_X]),
       .i_weights    (weights_x),
       .o_corr_valid (corr_valid_x),
       .i_corr_ready (corr_ready_x),
       .o_corr       (corr_x),
+      .o_corr_first (corr_first_x),
+      .o_first_done (first_done_x),
       .o_done       (decode_done_x),
       .o_status     (decode_status_x),
       .o_busy       (),
       .o_init_done  (init_done[2]),
-      .o_passes     ()
+      .o_passes     (),
+      .o_mark_cycles(),
+      .i_mark_valid (mark_valid_x),
+      .i_mark       (mark_x),
+      .i_marks_end  (marks_end_x),
+      .o_mark_status(mark_status_x)
   );
 
   // Decoder, Z type
@@ -509,16 +558,26 @@ module amb_qec
       .i_load       (load_z),
       .i_launch     (launch),
       .i_shape      (shape_z),
+      .i_correlate  (window_correlate),
+      .i_corr_weight(corr_weight[TYPE_Z]),
       .i_weights    (weights_z),
       .o_corr_valid (corr_valid_z),
       .i_corr_ready (corr_ready_z),
       .o_corr       (corr_z),
+      .o_corr_first (corr_first_z),
+      .o_first_done (first_done_z),
       .o_done       (decode_done_z),
       .o_status     (decode_status_z),
       .o_busy       (),
       .o_init_done  (init_done[3]),
-      .o_passes     ()
+      .o_passes     (),
+      .o_mark_cycles(),
+      .i_mark_valid (mark_valid_z),
+      .i_mark       (mark_z),
+      .i_marks_end  (marks_end_z),
+      .o_mark_status(mark_status_z)
   );
+
 
   // Frame tracker, which takes no entry of an experiment that has ended
   assign frame_x_valid = trace_x_valid && !trace_stale;
@@ -611,11 +670,13 @@ module amb_qec
   assign o_trace_x_round = trace_x.round;
   assign o_trace_x_index = trace_x.index;
   assign o_trace_x_gen   = trace_x.generation;
+  assign o_trace_x_marks = trace_x.marks;
   assign o_trace_z_valid = trace_z_valid;
   assign o_trace_z_kind  = trace_z.kind;
   assign o_trace_z_round = trace_z.round;
   assign o_trace_z_index = trace_z.index;
   assign o_trace_z_gen   = trace_z.generation;
+  assign o_trace_z_marks = trace_z.marks;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -7,8 +7,9 @@ module amb_root_find
     parameter  int unsigned              ADDR_W     = amb_pkg::NODE_W,
     parameter  logic        [ADDR_W-1:0] BOUNDARY   = ADDR_W'(amb_pkg::BOUNDARY_NODE),
     parameter  int unsigned              FIND_SLOTS = 4,
+    parameter  int unsigned              TAG_W      = EPOCH_W,
     parameter  int unsigned              STAMP_W    = 8,
-    parameter  int unsigned              ENTRY_W    = EPOCH_W + 2 * ADDR_W + 2,
+    parameter  int unsigned              ENTRY_W    = TAG_W + 2 * ADDR_W + 2,
     parameter  int unsigned              HELD       = 4 * LANES,
     localparam int unsigned              BANKS      = 4,
     localparam int unsigned              BANK_W     = 2,
@@ -20,7 +21,7 @@ module amb_root_find
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
     input  logic                                         i_flush,
-    input  logic [EPOCH_W-1:0]                           i_epoch,
+    input  logic [  TAG_W-1:0]                           i_epoch,
     input  logic                                         i_maintenance,
     input  logic [STAMP_W-1:0]                           i_stamp,
     // Requests taken into the first free slot
@@ -65,11 +66,11 @@ module amb_root_find
 );
 
   typedef struct packed {
-    logic [EPOCH_W-1:0] epoch;
-    logic [ADDR_W-1:0]  parent;
-    logic [ADDR_W-1:0]  size;
-    logic               parity;
-    logic               capped;
+    logic [TAG_W-1:0]  epoch;
+    logic [ADDR_W-1:0] parent;
+    logic [ADDR_W-1:0] size;
+    logic              parity;
+    logic              capped;
   } entry_t;
 
   typedef struct packed {
@@ -87,7 +88,7 @@ module amb_root_find
     END_SHARE = 3'd4
   } end_state_e;
 
-  function automatic entry_t default_entry(logic [ADDR_W-1:0] addr, logic [EPOCH_W-1:0] epoch);
+  function automatic entry_t default_entry(logic [ADDR_W-1:0] addr, logic [TAG_W-1:0] epoch);
     entry_t entry;
     entry.epoch  = epoch;
     entry.parent = addr;
@@ -234,7 +235,7 @@ module amb_root_find
         END_WAIT: begin
           step_state[e] = END_CHECK;
           step_data[e]  = i_rdata[end_bank_r[e]][end_port_r[e]];
-          step_stale[e] = step_data[e][ENTRY_W-1-:EPOCH_W] != i_epoch;
+          step_stale[e] = step_data[e][ENTRY_W-1-:TAG_W] != i_epoch;
         end
         END_CHECK: begin
           if (end_found[e]) begin
