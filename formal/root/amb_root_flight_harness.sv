@@ -97,47 +97,7 @@ module amb_root_flight_harness
 
   assign req_valid = i_req_valid && rst_n;
 
-  amb_root #(
-      .LANES         (LANES),
-      .ADDR_W        (ADDR_W),
-      .NODES         (NODES),
-      .BOUNDARY_INDEX(NODES),
-      .QUERY_GROUPS  (QUERY_GROUPS),
-      .FIND_SLOTS    (FIND_SLOTS)
-  ) u_root (
-      .i_clk           (i_clk),
-      .i_rst_n         (rst_n),
-      .i_epoch         (i_epoch),
-      .i_cluster_cap   (i_cluster_cap),
-      .i_flush         (1'b0),
-      .i_clear_valid   (1'b0),
-      .i_clear_word    ('0),
-      .i_scrub_valid   (1'b0),
-      .i_scrub_word    ('0),
-      .i_scrub_epoch   (i_epoch),
-      .i_set_valid     ('0),
-      .i_set_node      ('0),
-      .i_req_valid     (req_valid),
-      .o_req_ready     (req_ready),
-      .i_req_lane      (i_req_lane),
-      .i_req_query     (i_req_query),
-      .i_req_u         (i_req_u),
-      .i_req_v         (i_req_v),
-      .i_req_slot      (i_req_slot),
-      .o_res_valid     (res_valid),
-      .i_res_ready     (i_res_ready),
-      .o_res_lane      (res_lane),
-      .o_res_query     (res_query),
-      .o_res_tree      (res_tree),
-      .o_res_node      (res_node),
-      .o_res_other     (res_other),
-      .o_res_slot      (res_slot),
-      .o_res_active    (res_active),
-      .o_res_capped_odd(res_capped_odd),
-      .o_res_root      (res_root),
-      .o_res_joined    (res_joined),
-      .o_idle          (idle)
-  );
+  `include "amb_root_instance.svh"
 
   // Design state that the invariants name
   localparam int unsigned WALKS = FIND_SLOTS * ENDS;

@@ -36,5 +36,6 @@ opt -fast
 ../../rtl/amb_root_writes.sv
 ../../rtl/amb_root_maint.sv
 ../../rtl/amb_root.sv
+amb_root_instance.svh
 amb_root_reference.sv
 amb_root_flight_harness.sv

@@ -31,4 +31,5 @@ opt -fast
 ../../rtl/amb_root_maint.sv
 ../../rtl/amb_root.sv
 amb_root_found_check.sv
+amb_root_instance.svh
 amb_root_harness.sv
