@@ -668,6 +668,9 @@ module amb_root_flight_harness
       if (walk_state[w] > END_SHARE) begin
         walk_ok[w] = 1'b0;
       end
+      if (slot_valid[q] && walk_own[w] && !walk_live[w]) begin
+        walk_ok[w] = 1'b0;
+      end
       if (slot_valid[q] && end_used(slot_lane[q], slot_query[q], w % ENDS) && node == BOUNDARY
           && walk_root[w].addr != BOUNDARY) begin
         walk_ok[w] = 1'b0;
