@@ -2427,18 +2427,28 @@ would prove every group.
        reads as a lone root without a defect.
    * - Write buffer
      - A row holds one write per word, and the older row holds none of the
-       words of the younger unless the younger is fresh.
+       words of the younger unless the younger is fresh. A write granted in
+       the cycle before still waits in a row that is not fresh, a bank has
+       two such writes at most, and they hold its ports in buffer order with
+       their words and data.
    * - Walks
      - Every node that a walk has reached or read, or is reading, is in the
-       cluster of its start node and ranks above the node before it. A
-       compression writes a non-root's parent with a node of its cluster that
-       ranks above it.
+       cluster of its start node and ranks above the node before it. Only a
+       live end has a walk of its own, so a later request never copies the
+       root of an unused end. An entry being checked has a stale flag that
+       matches its window tag, and the request in the entry register is a
+       union request on nodes. A compression writes a non-root's parent with
+       a node of its cluster that ranks above it, no two compressions write
+       one word, and each one's rank counts the compressions ahead of it on
+       its bank.
    * - Found roots
      - The root of every finished end in the find stage, and every root that
        a walk reads, is the current root with its current data, or a key of
        the record not yet applied, or a key of a row that is not landed or
        whose stamp is not older than the end's walk stamp. That row gives the
-       end's current root.
+       end's current root. While ``lookup_ready_r`` is set, the oldest
+       request's ends are done and each key hit names exactly the rows whose
+       keys hold that end's found root.
    * - Correct and resolve
      - The roots in ``correct_root_r`` are current while the resolve holds the
        request before, and the roots in the resolve meet the Found condition

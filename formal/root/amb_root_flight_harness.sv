@@ -917,6 +917,115 @@ module amb_root_flight_harness
     end
   end
 
+  // Registers set a cycle ahead: the request in the entry register, the stale flags of the entries
+  // read, the compressions' ranks, the write ports and the key hits of the oldest request
+  localparam int unsigned PORTS = 2;
+  localparam int unsigned BUFFER = BUFFER_ROWS * WRITES;
+
+  logic enter_ok;
+  logic stale_ok;
+  logic rank_ok;
+  logic ports_ok;
+  logic hits_ok;
+
+  always_comb begin
+    enter_ok = !u_root.u_find.enter_valid_r
+        || (u_root.u_find.enter_lane_r & ~u_root.u_find.enter_query_r) != '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (u_root.u_find.enter_valid_r && (u_root.u_find.enter_u_r[lane] >= BOUNDARY
+          || u_root.u_find.enter_v_r[lane] > BOUNDARY)) begin
+        enter_ok = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    stale_ok = 1'b1;
+    for (int w = 0; w < WALKS; w++) begin
+      if (slot_valid[w/ENDS] && walk_state[w] == END_CHECK
+          && u_root.u_find.end_stale_r[w] != (walk_entry[w].epoch != i_epoch)) begin
+        stale_ok = 1'b0;
+      end
+    end
+  end
+
+  // Each valid compression ranks by the valid compressions ahead of it on its bank, and none meets
+  // an earlier one's word
+  always_comb begin
+    int earlier;
+    rank_ok = 1'b1;
+    for (int w = 0; w < WALKS; w++) begin
+      earlier = 0;
+      for (int k = 0; k < w; k++) begin
+        if (compress_valid[k] && compress_addr[k][1:0] == compress_addr[w][1:0]) begin
+          earlier++;
+        end
+        if (compress_valid[w] && compress_valid[k] && compress_addr[k] == compress_addr[w]) begin
+          rank_ok = 1'b0;
+        end
+      end
+      if (compress_valid[w]
+          && u_root.u_find.compress_rank_r[w] != 2'((earlier > 2) ? 2 : earlier)) begin
+        rank_ok = 1'b0;
+      end
+    end
+  end
+
+  // Granted writes wait and can be granted, two at most on a bank, and hold its ports in order
+  always_comb begin
+    write_t granted;
+    int     count;
+    ports_ok = 1'b1;
+    for (int b = 0; b < BANKS; b++) begin
+      count = 0;
+      for (int i = 0; i < BUFFER; i++) begin
+        granted = buffer[i/WRITES][i%WRITES];
+        if (u_root.u_writes.grant_r[i]) begin
+          if (!granted.valid || (i / WRITES == 1 && buffer_fresh[1])) begin
+            ports_ok = 1'b0;
+          end
+          if (granted.addr[1:0] == 2'(b)) begin
+            if (count >= PORTS || !u_root.u_writes.port_en_r[b][count]
+                || u_root.u_writes.port_word_r[b][count] != granted.addr[ADDR_W-1:2]
+                || u_root.u_writes.port_data_r[b][count] != granted.data) begin
+              ports_ok = 1'b0;
+            end
+            count++;
+          end
+        end
+      end
+      for (int port = 0; port < PORTS; port++) begin
+        if (u_root.u_writes.port_en_r[b][port] && port >= count) begin
+          ports_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The key hits were taken from the oldest request's roots, which have not changed since
+  always_comb begin
+    hits_ok = 1'b1;
+    if (u_root.lookup_ready_r) begin
+      if (!slot_valid[0]) begin
+        hits_ok = 1'b0;
+      end
+      for (int e = 0; e < ENDS; e++) begin
+        if (walk_state[e] != END_DONE) begin
+          hits_ok = 1'b0;
+        end
+        for (int r = 0; r < TOUCHED_ROWS; r++) begin
+          for (int j = 0; j < LANES; j++) begin
+            if (row_valid[r] && u_root.u_touched.hit_r[e][r][j] != (row_link[r][j]
+                && (walk_root[e].addr == row_loser[r][j] || walk_root[e].addr == row_winner[r][j])))
+            begin
+              hits_ok = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
   // Activity queries run only while no union is in flight
   logic query_ok;
 
@@ -999,9 +1108,9 @@ module amb_root_flight_harness
   assign group_ok = {
     match && half_ok && kept_ok,
     &correct_ok && &resolve_ok && stages_ok,
-    rows_ok && landing_ok && &stamp_ok,
-    &walk_ok && slots_ok && &compress_ok,
-    &table_ok && buffer_ok,
+    rows_ok && landing_ok && &stamp_ok && hits_ok,
+    &walk_ok && slots_ok && &compress_ok && enter_ok && stale_ok && rank_ok,
+    &table_ok && buffer_ok && ports_ok,
     ref_ok && u_root.epoch_r == i_epoch && query_ok
   };
 
@@ -1074,6 +1183,21 @@ module amb_root_flight_harness
 
   p_landing_rows :
   assert property (@(posedge i_clk) disable iff (!rst_n) landing_ok);
+
+  p_entry_request :
+  assert property (@(posedge i_clk) disable iff (!rst_n) enter_ok);
+
+  p_stale_flags :
+  assert property (@(posedge i_clk) disable iff (!rst_n) stale_ok);
+
+  p_compress_ranks :
+  assert property (@(posedge i_clk) disable iff (!rst_n) rank_ok);
+
+  p_write_ports :
+  assert property (@(posedge i_clk) disable iff (!rst_n) ports_ok);
+
+  p_key_hits :
+  assert property (@(posedge i_clk) disable iff (!rst_n) hits_ok);
 
   p_lane_order :
   assert property (@(posedge i_clk) disable iff (!rst_n) match);
