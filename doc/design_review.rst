@@ -377,9 +377,9 @@ way before its design.
      - medium
      - The figure is the decoder's need, and the find slots are sized from
        the measured walk latency.
-     - ``root_stream_10pct_rate`` (0.52 requests a cycle on the recorded 10%
+     - ``root_stream_10pct_rate`` (0.51 requests a cycle on the recorded 10%
        stream, against one every three cycles), ``decoder_budget_1pct`` and
-       ``decoder_budget_10pct`` (0.43 nodes a cycle at 10%, short of the 0.6
+       ``decoder_budget_10pct`` (0.44 nodes a cycle at 10%, short of the 0.6
        asked for, see Known issues in the README)
    * - T5
      - The whole-table proof at depth 8 reaches one union group, and the new
