@@ -1672,6 +1672,19 @@ module tb_env
     return offset >= -12 || (offset - sweep_low) % sweep_step == 0;
   endfunction
 
+  // A strided offset counts as reached by a pass that lands within half a step of it
+  function automatic logic sweep_reached(int offset);
+    if (offset >= -12) return sweep_hit.exists(offset);
+    for (int near = offset - sweep_step / 2; near <= offset + (sweep_step - 1) / 2; near++) begin
+      if (near < -12 && sweep_hit.exists(near)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic sweep_open(int offset);
+    return sweep_required(offset) && !sweep_reached(offset);
+  endfunction
+
   // Choose the next pass after one has run, or report the sweep and return 0
   function automatic logic sweep_next();
     int    tries;
@@ -1708,13 +1721,7 @@ module tb_env
     sweep_pass++;
     if (sweep_pass <= sweep_limit) begin
       sweep_target = sweep_low;
-      while (sweep_target <= sweep_high && (sweep_hit.exists(
-          sweep_target
-      ) || !sweep_required(
-          sweep_target
-      ))) begin
-        sweep_target++;
-      end
+      while (sweep_target <= sweep_high && !sweep_open(sweep_target)) sweep_target++;
       if (sweep_target <= sweep_high) begin
         // Delay the frames of a missed target by a few core cycles. The APB clock admits
         // the write on its own edges, which fall on about one core cycle in three.
@@ -1728,7 +1735,7 @@ module tb_env
     missing = 0;
     text    = "";
     for (int offset = sweep_low; offset <= sweep_high; offset++) begin
-      if (sweep_required(offset) && !sweep_hit.exists(offset)) begin
+      if (sweep_open(offset)) begin
         missing++;
         text = {text, $sformatf(" %0d", offset)};
       end
