@@ -10,6 +10,7 @@ import numpy as np
 
 from ambmodel import TYPE_X, TYPE_Z
 from ambmodel import correlate as correlation
+from ambmodel.correlate import MARK_LIST_SIZE
 from ambmodel.calib import calibrated_table, random_table, reset_table, with_correlated
 from ambmodel.generator import generate, rates_for_density
 from ambmodel.geometry import geometry
@@ -1742,11 +1743,26 @@ def scenario_corr_dropped(args):
     return "plain", experiments
 
 
+def overflow_experiment(d, seed, faults, table_number, book, generation, tag_base=0):
+    exp = Experiment(d, 6 * d, seed, init_basis=0, density=None, random_faults=False,
+                     faults=faults, correlate=True, tag_base=tag_base,
+                     regs={"WINDOW_BUDGET": 0xFFFF, "STALL_TIME": 0xFFFF, "ROUND_TIMEOUT": 50000})
+    spread_requests(exp)
+    start_table(exp, book, table_number, generation)
+    exp.settings["gap_percent"] = 0
+    exp.run_model()
+    return exp
+
+
+def longest_list(exp):
+    return max(len(entry.marks) for passes in exp.model.correlation for entry in passes
+               if entry is not None)
+
+
 def scenario_corr_overflow(args):
     d = 11
     geom = geometry(d)
     rng = np.random.default_rng(args.seed)
-    rounds = 6 * d
 
     # Y faults on qubits that share no ancilla, in every layer of window 1. Dear time-like
     # edges keep their corrections space-like, so that its lists take more than 256 marks.
@@ -1762,22 +1778,37 @@ def scenario_corr_overflow(args):
     book = TableBook()
     table = reset_table()
     table.time[:] = 15
-    exp = Experiment(d, rounds, args.seed, init_basis=0, density=None, random_faults=False,
-                     faults=faults, correlate=True,
-                     regs={"WINDOW_BUDGET": 0xFFFF, "STALL_TIME": 0xFFFF, "ROUND_TIMEOUT": 50000})
-    spread_requests(exp)
-    start_table(exp, book, corr_table(book, table, 1), 1)
-    exp.settings["gap_percent"] = 0
-    exp.run_model()
-    report_marks([exp])
-    sizes = [[len(entry.marks) for entry in passes if entry is not None]
-             for passes in exp.model.correlation]
-    print(f"gen: marks per window and type {sizes}")
-    if exp.model.counters["MARK_OVERFLOWS"] == 0:
-        sys.exit("gen: no mark list overflows")
-    if exp.model.lost_causes:
-        sys.exit("gen: the model loses the patch")
-    return "calibration", [exp]
+    number = corr_table(book, table, 1)
+    experiments = [overflow_experiment(d, args.seed, faults, number, book, 1)]
+
+    # Fewer of the same faults, so that the longest list holds exactly 256 marks, and then the
+    # fewest that take it past 256
+    for target in (MARK_LIST_SIZE, MARK_LIST_SIZE + 1):
+        low, high = 0, len(faults)
+        while high - low > 1:
+            middle = (low + high) // 2
+            exp = overflow_experiment(d, args.seed, faults[:middle], number, book, 1)
+            if longest_list(exp) < target:
+                low = middle
+            else:
+                high = middle
+        exp = overflow_experiment(d, args.seed, faults[:high], number, book, 1,
+                                  tag_base=64 * len(experiments))
+        print(f"gen: {high} faults give a longest list of {longest_list(exp)} marks")
+        if longest_list(exp) != target and target == MARK_LIST_SIZE:
+            sys.exit(f"gen: no fault count gives a list of exactly {target} marks")
+        experiments.append(exp)
+    report_marks(experiments)
+    for exp in experiments:
+        sizes = [[len(entry.marks) for entry in passes if entry is not None]
+                 for passes in exp.model.correlation]
+        print(f"gen: marks per window and type {sizes}")
+        if exp.model.lost_causes:
+            sys.exit("gen: the model loses the patch")
+    counts = [exp.model.counters["MARK_OVERFLOWS"] for exp in experiments]
+    if counts[0] == 0 or counts[1] != 0 or counts[2] == 0:
+        sys.exit(f"gen: MARK_OVERFLOWS of {counts}, expected some, none and some")
+    return "calibration", experiments
 
 
 def scenario_corr_flags(args):
