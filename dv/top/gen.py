@@ -1792,7 +1792,7 @@ def scenario_corr_overflow(args):
                 low = middle
             else:
                 high = middle
-        exp = overflow_experiment(d, args.seed, faults[:high], number, book, 1,
+        exp = overflow_experiment(d, args.seed, faults[:high], number, book, len(experiments) + 1,
                                   tag_base=64 * len(experiments))
         print(f"gen: {high} faults give a longest list of {longest_list(exp)} marks")
         if longest_list(exp) != target and target == MARK_LIST_SIZE:
