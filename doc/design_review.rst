@@ -247,9 +247,7 @@ Growth rate and correlated Y decoding
 -------------------------------------
 
 The plan for the growth rate and for correlated Y decoding was reviewed in the
-same way. Only the growth rate is built so far. The correlated decoding is in
-the reference model, and its rows name the model's tests until the instance
-has the feature.
+same way. Both are built, and the rows name the tests of the instance.
 
 .. list-table::
    :header-rows: 1
@@ -270,10 +268,12 @@ has the feature.
        320 cycles a pass at the 99th percentile. Several groups are in
        flight in the growth scan, and a pass queries again only the
        candidates that a union may have changed.
-     - ``top.rate_cal`` (223.8 cycles mean decode, 370 cycles feed-forward
-       at the 99th percentile, one pass), ``decoder_budget_calibrated_1pct``
-       (48.3 cycles a pass). The two-pass run with correlation on waits for
-       the feature.
+     - ``top.rate_corr`` (correlation on, reset table: 311 cycles mean
+       decode, 499 cycles feed-forward at the 99th percentile) and
+       ``top.rate_cal_corr`` (calibrated table: 494 cycles mean, 823 cycles
+       feed-forward at the 99th percentile against 800, a known failure),
+       both in their 200-window CI form. ``decoder_budget_calibrated_1pct``
+       gives the cycles a pass.
    * - Y2
      - A serial mark phase and a barrier across both types put a 10% window
        at 2,950 to 3,050 cycles, a burst peak of 188 to 196 rounds.
@@ -281,9 +281,10 @@ has the feature.
      - Marks are written as the other type's pass-1 peel emits them, and each
        type starts pass 2 when its own pass 1 has ended and its marks have
        landed.
-     - Not built yet. ``decoder_budget_10pct_worst`` and
-       ``top.burst_cal_worst`` show the one-pass ceiling met (2,641 and
-       1,881 cycles).
+     - ``top.burst_corr`` (peak 74 rounds, back within 98.6) and
+       ``top.burst_cal_corr`` (peak 156 rounds, back within 309.8, burst
+       windows at most 4,177 cycles), ``window.corr_route`` and
+       ``window.corr_random`` for the end of each type's marks
    * - Y3
      - d = 11, Y faults on data qubits 24 and 25 in one layer. Both marks touch
        Z ancilla 7, and a second read-modify-write issued before the first
@@ -291,9 +292,9 @@ has the feature.
      - medium
      - Forward in-flight writes into a mark update, or merge a node's marks
        before the write.
-     - The rule in the reference model: ``model.test_correlate``
-       (``test_marks_on_one_node``). The instance's test waits for the
-       feature.
+     - ``top.corr_same_node`` against the model, ``mark.x`` and ``mark.z``
+       (two to four marks on one node back to back, with every node word
+       read after the marks have landed)
    * - Y4
      - A query for node (2,5) issued after the unions up to its row returns
        active, and a later union of the same pass, reported by (3,5), makes
@@ -314,9 +315,9 @@ has the feature.
      - The mark goes to the qubit whose weight after its flags set the slot's
        weight, the canonical one on a tie. The committed correction stays on
        the canonical qubit.
-     - The rule in the reference model: ``model.test_correlate``
-       (``test_boundary_slot_marks``, both weight orders). The instance's
-       test waits for the feature.
+     - ``top.corr_boundary`` against the model, both weight orders, and
+       the ``decoder.mark_qubits_*`` tests, which compare every pass-1
+       correction with the qubit that the model marks
 
 Root table throughput
 ---------------------
