@@ -455,21 +455,21 @@ module tb_decoder;
 
   // Send the marks through the decoder's mark port, one a cycle with random gaps, from a random
   // cycle of pass 1, then end them
+  // Drive each mark signal once a cycle, because two nonblocking writes of one signal in a time
+  // step were seen to lose the mark under Verilator
   task automatic send_marks();
+    int k;
     idle_cycles($urandom_range(2, 40));
-    foreach (sent_marks[k]) begin
-      if (!run || !decoding) begin
-        break;
+    k = 0;
+    while (k < sent_marks.size() && run && decoding) begin
+      if ($urandom_range(3) == 0) begin
+        mark_valid <= 1'b0;
+      end else begin
+        mark_valid <= 1'b1;
+        mark       <= sent_marks[k];
+        k++;
       end
-      while ($urandom_range(
-          3
-      ) == 0) begin
-        @(posedge clk);
-      end
-      mark_valid <= 1'b1;
-      mark       <= sent_marks[k];
       @(posedge clk);
-      mark_valid <= 1'b0;
     end
     mark_valid <= 1'b0;
     marks_end  <= run && decoding;
@@ -665,8 +665,7 @@ module tb_decoder;
     first_seen       = 1'b0;
     first_corr_cycle = -1;
     quiet            = 1'b0;
-    // Release only what the stand-in forced, because a released net keeps its value in Verilator
-    // until its driver changes
+    // Release only what the stand-in forced
     if (correlated != 0 && mark_port == 0) begin
       release u_dut.mark_overflow;
     end
