@@ -369,18 +369,18 @@ module amb_graph
   // Layer registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      layer_valid_r <= 1'b0;
-      layer_first_r <= 1'b0;
-      below_valid_r <= 1'b0;
-      pending_r     <= '0;
+      layer_valid_r  <= 1'b0;
+      layer_first_r  <= 1'b0;
+      below_valid_r  <= 1'b0;
+      pending_r      <= '0;
       pending_last_r <= 1'b1;
     end else if (layer_accept) begin
       layer_valid_r <= 1'b1;
       layer_first_r <= 1'b1;
       below_valid_r <= 1'b1;
     end else begin
-      layer_first_r <= 1'b0;
-      pending_r     <= pending_nxt;
+      layer_first_r  <= 1'b0;
+      pending_r      <= pending_nxt;
       pending_last_r <= at_most_one(pending_nxt);
       if (pending_nxt == '0) begin
         layer_valid_r <= 1'b0;

@@ -192,7 +192,7 @@ module amb_root_banks #(
   // Grant the first two requests of each bank after the writes, which hold the first ports
   // Each class is ranked on its own and offset by the counts of the classes ahead of it, so
   // the late read requests do not ripple through the compressions' scan.
-  assign read_rank     = bank_rank(alloc_req & READ_SET, alloc_bank);
+  assign read_rank = bank_rank(alloc_req & READ_SET, alloc_bank);
   // The compressions were ranked among themselves a cycle ahead. One dropped since leaves a gap
   // in the ranks, which only loses its port for that cycle.
   always_comb begin
@@ -201,7 +201,7 @@ module amb_root_banks #(
       compress_rank[COMPRESS_BASE+e] = i_compress_rank[e];
     end
   end
-  assign read_total    = bank_total(alloc_req & READ_SET, alloc_bank);
+  assign read_total = bank_total(alloc_req & READ_SET, alloc_bank);
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin

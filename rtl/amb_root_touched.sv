@@ -66,23 +66,23 @@ module amb_root_touched #(
     return result;
   endfunction
 
-  logic  [TOUCHED_ROWS-1:0]                          row_valid_r;
-  logic  [TOUCHED_ROWS-1:0][  LANES-1:0]             row_link_r;
-  logic  [TOUCHED_ROWS-1:0][  LANES-1:0][ADDR_W-1:0] row_loser_r;
-  logic  [TOUCHED_ROWS-1:0][  LANES-1:0][ADDR_W-1:0] row_winner_r;
-  logic  [TOUCHED_ROWS-1:0][  LANES-1:0][ADDR_W-1:0] row_root_addr_r;
-  logic  [TOUCHED_ROWS-1:0][  LANES-1:0][ADDR_W-1:0] row_root_size_r;
-  logic  [TOUCHED_ROWS-1:0][  LANES-1:0]             row_root_parity_r;
-  logic  [TOUCHED_ROWS-1:0][  LANES-1:0]             row_root_capped_r;
-  logic  [TOUCHED_ROWS-1:0]                          row_landed_r;
-  logic  [TOUCHED_ROWS-1:0][STAMP_W-1:0]             row_stamp_r;
-  logic  [     STAMP_W-1:0]                          stamp_r;
-  logic  [      TROW_W-1:0]                          alloc_row_r;
+  logic  [TOUCHED_ROWS-1:0]                               row_valid_r;
+  logic  [TOUCHED_ROWS-1:0][       LANES-1:0]             row_link_r;
+  logic  [TOUCHED_ROWS-1:0][       LANES-1:0][ADDR_W-1:0] row_loser_r;
+  logic  [TOUCHED_ROWS-1:0][       LANES-1:0][ADDR_W-1:0] row_winner_r;
+  logic  [TOUCHED_ROWS-1:0][       LANES-1:0][ADDR_W-1:0] row_root_addr_r;
+  logic  [TOUCHED_ROWS-1:0][       LANES-1:0][ADDR_W-1:0] row_root_size_r;
+  logic  [TOUCHED_ROWS-1:0][       LANES-1:0]             row_root_parity_r;
+  logic  [TOUCHED_ROWS-1:0][       LANES-1:0]             row_root_capped_r;
+  logic  [TOUCHED_ROWS-1:0]                               row_landed_r;
+  logic  [TOUCHED_ROWS-1:0][     STAMP_W-1:0]             row_stamp_r;
+  logic  [     STAMP_W-1:0]                               stamp_r;
+  logic  [      TROW_W-1:0]                               alloc_row_r;
 
-  root_t [       LANES-1:0]                          record_root;
-  logic                                              record_union;
-  logic  [TOUCHED_ROWS-1:0]                          row_held;
-  logic                                              alloc_free;
+  root_t [       LANES-1:0]                               record_root;
+  logic                                                   record_union;
+  logic  [TOUCHED_ROWS-1:0]                               row_held;
+  logic                                                   alloc_free;
   logic  [        ENDS-1:0][TOUCHED_ROWS-1:0][ LANES-1:0] hit_r;
   logic  [        ENDS-1:0][TOUCHED_ROWS-1:0][ LANES-1:0] hit_nxt;
 

@@ -12,29 +12,29 @@ module amb_root_writes #(
     localparam int unsigned BANK_W  = 2,
     localparam int unsigned PORTS   = 2
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_flush,
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_flush,
     // Writes of the request that fires, into an empty row
-    input  logic                           i_fire,
-    input  logic [WRITES-1:0]              i_new_valid,
-    input  logic [WRITES-1:0][ ADDR_W-1:0] i_new_addr,
-    input  logic [WRITES-1:0][ENTRY_W-1:0] i_new_data,
-    input  logic [TROW_W-1:0]              i_new_trow,
-    output logic                           o_free,
-    output logic                           o_empty,
+    input  logic                                        i_fire,
+    input  logic [WRITES-1:0]                           i_new_valid,
+    input  logic [WRITES-1:0][ ADDR_W-1:0]              i_new_addr,
+    input  logic [WRITES-1:0][ENTRY_W-1:0]              i_new_data,
+    input  logic [TROW_W-1:0]                           i_new_trow,
+    output logic                                        o_free,
+    output logic                                        o_empty,
     // Waiting writes, the older row first
-    output logic [BUFFER-1:0]              o_wait,
-    output logic [BUFFER-1:0][ ADDR_W-1:0] o_addr,
+    output logic [BUFFER-1:0]                           o_wait,
+    output logic [BUFFER-1:0][ ADDR_W-1:0]              o_addr,
     // Bank ports of the writes granted in this cycle, chosen in the cycle before
     output logic [ BANKS-1:0][  PORTS-1:0]              o_port_en,
     output logic [ BANKS-1:0][  PORTS-1:0][ WORD_W-1:0] o_port_word,
     output logic [ BANKS-1:0][  PORTS-1:0][ENTRY_W-1:0] o_port_data,
     // Landings for the touched roots
-    output logic                           o_land,
-    output logic [  ROWS-1:0]              o_land_valid,
-    output logic [  ROWS-1:0]              o_done_valid,
-    output logic [  ROWS-1:0][ TROW_W-1:0] o_trow
+    output logic                                        o_land,
+    output logic [  ROWS-1:0]                           o_land_valid,
+    output logic [  ROWS-1:0]                           o_done_valid,
+    output logic [  ROWS-1:0][ TROW_W-1:0]              o_trow
 );
 
   typedef struct packed {
@@ -46,25 +46,25 @@ module amb_root_writes #(
   localparam int unsigned OLDER = 0;
   localparam int unsigned NEWER = 1;
 
-  write_t [ROWS-1:0][WRITES-1:0] write_r;
-  logic   [BUFFER-1:0]           grantable;
-  logic   [BUFFER-1:0]           grant_r;
-  logic   [BUFFER-1:0]           grant_nxt;
-  logic   [BUFFER-1:0]           next_valid;
-  write_t [BUFFER-1:0]           next_write;
-  logic   [ BANKS-1:0][PORTS-1:0]              port_en_r;
-  logic   [ BANKS-1:0][PORTS-1:0][ WORD_W-1:0] port_word_r;
-  logic   [ BANKS-1:0][PORTS-1:0][ENTRY_W-1:0] port_data_r;
-  logic   [ BANKS-1:0][PORTS-1:0]              port_en_nxt;
-  logic   [ BANKS-1:0][PORTS-1:0][ WORD_W-1:0] port_word_nxt;
-  logic   [ BANKS-1:0][PORTS-1:0][ENTRY_W-1:0] port_data_nxt;
-  logic                          write_fresh_r;
-  logic   [ROWS-1:0][TROW_W-1:0] write_trow_r;
-  logic   [ROWS-1:0]             row_busy;
-  logic   [ROWS-1:0]             row_left;
-  logic   [ROWS-1:0][WRITES-1:0] row_replaced;
-  logic   [ROWS-1:0][WRITES-1:0] row_clear;
-  logic                          move_down;
+  write_t [  ROWS-1:0][WRITES-1:0]              write_r;
+  logic   [BUFFER-1:0]                          grantable;
+  logic   [BUFFER-1:0]                          grant_r;
+  logic   [BUFFER-1:0]                          grant_nxt;
+  logic   [BUFFER-1:0]                          next_valid;
+  write_t [BUFFER-1:0]                          next_write;
+  logic   [ BANKS-1:0][ PORTS-1:0]              port_en_r;
+  logic   [ BANKS-1:0][ PORTS-1:0][ WORD_W-1:0] port_word_r;
+  logic   [ BANKS-1:0][ PORTS-1:0][ENTRY_W-1:0] port_data_r;
+  logic   [ BANKS-1:0][ PORTS-1:0]              port_en_nxt;
+  logic   [ BANKS-1:0][ PORTS-1:0][ WORD_W-1:0] port_word_nxt;
+  logic   [ BANKS-1:0][ PORTS-1:0][ENTRY_W-1:0] port_data_nxt;
+  logic                                         write_fresh_r;
+  logic   [  ROWS-1:0][TROW_W-1:0]              write_trow_r;
+  logic   [  ROWS-1:0]                          row_busy;
+  logic   [  ROWS-1:0]                          row_left;
+  logic   [  ROWS-1:0][WRITES-1:0]              row_replaced;
+  logic   [  ROWS-1:0][WRITES-1:0]              row_clear;
+  logic                                         move_down;
 
   // Rows in use, and rows that keep a write after this cycle
   always_comb begin
@@ -88,9 +88,9 @@ module amb_root_writes #(
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
       for (int w = 0; w < WRITES; w++) begin
-        o_wait[r*WRITES+w]  = write_r[r][w].valid;
+        o_wait[r*WRITES+w]    = write_r[r][w].valid;
         grantable[r*WRITES+w] = write_r[r][w].valid && !(r == NEWER && write_fresh_r);
-        o_addr[r*WRITES+w]  = write_r[r][w].addr;
+        o_addr[r*WRITES+w]    = write_r[r][w].addr;
       end
     end
   end
@@ -135,9 +135,9 @@ module amb_root_writes #(
         one_before[i] = one_before[i-1] | on_bank[i-1];
         two_before[i] = two_before[i-1] | (on_bank[i-1] & one_before[i-1]);
       end
-      first  = on_bank & ~one_before;
-      second = on_bank & one_before & ~two_before;
-      grant_nxt = grant_nxt | first | second;
+      first             = on_bank & ~one_before;
+      second            = on_bank & one_before & ~two_before;
+      grant_nxt         = grant_nxt | first | second;
       port_en_nxt[b][0] = first != '0;
       port_en_nxt[b][1] = second != '0;
       for (int i = 0; i < BUFFER; i++) begin
