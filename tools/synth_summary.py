@@ -18,6 +18,8 @@ RESULT_LINE = re.compile(r"^(cells|registers|area) ([\d.]+)\s*$", re.MULTILINE)
 STARTPOINT = re.compile(r"^Startpoint (\S+),", re.MULTILINE)
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)", re.MULTILINE)
 MAPPED_SUFFIX = re.compile(r"\$_\w+?_(?=/|$)")
+ESTIMATE_MODULE = re.compile(r"^Module (\S+): period")
+ESTIMATE_PATH = re.compile(r"^Path from (\S+) to (\S+): starts at .*, slack (-?[\d.]+)\s*$")
 
 LIB_CELL = re.compile(r"^\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)\s*\{", re.MULTILINE)
 LIB_AREA = re.compile(r"^\s*area\s*:\s*([\d.]+)", re.MULTILINE)
@@ -190,6 +192,27 @@ def read_run(folder):
     return run
 
 
+# Latest path that report_estimate lists, over the top and every module built apart
+def read_estimate(path):
+    module = None
+    worst = None
+    for line in read(path).splitlines():
+        found = ESTIMATE_MODULE.match(line)
+        if found:
+            module = found.group(1)
+            continue
+        if line.startswith("Path from"):
+            found = ESTIMATE_PATH.match(line)
+            if not found or module is None:
+                raise SummaryError(f"unparsed line in {path}: {line.strip()}")
+            slack = float(found.group(3))
+            if worst is None or slack < worst[0]:
+                worst = (slack, len(found.group(3).partition(".")[2]), module, found.group(1), found.group(2))
+    if worst is None:
+        raise SummaryError(f"{path} lists no path")
+    return worst
+
+
 def summarize(options):
     lines = []
     folder = options.dir
@@ -234,6 +257,10 @@ def summarize(options):
     lines.append(f"{options.top}, clock period {period:.2f} ns, slow corner")
     lines.append(f"{verdict}  {slack_text(estimate_slack, estimate_digits)}, latest path "
                  f"{plain_name(start)} to {plain_name(end)}")
+    if whole_timing:
+        slack, digits, module, path_start, path_end = read_estimate(os.path.join(folder, "estimate.txt"))
+        lines.append(f"layout estimate by module (report_estimate)  {slack_text(slack, digits)}, latest path "
+                     f"{plain_name(path_start)} to {plain_name(path_end)} in {module}")
     lines.append(f"ideal clocks, before repair  worst slack {slack_text(worst)}, "
                  f"{plain_name(starts[0])} to {plain_name(ends[0][0])}")
     lines.append(f"cells {cells}, registers {registers}, area {area / 1e6:.3f} mm2 with "
