@@ -370,8 +370,10 @@ way before its design.
        resolve corrects only for the previous request, and the table applies
        each union record from its register.
      - The root table laid out alone at both corners (``make pnr
-       PNR_UNITS=amb_root``), whose figures are in the README. The synthesis
-       estimate is given in *Ambert-QEC microarchitecture*, Root table.
+       PNR_UNITS=amb_root PNR_BLOCKS=``): setup slack 0.234 ns at the slow
+       corner and 1.478 ns at the fast one, with the request, the write
+       ports and the tag compare registered. The figures are in the guide in
+       ``syn/``.
    * - T4
      - One request every two cycles is the resolve's ceiling, and six
        distinct ends need about 18 bank accesses against 16.
@@ -389,7 +391,8 @@ way before its design.
      - A harness with two find slots proves the table's invariant by
        induction. A proof that stays bounded states its depth and reach.
      - ``flight.sby`` (``make formal``) holds the harness, and its induction
-       does not close within its limit, so it is listed as an open proof.
+       does not close after two attempts (only its base cases pass), so it
+       is listed as an open proof.
        Its properties run as concurrent assertions in
        ``root_harness_flight``, where about 3,800 requests leave the find
        stage with a root that missed a union. ``handoff.sby`` passes by
