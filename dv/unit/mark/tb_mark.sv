@@ -60,6 +60,7 @@ module tb_mark;
   logic                                                            checking = 1'b0;
   logic                                                            subset = 1'b0;
   logic                                                            end_sent = 1'b0;
+  logic                                                            pass_now = 1'b0;
 
   int                                                              errors = 0;
   int                                                              checks = 0;
@@ -72,6 +73,7 @@ module tb_mark;
       .i_rst_n      (rst_n),
       .i_distance   (distance),
       .i_epoch      (epoch),
+      .i_pass       (pass_now),
       .i_flush      (flush),
       .i_weights    ('0),
       .i_clear_valid(clear_valid),
@@ -227,6 +229,10 @@ module tb_mark;
         want                    = preloaded[node] ? preload_entry[node] : default_entry(epoch);
         seen_bits               = {seen.mark2, seen.mark};
         {want.mark2, want.mark} = expect_bits[node];
+        if (preloaded[node] && want.pass != pass_now) begin
+          want.count = '0;
+          want.fused = '0;
+        end
         checks++;
         if (seen_bits != '0) begin
           marked++;
@@ -361,6 +367,7 @@ module tb_mark;
       @(negedge clk);
       flush       = 1'b0;
       epoch       = epoch + 1'b1;
+      pass_now    = windows[0];
       distance    = DIST_W'(d);
       layers      = LAYER_W'(layer_count);
       bottom_open = bottom[0];
