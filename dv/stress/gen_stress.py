@@ -548,9 +548,10 @@ class StressExperiment:
                 handle.write(f"{tag} {outcome} {status}\n")
         with open(base + ".trace", "w") as handle:
             for t in (TYPE_X, TYPE_Z):
-                # Every window of a stress run uses the reset table, generation 0
+                # Every window of a stress run uses the reset table, generation 0, without
+                # correlation, so its marker carries no mark bits
                 for first, count, corrections in result.windows[t]:
-                    handle.write(f"W {t} {first} {count} {len(corrections)} 0\n")
+                    handle.write(f"W {t} {first} {count} {len(corrections)} 0 0\n")
                     for kind, rnd, index in sorted(corrections):
                         handle.write(f"C {kind} {rnd} {index}\n")
         with open(base + ".events", "w") as handle:
