@@ -1834,6 +1834,12 @@ key compare adds one to a request whose last walk ends while the correct
 stage is free. A pass settles a cycle later when its last union result is
 the one it waits for.
 
+With these registers the unit laid out alone (``make pnr PNR_UNITS=amb_root
+PNR_BLOCKS=``) meets the clock at both corners. It holds 275,488 cells, and
+its setup slack is 0.234 ns at the slow corner, on a registered compression
+address into a bank address, and 1.478 ns at the fast corner. Its hold slack
+is 0.337 and 0.152 ns, and the routed netlist is proved equal to the RTL.
+
 The resolve's first half chains the size compare and add of two lanes in one
 cycle, which is the worst path with ideal clocks. With one request in the
 find stage, the unit laid out alone met the clock at both corners with more
