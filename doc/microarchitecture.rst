@@ -1839,6 +1839,9 @@ PNR_BLOCKS=``) meets the clock at both corners. It holds 275,488 cells, and
 its setup slack is 0.234 ns at the slow corner, on a registered compression
 address into a bank address, and 1.478 ns at the fast corner. Its hold slack
 is 0.337 and 0.152 ns, and the routed netlist is proved equal to the RTL.
+In the decoder's layout (``make pnr PNR_UNITS= PNR_BLOCKS=amb_decoder``) the
+only failing end in the root table is ``res_active_r``, which the decoder's
+port ``i_cluster_cap`` misses by 0.002 ns at the slow corner.
 
 The resolve's first half chains the size compare and add of two lanes in one
 cycle, which is the worst path with ideal clocks. With one request in the
