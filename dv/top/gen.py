@@ -1996,6 +1996,175 @@ def scenario_corr_trace_disable(args):
     return kind, experiments
 
 
+def scenario_corr_apb_reset(args):
+    rng = np.random.default_rng(args.seed)
+    book = TableBook()
+    experiments = []
+
+    # An APB reset alone in mid-traffic, with the reset W_c and with a written table, must leave
+    # CORRELATE, the active table and every window's two passes untouched
+    for index, (d, rounds, weights, at) in enumerate(((11, 40, None, 2600), (7, 30, (0, 15), 1900))):
+        geom = geometry(d)
+        exp = correlated_experiment(d, rounds, args.seed * 10 + index, rng=rng, density=0.01,
+                                    depol=0.01, y_faults=rounds // 2, init_basis=index % 2,
+                                    link_faults=[("crc", 2)], regs={"IRQ_ENABLE": 0x3F},
+                                    tag_base=64 * index)
+        spread_requests(exp)
+        if weights is None:
+            static_table(exp, book, 0, 0)
+        else:
+            start_table(exp, book, corr_table(book, random_table(geom, rng, low=1), weights), 1)
+        exp.settings.update(action=2, action_at=at, reset_cycles=5)
+        exp.run_model()
+        experiments.append(exp)
+    check_correlation(experiments)
+    return "calibration", experiments
+
+
+def disjoint_y_faults(geom, rng, rounds):
+    """Y faults on qubits that share no ancilla, round by round."""
+    faults = []
+    for r in rounds:
+        used = set()
+        for q in rng.permutation(geom.n_data):
+            ancillas = {(t, a) for t in (TYPE_X, TYPE_Z) for a in geom.stabilizers_of[t][int(q)]}
+            if ancillas & used:
+                continue
+            used |= ancillas
+            faults.append(("data", r, int(q), "Y"))
+    return faults
+
+
+def first_list(exp, t):
+    entry = exp.model.correlation[0][t]
+    return (0, 0) if entry is None else (len(entry.marks), len(entry.dropped))
+
+
+def scenario_corr_overflow_dropped(args):
+    d = 11
+    geom = geometry(d)
+    rng = np.random.default_rng(args.seed)
+    book = TableBook()
+    table = reset_table()
+    table.time[:] = 15
+    number = corr_table(book, table, 1)
+    experiments = []
+
+    def run(init_basis, faults, generation):
+        exp = Experiment(d, 2 * d + 2, args.seed + len(experiments), init_basis=init_basis,
+                         density=None, random_faults=False, faults=faults, correlate=True,
+                         tag_base=64 * len(experiments),
+                         regs={"WINDOW_BUDGET": 0xFFFF, "STALL_TIME": 0xFFFF,
+                               "ROUND_TIMEOUT": 50000})
+        spread_requests(exp)
+        start_table(exp, book, number, generation)
+        exp.settings["gap_percent"] = 0
+        exp.run_model()
+        return exp
+
+    # Y faults from round 0 on fill window 0's list of the type whose bottom is open. Its marks
+    # on layer 0 are dropped, so a list of exactly 256 accepted marks must not overflow, and
+    # one more accepted mark must. The X list takes both cases and the Z list the first. The
+    # faults stay in the first d + 3 rounds, which keeps the later windows light.
+    for init_basis, targets in ((0, (MARK_LIST_SIZE, MARK_LIST_SIZE + 1)), (1, (MARK_LIST_SIZE,))):
+        open_type = TYPE_X if init_basis == 0 else TYPE_Z
+        faults = disjoint_y_faults(geom, rng, range(0, d + 3))
+        for target in targets:
+            low, high = 0, len(faults)
+            while high - low > 1:
+                middle = (low + high) // 2
+                if first_list(run(init_basis, faults[:middle], 1), open_type)[0] < target:
+                    low = middle
+                else:
+                    high = middle
+            chosen = faults[:high]
+            exp = run(init_basis, chosen, len(experiments) + 1)
+
+            # One fault can add two marks, so leave out single faults after round 0 until the
+            # list holds the target exactly
+            for skip in range(high - 1, 0, -1):
+                if first_list(exp, open_type)[0] == target or chosen[skip][1] == 0:
+                    break
+                trial = chosen[:skip] + chosen[skip + 1:]
+                if first_list(run(init_basis, trial, 1), open_type)[0] == target:
+                    chosen = trial
+                    exp = run(init_basis, chosen, len(experiments) + 1)
+            accepted, dropped = first_list(exp, open_type)
+            print(f"gen: init basis {init_basis}: {len(chosen)} faults give window 0 of type {open_type} "
+                  f"{accepted} accepted and {dropped} dropped marks")
+            if accepted != target and target == MARK_LIST_SIZE:
+                sys.exit(f"gen: no fault count gives a list of exactly {target} marks")
+            if dropped == 0:
+                sys.exit("gen: the list drops no mark on layer 0")
+            entry = exp.model.correlation[0][open_type]
+            if entry.overflow != (target > MARK_LIST_SIZE):
+                sys.exit("gen: the model's overflow does not follow the accepted marks")
+            experiments.append(exp)
+    report_marks(experiments)
+    return "calibration", experiments
+
+
+def scenario_corr_phase_reset(args):
+    d = 7
+    experiments = []
+
+    # Core resets in each phase of a correlated window, taken from the probe of one decoder.
+    # Probe 0 and 1 are the two decoders, in the order the simulator binds them.
+    launch = (3 * d - 1) * 80
+    cases = ((0, 1, 30), (1, 2, 1), (0, 3, 20), (1, 1, 5), (0, 2, 2), (1, 3, 40))
+    for index, (probe, phase, since) in enumerate(cases):
+        exp = Experiment(d, 40, args.seed + index, init_basis=index % 2, density=0.04,
+                         correlate=True, p_depol=0.005, tag_base=(32 * index) & 0xFF)
+        spread_requests(exp)
+        exp.settings.update(action=1, action_at=launch, action_phase=phase, phase_probe=probe,
+                            phase_since=since, reset_cycles=13, reset_access=index % 3,
+                            reset_delay=1 + index % 2)
+        experiments.append(exp)
+    exp = Experiment(d, 40, args.seed + 99, init_basis=1, density=0.03, correlate=True)
+    spread_requests(exp)
+    experiments.append(exp)
+    return "plain", experiments
+
+
+def scenario_corr_budget_phase(args):
+    d = 11
+    experiments = []
+    rng = np.random.default_rng(args.seed)
+    geom = geometry(d)
+
+    # Errors in the commit region of window 0, decoded once with correlation off to time the
+    # single pass, then with correlation on and WINDOW_BUDGET at that time plus each margin, so
+    # that the budget runs out at the end of pass 1, between the passes and in pass 2. Frames go
+    # on after the loss.
+    faults = [("data", int(rng.integers(d)), int(rng.integers(geom.n_data)), "XYZY"[int(rng.integers(4))])
+              for _ in range(30)]
+    faults += [("meas", int(rng.integers(d)), int(rng.integers(2)), int(rng.integers(geom.n_anc)))
+               for _ in range(10)]
+    noise = {"density": None, "random_faults": False, "faults": faults}
+    rounds = 3 * d
+    single = Experiment(d, rounds, args.seed, init_basis=0, **noise)
+    single.request(2, 3)
+    single.request(d, len(single.frames))
+    experiments.append(single)
+    for margin in args.margins:
+        exp = Experiment(d, rounds, args.seed, init_basis=0, correlate=True,
+                         tag_base=(16 * len(experiments)) & 0xFF, **noise)
+        exp.request(2, 3)
+        exp.request(d, len(exp.frames))
+        exp.lost_by_timing(LOST_BUDGET, windows=False)
+        exp.checks += [("WINDOWS", 0, 0xFFFFFFFF), ("COMMIT_ROUND", 0xFFFFFFFF, 0xFFFFFFFF)]
+        exp.settings.update(budget_from_previous=1, budget_margin=margin)
+        exp.run_model()
+        passes = exp.model.correlation[0]
+        if not any(entry is not None and entry.applied for entry in passes):
+            sys.exit("gen: window 0 applies no mark, so its pass 2 may be too short")
+        experiments.append(exp)
+    clean = Experiment(d, 30, args.seed + 1, init_basis=1, density=0.01, correlate=True)
+    spread_requests(clean)
+    experiments.append(clean)
+    return "plain", experiments
+
+
 SCENARIOS = {
     "clean": scenario_clean,
     "faults": scenario_faults,
@@ -2037,6 +2206,10 @@ SCENARIOS = {
     "corr_core_reset": scenario_corr_core_reset,
     "corr_lost": scenario_corr_lost,
     "corr_trace_disable": scenario_corr_trace_disable,
+    "corr_apb_reset": scenario_corr_apb_reset,
+    "corr_overflow_dropped": scenario_corr_overflow_dropped,
+    "corr_phase_reset": scenario_corr_phase_reset,
+    "corr_budget_phase": scenario_corr_budget_phase,
 }
 
 
@@ -2078,6 +2251,8 @@ def main():
                         help="correlation on, with the data faults depolarizing")
     parser.add_argument("--step", type=int, default=1)
     parser.add_argument("--margin", type=int, default=16)
+    parser.add_argument("--margins", type=lambda text: [int(v) for v in text.split(",")],
+                        default=[-16, 0, 8, 32])
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 

@@ -1,4 +1,5 @@
 tb_pkg.sv
+tb_phase_pkg.sv
 tb_apb_master.sv
 tb_readout.sv
 tb_sequencer.sv

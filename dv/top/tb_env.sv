@@ -100,6 +100,7 @@ module tb_env
   // Measurements
   longint        origin = 0;
   longint        last_decode_max = -1;
+  logic          budget_chained = 1'b0;
   longint        depth_estimate = 0;
   longint        cross_cycle = -1;
   longint        level_cycle = -1;
@@ -681,6 +682,23 @@ module tb_env
       end
     end
     $fclose(fd);
+  endtask
+
+  // Wait until a decoder's pass probe has been in a phase for some cycles
+  task automatic wait_phase(int probe, int phase, int since, longint limit);
+    longint start;
+    start = cycle;
+    while (!(probe < tb_phase_pkg::probes && tb_phase_pkg::current_phase[probe] == phase
+             && tb_phase_pkg::current_since[probe] >= since)) begin
+      if (cycle - start > limit) begin
+        error(name, $sformatf(
+              "decoder probe %0d never spent %0d cycles in phase %0d", probe, since, phase));
+        return;
+      end
+      @(posedge clk);
+    end
+    $display("[%s] cycle %0d: %s in phase %0d for %0d cycles", name, cycle,
+             tb_phase_pkg::probe_name[probe], phase, tb_phase_pkg::current_since[probe]);
   endtask
 
   // Resets in mid-traffic
@@ -1833,8 +1851,10 @@ module tb_env
     foreach (write_addr[k]) write_reg(write_addr[k], write_data[k]);
 
     // Set the budget just above the previous experiment's longest decode, which decoded the
-    // same window in one pass, so that only the second pass can run past it
-    if (setting("budget_margin", -1) >= 0) begin
+    // same window in one pass, so that only the second pass can run past it. A negative
+    // margin needs budget_from_previous.
+    budget_chained = setting("budget_margin", -1) >= 0 || setting("budget_from_previous", 0) != 0;
+    if (budget_chained) begin
       if (last_decode_max <= 0) begin
         error(name, "no decode time of a previous experiment to set WINDOW_BUDGET from");
       end
@@ -1907,6 +1927,10 @@ module tb_env
     // Resets in mid-traffic end the experiment
     if (action != "none") begin
       wait (cycle >= origin + setting("action_at", 1000));
+      if (setting("action_phase", 0) != 0) begin
+        wait_phase(int'(setting("phase_probe", 0)), int'(setting("action_phase", 0)), int'(setting(
+                   "phase_since", 0)), watchdog);
+      end
       if (action == "core_reset") begin
         core_reset_action(experiment);
         measuring = 1'b0;
@@ -1996,7 +2020,7 @@ module tb_env
     check_reg(REG_GRANTS, 32'(sequencer.grants), 32'hFFFF_FFFF, "GRANTS");
     check_reg(REG_FF_REQUESTS, 32'(sequencer.request_accept.size()), 32'hFFFF_FFFF, "FF_REQUESTS");
     read_reg(REG_DECODE_TIME, data);
-    last_decode_max = longint'(data[31:16]);
+    if (!budget_chained) last_decode_max = longint'(data[31:16]);
     read_reg(REG_QUEUE_DEPTH, depth_register);
     $display(
         "[%s] DECODE_TIME average %0d maximum %0d, queue peak %0d, %0d grants, stall in %0d cycles",

@@ -238,6 +238,7 @@ module tb_top;
       repeat (limit_us) #1000;
     join_any
     if (finished !== 1'b1) error("tb_top", $sformatf("time limit of %0d us reached", limit_us));
+    tb_phase_pkg::report();
     if (error_count == 0) begin
       $display("PASS tb_top");
     end else begin
