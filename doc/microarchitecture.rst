@@ -981,7 +981,12 @@ misses the 600-cycle mean by about twice as much as that test does. The
 targets with correlation on are measured at the top level with depolarizing
 faults. It also checks every node
 store read of pass 2 whose word no growth write of pass 2 has reached, where
-``count`` and ``fused`` must read as zero.
+``count`` and ``fused`` must read as zero. In ``decoder.corr_stale_x`` and
+``decoder.corr_stale_z`` (plusarg ``+poison_stale``) it rewrites every
+root-table word that still carries the tag of pass 1, in the first cycle of
+``pass_r``, as a member of B's cluster. A find of pass 2 that took such a word
+for current would then put its node into B and change the corrections. The
+forest's words of pass 1 are neither rewritten nor checked.
 
 Mark list and mark writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~

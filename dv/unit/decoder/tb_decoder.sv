@@ -97,6 +97,57 @@ module tb_decoder;
       .i_table_busy(!u_dut.u_root.union_idle),
       .i_table     (root_table)
   );
+
+  // Give every root-table word that pass 1 left under its own tag the entry of a node in B's
+  // cluster at the start of pass 2. A pass-2 find that takes such a word for current then puts
+  // the node into B, which changes the corrections, so a stale read anywhere fails the test.
+  typedef struct packed {
+    logic [TAG_W-1:0]  epoch;
+    logic [NODE_W-1:0] parent;
+    logic [NODE_W-1:0] size;
+    logic              parity;
+    logic              capped;
+  } root_entry_t;
+
+  int                      poison_stale;
+  int unsigned             poisoned_words = 0;
+  int unsigned             poisoned_windows = 0;
+  logic        [TAG_W-1:0] first_tag;
+  logic                    poison_pulse = 1'b0;
+  logic                    second_seen_r = 1'b0;
+  int unsigned             poisoned_bank        [4];
+
+  initial begin
+    if (!$value$plusargs("poison_stale=%d", poison_stale)) poison_stale = 0;
+  end
+
+  // Take the tag of pass 1 with its last pulse, and poison once the pass bit is set
+  always @(negedge clk) begin
+    if (first_done) first_tag = u_dut.u_root.epoch_r;
+    poison_pulse  = poison_stale != 0 && rst_n && u_dut.pass_r && !second_seen_r;
+    second_seen_r = rst_n && u_dut.pass_r;
+  end
+
+  for (genvar bank = 0; bank < 4; bank++) begin : g_poison_bank
+    always @(negedge clk) begin
+      root_entry_t entry;
+      #1;
+      if (poison_pulse) begin
+        for (int word = 0; word < NODE_COUNT / 4; word++) begin
+          entry = root_entry_t'(u_dut.u_root.u_banks.g_bank[bank].u_ram.g_array.memory_r[word]);
+          if (entry.epoch == first_tag) begin
+            entry.parent = BOUNDARY_NODE;
+            entry.size = NODE_W'(NODE_COUNT - 1);
+            entry.parity = 1'b1;
+            entry.capped = 1'b0;
+            u_dut.u_root.u_banks.g_bank[bank].u_ram.g_array.memory_r[word] = entry;
+            poisoned_bank[bank]++;
+          end
+        end
+        if (bank == 0) poisoned_windows++;
+      end
+    end
+  end
 `endif
 
   amb_decoder #(
@@ -1085,6 +1136,18 @@ module tb_decoder;
         errors++;
         $error("no pass-2 node store read was checked");
       end
+`ifndef AMB_RAM_MACROS
+      if (poison_stale != 0) begin
+        poisoned_words = poisoned_bank[0] + poisoned_bank[1] + poisoned_bank[2] + poisoned_bank[3];
+        $display(
+            "decoder: %0d root-table words of pass 1 poisoned at the start of %0d second passes",
+            poisoned_words, poisoned_windows);
+        if (poisoned_words == 0) begin
+          errors++;
+          $error("no root-table word of pass 1 was left to poison");
+        end
+      end
+`endif
     end
     if (flushes > 0) begin
       $display("decoder: %0d windows flushed, %0d of them in a growth scan", flushes, scan_flushes);
