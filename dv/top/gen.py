@@ -2252,7 +2252,7 @@ def main():
     parser.add_argument("--step", type=int, default=1)
     parser.add_argument("--margin", type=int, default=16)
     parser.add_argument("--margins", type=lambda text: [int(v) for v in text.split(",")],
-                        default=[-16, 0, 8, 32])
+                        default=[-16, 0, 32])
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
