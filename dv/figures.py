@@ -6,6 +6,9 @@ import os
 import re
 import sys
 
+# Cycles of each pass and of the marks between them, per type, in the correlated tests
+PASSES = [(name, kind) for kind in ("x", "z") for name in ("pass1", "marks", "pass2")]
+
 # Tests and the FIGURE lines that each log must hold, as (name, type)
 FIGURES = {
     "top.rate": [("decode", "x"), ("decode", "z"), ("ff_latency", "")],
@@ -15,12 +18,12 @@ FIGURES = {
     "top.burst_cal": [("queue_peak", ""), ("release", ""), ("throttle_reaction", ""),
                       ("burst_window", "x"), ("burst_window", "z")],
     "top.burst_cal_worst": [("burst_window", "x"), ("burst_window", "z")],
-    "top.rate_corr": [("decode", "x"), ("decode", "z"), ("ff_latency", "")],
-    "top.rate_cal_corr": [("decode", "x"), ("decode", "z"), ("ff_latency", "")],
+    "top.rate_corr": [("decode", "x"), ("decode", "z"), ("ff_latency", "")] + PASSES,
+    "top.rate_cal_corr": [("decode", "x"), ("decode", "z"), ("ff_latency", "")] + PASSES,
     "top.burst_corr": [("queue_peak", ""), ("release", ""), ("throttle_reaction", ""),
-                       ("burst_window", "x"), ("burst_window", "z")],
+                       ("burst_window", "x"), ("burst_window", "z")] + PASSES,
     "top.burst_cal_corr": [("queue_peak", ""), ("release", ""), ("throttle_reaction", ""),
-                           ("burst_window", "x"), ("burst_window", "z")],
+                           ("burst_window", "x"), ("burst_window", "z")] + PASSES,
     "decoder_budget_1pct": [("decode", "x"), ("growth", "x")],
     "decoder_budget_10pct": [("window", "x"), ("decode", "x"), ("growth", "x")],
     "decoder_budget_10pct_worst": [("window", "x")],
