@@ -1102,7 +1102,9 @@ tag.
 
 INVALID is checked before OK, so a request for the FINAL round itself is
 INVALID. A request waits until its round has been committed or its status is
-decided otherwise. A core reset discards every pending request, and the sequencer
+decided otherwise. The frame tracker takes a window's corrections at its
+commit, so a response does not wait for the window's entries on the trace
+ports, and FINAL_OUTCOME is set with the final window's commit. A core reset discards every pending request, and the sequencer
 must then drop its outstanding tags. The final outcome of an experiment is the
 raw parity of the FINAL data XOR O_b(F) for the FINAL basis b, which includes
 the corrections of the data-measurement layer, and is read
@@ -1211,8 +1213,9 @@ Clearing CTRL.ENABLE ends the experiment at once. A window in progress is
 abandoned without commit, the queue is emptied, pending feed-forward requests
 are answered with LOST, the carried defects are cleared, and frames are
 discarded. A window that has already committed still completes its trace
-(`Trace`_), but the frame tracker takes nothing more after the disable.
-FINAL_OUTCOME therefore stays invalid unless it was set before the disable.
+(`Trace`_). The frame tracker has taken that window at its commit and takes
+nothing more after the disable, so FINAL_OUTCOME is valid after the disable
+only when the final window committed before it.
 A pending table copy is taken at the disable.
 Setting CTRL.ENABLE again starts a new experiment at round 0. The window tags
 and RAM contents need no second initialization pass.
@@ -1530,8 +1533,9 @@ Meeting requests
      - the window is abandoned, nothing of it is committed
    * - CTRL.ENABLE cleared after a window has committed, before its marker
        has left
-     - the rest of the window's entries and its marker leave; the frame
-       tracker takes none of them
+     - the rest of the window's entries and its marker leave. The frame
+       tracker took the window at its commit, so FINAL_OUTCOME is valid when
+       it was the final window
    * - Patch lost and window commit in one cycle
      - patch lost wins, the window is not committed
    * - CTRL.APPLY in the cycle a window commits

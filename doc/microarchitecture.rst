@@ -40,8 +40,8 @@ Units
      - groups amb_graph, amb_grow, amb_root, amb_peel and amb_mark
    * - amb_frame
      - 1
-     - Pauli frame, observables, history, feed-forward FIFO and responses,
-       final outcome
+     - observables of the committed windows, history, feed-forward FIFO and
+       responses, final outcome
    * - amb_monitor
      - 1
      - throttle, grant pacing, stall and reason, sticky patch lost
@@ -465,7 +465,10 @@ updates the carried defects, drives the trace ports and the frame tracker,
 and releases the queue.
 
 Each type's committed corrections wait in a ring (amb_window_ring) until they
-leave on the trace port, one a cycle, followed by the marker. When the run
+leave on the trace port, one a cycle, followed by the marker. The frame
+tracker does not wait for them. It takes the corrections of the committed pass
+as the ring accepts them, and the window at ``o_window_commit`` (`Frame
+tracker`_). When the run
 ends, the ring drops only the entries of the window that has not committed,
 and the send sequence finishes the committed window. The next commit waits
 until that marker has left, so the trace of a later experiment cannot
@@ -680,18 +683,12 @@ next stage, where a stale word reads as the default entry.
    * - ``o_trace_x_valid``, ``o_trace_x``, ``o_trace_z_valid``, ``o_trace_z``
      - out
      - trace_t
-     - committed corrections and markers with the generation, also to
-       amb_frame
-   * - ``o_trace_stale``
-     - out
-     - 1
-     - the entry belongs to a window whose run ended after its commit, so
-       amb_frame does not take it
+     - committed corrections and markers with the generation
    * - ``o_final_valid``, ``o_final_round``, ``o_final_basis``,
        ``o_final_raw``
      - out
      - 
-     - pulse before the final window's markers
+     - pulse with the final window's ``o_window_commit``, to amb_frame
    * - ``o_window_launch``, ``o_window_commit``
      - out
      - 1
@@ -2545,10 +2542,25 @@ checks about 86,000 result groups from them with four find slots.
 Frame tracker
 -------------
 
-amb_frame takes both trace streams every cycle. It toggles the frame bits of
-SPACE entries, accumulates each window's observable changes per round, and on
-the marker writes O_Z and O_X for each committed round into a 256-entry
-history. The feed-forward FIFO holds 16 requests, and the head is answered as
+amb_frame takes the corrections of the committed pass of both decoders as the
+window manager's rings accept them (the decoder's correction handshake, with
+``o_corr_first`` clear). For each type it keeps the observable changes of the
+window in decode by layer, where a SPACE correction at layer l on the type's
+logical support flips every layer from l on. A window that is abandoned
+leaves nothing, because ``i_run`` low or ``i_start`` clears them.
+
+At ``o_window_commit`` the tracker takes the window at once. The committed
+round moves to ``o_commit_round``, the observables at the window's end are
+formed in the same cycle, and the window's first round, starting observables
+and changes are kept until the next commit. A request for a round of that
+window is answered from them, and an older round from a 256-entry history of
+O_Z and O_X, which a writer fills with the window's rounds one a cycle after
+the commit. The writer takes at most 2d cycles and the next commit comes only
+after the next window's 2d layers have been loaded, so the writer is always
+idle at a commit (``a_commit_quiet``). The FINAL record comes with the final
+window's commit, and FINAL_OUTCOME is formed from the observables at its end.
+A response therefore waits neither for the window's trace nor for the history
+writes. The feed-forward FIFO holds 16 requests, and the head is answered as
 soon as its status is decided.
 
 .. list-table:: amb_frame
@@ -2566,16 +2578,19 @@ soon as its status is decided.
      - in
      - DIST_W
      - register
-   * - ``i_trace_x_valid``, ``i_trace_x``, ``i_trace_z_valid``,
-       ``i_trace_z``
+   * - ``i_corr_x_valid``, ``i_corr_x``, ``i_corr_z_valid``, ``i_corr_z``
      - in
-     - trace_t
-     - committed corrections and markers
+     - correction_t
+     - corrections of the committed pass, as the rings accept them
+   * - ``i_commit``, ``i_commit_round``
+     - in
+     - 1, ROUND_W
+     - ``o_window_commit`` and ``o_commit_round`` of amb_window
    * - ``i_final_valid``, ``i_final_round``, ``i_final_basis``,
        ``i_final_raw``
      - in
      - 
-     - FINAL record of the final window
+     - FINAL record, with the final window's commit
    * - feed-forward request and response
      - 
      - 

@@ -10,10 +10,12 @@ module amb_frame
     input  logic                      i_enable,
     input  logic                      i_patch_lost,
     input  logic       [  DIST_W-1:0] i_distance,
-    input  logic                      i_trace_x_valid,
-    input  trace_t                    i_trace_x,
-    input  logic                      i_trace_z_valid,
-    input  trace_t                    i_trace_z,
+    input  logic                      i_corr_x_valid,
+    input  correction_t               i_corr_x,
+    input  logic                      i_corr_z_valid,
+    input  correction_t               i_corr_z,
+    input  logic                      i_commit,
+    input  logic       [ ROUND_W-1:0] i_commit_round,
     input  logic                      i_final_valid,
     input  logic       [ ROUND_W-1:0] i_final_round,
     input  basis_e                    i_final_basis,
@@ -79,25 +81,12 @@ module amb_frame
   qubit_bits_t                                 row0_mask;
   qubit_bits_t                                 column0_mask;
   qubit_bits_t [       TYPES-1:0]              support;
-  logic        [       TYPES-1:0]              entry_valid;
-  trace_t      [       TYPES-1:0]              entry;
+  logic        [       TYPES-1:0]              corr_valid;
+  correction_t [       TYPES-1:0]              corr;
 
-  // Trace accumulation per type: X trace moves O_X, Z trace moves O_Z
-  qubit_bits_t [       TYPES-1:0]              frame_r;
-  qubit_bits_t [       TYPES-1:0]              frame_nxt;
-  logic        [       TYPES-1:0][ROUND_W-1:0] first_r;
-  logic        [       TYPES-1:0][ROUND_W-1:0] first_nxt;
+  // Observable changes of the window in decode, by layer: X corrections move O_X, Z ones O_Z
   round_bits_t [       TYPES-1:0]              delta_r;
   round_bits_t [       TYPES-1:0]              delta_nxt;
-  logic        [       TYPES-1:0]              held_r;
-  logic        [       TYPES-1:0]              held_nxt;
-  logic        [       TYPES-1:0][ROUND_W-1:0] held_first_r;
-  logic        [       TYPES-1:0][ROUND_W-1:0] held_first_nxt;
-  logic        [       TYPES-1:0][LAYER_W-1:0] held_count_r;
-  logic        [       TYPES-1:0][LAYER_W-1:0] held_count_nxt;
-  round_bits_t [       TYPES-1:0]              held_delta_r;
-  round_bits_t [       TYPES-1:0]              held_delta_nxt;
-  logic        [       TYPES-1:0][LAYER_W-1:0] offset;
 
   // History writer
   logic                                        write_busy_r;
@@ -113,7 +102,16 @@ module amb_frame
   logic        [       TYPES-1:0]              base_r;
   logic        [       TYPES-1:0]              base_nxt;
   logic        [       TYPES-1:0]              observable;
-  logic                                        write_start;
+  logic        [       TYPES-1:0]              commit_end;
+  logic        [     LAYER_W-1:0]              commit_last;
+
+  // Latest committed window, which answers its own rounds while the writer fills the history
+  logic        [     ROUND_W-1:0]              window_first_r;
+  logic        [       TYPES-1:0]              window_base_r;
+  logic        [     ROUND_W-1:0]              window_offset;
+  logic                                        in_window;
+  logic        [       TYPES-1:0]              window_observable;
+  logic        [       TYPES-1:0]              answer_observable;
   logic        [       TYPES-1:0]              history_r           [OBS_HISTORY];
   logic        [     ROUND_W-1:0]              committed_round_r;
   logic        [     ROUND_W-1:0]              committed_round_nxt;
@@ -121,8 +119,6 @@ module amb_frame
   logic                                        committed_any_nxt;
 
   // Final outcome
-  logic                                        final_seen_r;
-  logic                                        final_seen_nxt;
   logic        [     ROUND_W-1:0]              final_round_r;
   logic        [     ROUND_W-1:0]              final_round_nxt;
   basis_e                                      final_basis_r;
@@ -133,8 +129,6 @@ module amb_frame
   logic                                        final_done_nxt;
   logic                                        final_outcome_r;
   logic                                        final_outcome_nxt;
-  logic                                        final_parity;
-  logic                                        final_write;
 
   // Requests and responses
   logic                                        request_ready_r;
@@ -199,82 +193,42 @@ module amb_frame
 
   assign support[TYPE_X]     = column0_mask;
   assign support[TYPE_Z]     = row0_mask;
-  assign entry_valid[TYPE_X] = i_trace_x_valid;
-  assign entry_valid[TYPE_Z] = i_trace_z_valid;
-  assign entry[TYPE_X]       = i_trace_x;
-  assign entry[TYPE_Z]       = i_trace_z;
+  assign corr_valid[TYPE_X] = i_corr_x_valid;
+  assign corr_valid[TYPE_Z] = i_corr_z_valid;
+  assign corr[TYPE_X]       = i_corr_x;
+  assign corr[TYPE_Z]       = i_corr_z;
 
-  // Start a history write once both markers of a window are held
-  assign write_start         = !write_busy_r && (&held_r) && i_run;
-
-  // Collect each window's corrections until its marker
+  // Collect the window's observable changes while it decodes, and hand them to the writer at its
+  // commit. A correction at layer l moves every round from l on, and the writer only reads the
+  // committed layers, so the buffer region needs no filter here.
   always_comb begin
-    frame_nxt      = frame_r;
-    first_nxt      = first_r;
-    delta_nxt      = delta_r;
-    held_nxt       = held_r;
-    held_first_nxt = held_first_r;
-    held_count_nxt = held_count_r;
-    held_delta_nxt = held_delta_r;
-
-    if (write_start) begin
-      held_nxt = '0;
-    end
-
+    delta_nxt = delta_r;
     for (int t = 0; t < TYPES; t++) begin
-      offset[t] = LAYER_W'(entry[t].round - first_r[t]);
-      if (entry_valid[t] && entry[t].kind == CORR_SPACE) begin
-        frame_nxt[t][entry[t].index] = !frame_r[t][entry[t].index];
-        if (support[t][entry[t].index]) begin
-          delta_nxt[t] = delta_r[t] ^ ({ROUND_SLOTS{1'b1}} << offset[t]);
-        end
-      end
-      if (entry_valid[t] && entry[t].kind == CORR_MARKER) begin
-        held_nxt[t]       = 1'b1;
-        held_first_nxt[t] = entry[t].round;
-        held_count_nxt[t] = LAYER_W'(entry[t].index);
-        held_delta_nxt[t] = delta_r[t];
-        delta_nxt[t]      = '0;
-        first_nxt[t]      = entry[t].round + ROUND_W'(entry[t].index);
+      if (corr_valid[t] && corr[t].kind == CORR_SPACE && support[t][corr[t].index]) begin
+        delta_nxt[t] = delta_r[t] ^ ({ROUND_SLOTS{1'b1}} << corr[t].layer);
       end
     end
-
-    if (i_start || !i_run) begin
-      frame_nxt = '0;
-      first_nxt = '0;
+    if (i_commit || i_start || !i_run) begin
       delta_nxt = '0;
-      held_nxt  = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      frame_r      <= '0;
-      first_r      <= '0;
-      delta_r      <= '0;
-      held_r       <= '0;
-      held_first_r <= '0;
-      held_count_r <= '0;
-      held_delta_r <= '0;
+      delta_r <= '0;
     end else begin
-      frame_r      <= frame_nxt;
-      first_r      <= first_nxt;
-      delta_r      <= delta_nxt;
-      held_r       <= held_nxt;
-      held_first_r <= held_first_nxt;
-      held_count_r <= held_count_nxt;
-      held_delta_r <= held_delta_nxt;
+      delta_r <= delta_nxt;
     end
   end
 
-  // Write one committed round a cycle, advancing the committed round with it
-  for (genvar t = 0; t < TYPES; t++) begin : g_observable
-    assign observable[t] = base_r[t] ^ write_delta_r[t][write_offset_r];
-  end
+  // Commit a window at once: the committed round and the observables at its end move in the
+  // commit cycle, and the writer then copies its rounds into the history one a cycle
+  assign commit_last = LAYER_W'(i_commit_round) - LAYER_W'(write_round_r);
 
-  assign final_write = write_busy_r && final_seen_r && (write_round_r == final_round_r);
-  assign final_parity = (final_basis_r == BASIS_Z) ? ^(frame_r[TYPE_Z] & row0_mask)
-      : ^(frame_r[TYPE_X] & column0_mask);
+  for (genvar t = 0; t < TYPES; t++) begin : g_observable
+    assign commit_end[t] = base_r[t] ^ delta_r[t][commit_last];
+    assign observable[t] = window_base_r[t] ^ write_delta_r[t][write_offset_r];
+  end
 
   always_comb begin
     write_busy_nxt      = write_busy_r;
@@ -285,7 +239,6 @@ module amb_frame
     base_nxt            = base_r;
     committed_round_nxt = committed_round_r;
     committed_any_nxt   = committed_any_r;
-    final_seen_nxt      = final_seen_r;
     final_round_nxt     = final_round_r;
     final_basis_nxt     = final_basis_r;
     final_raw_nxt       = final_raw_r;
@@ -293,40 +246,39 @@ module amb_frame
     final_outcome_nxt   = final_outcome_r;
 
     if (write_busy_r) begin
-      committed_round_nxt = write_round_r;
-      committed_any_nxt   = 1'b1;
-      write_round_nxt     = write_round_r + 1'b1;
-      write_offset_nxt    = write_offset_r + 1'b1;
+      write_round_nxt  = write_round_r + 1'b1;
+      write_offset_nxt = write_offset_r + 1'b1;
       if (write_offset_r == write_last_r) begin
         write_busy_nxt = 1'b0;
-        base_nxt       = observable;
       end
-      if (final_write) begin
-        final_done_nxt    = 1'b1;
-        final_outcome_nxt = final_raw_r ^ final_parity;
-      end
-    end
-    if (write_start) begin
-      write_busy_nxt   = (held_count_r[TYPE_X] != '0);
-      write_round_nxt  = held_first_r[TYPE_X];
-      write_offset_nxt = '0;
-      write_last_nxt   = held_count_r[TYPE_X] - 1'b1;
-      write_delta_nxt  = held_delta_r;
     end
 
+    // The writer is idle at a commit, so its round is the window's first
+    if (i_commit) begin
+      write_busy_nxt      = 1'b1;
+      write_offset_nxt    = '0;
+      write_last_nxt      = commit_last;
+      write_delta_nxt     = delta_r;
+      base_nxt            = commit_end;
+      committed_round_nxt = i_commit_round;
+      committed_any_nxt   = 1'b1;
+    end
+
+    // The final window's last round is the FINAL round
     if (i_final_valid) begin
-      final_seen_nxt  = 1'b1;
-      final_round_nxt = i_final_round;
-      final_basis_nxt = i_final_basis;
-      final_raw_nxt   = i_final_raw;
+      final_round_nxt   = i_final_round;
+      final_basis_nxt   = i_final_basis;
+      final_raw_nxt     = i_final_raw;
+      final_done_nxt    = 1'b1;
+      final_outcome_nxt = i_final_raw ^ commit_end[i_final_basis == BASIS_Z];
     end
 
     if (i_start || !i_run) begin
       write_busy_nxt      = 1'b0;
+      write_round_nxt     = '0;
       base_nxt            = '0;
       committed_round_nxt = '0;
       committed_any_nxt   = 1'b0;
-      final_seen_nxt      = 1'b0;
     end
     if (i_start) begin
       final_done_nxt = 1'b0;
@@ -343,7 +295,6 @@ module amb_frame
       base_r            <= '0;
       committed_round_r <= '0;
       committed_any_r   <= 1'b0;
-      final_seen_r      <= 1'b0;
       final_round_r     <= '0;
       final_basis_r     <= BASIS_Z;
       final_raw_r       <= 1'b0;
@@ -358,12 +309,22 @@ module amb_frame
       base_r            <= base_nxt;
       committed_round_r <= committed_round_nxt;
       committed_any_r   <= committed_any_nxt;
-      final_seen_r      <= final_seen_nxt;
       final_round_r     <= final_round_nxt;
       final_basis_r     <= final_basis_nxt;
       final_raw_r       <= final_raw_nxt;
       final_done_r      <= final_done_nxt;
       final_outcome_r   <= final_outcome_nxt;
+    end
+  end
+
+  // Keep the window's first round and starting observables until the next commit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_first_r <= '0;
+      window_base_r  <= '0;
+    end else if (i_commit) begin
+      window_first_r <= write_round_r;
+      window_base_r  <= base_r;
     end
   end
 
@@ -398,6 +359,17 @@ module amb_frame
   assign head_committed = committed_any_r && (head_r.round <= committed_round_r);
   assign head_expired   = ({1'b0, head_r.round} + HISTORY_SPAN) <= {1'b0, committed_round_r};
   assign head_decided   = head_lost || head_invalid || head_committed;
+
+  // Answer a round of the latest window from its own observables, and older rounds from the history
+  assign window_offset  = head_r.round - window_first_r;
+  assign in_window      = (window_offset <= ROUND_W'(write_last_r));
+
+  for (genvar t = 0; t < TYPES; t++) begin : g_answer
+    assign window_observable[t] = window_base_r[t] ^ write_delta_r[t][window_offset[LAYER_W-1:0]];
+  end
+
+  assign answer_observable = in_window ? window_observable
+      : history_r[head_r.round[HISTORY_ADDR_W-1:0]];
   assign rsp_taken      = rsp_valid_r && i_ff_rsp_ready;
   assign answer         = head_valid_r && head_decided && (!rsp_valid_r || i_ff_rsp_ready);
   assign fifo_pop       = fifo_valid && (!head_valid_r || answer);
@@ -422,9 +394,8 @@ module amb_frame
       end else if (head_expired) begin
         rsp_status_nxt = FF_EXPIRED;
       end else begin
-        rsp_status_nxt = FF_OK;
-        rsp_outcome_nxt = head_r.raw
-            ^ history_r[head_r.round[HISTORY_ADDR_W-1:0]][head_r.basis == BASIS_Z];
+        rsp_status_nxt  = FF_OK;
+        rsp_outcome_nxt = head_r.raw ^ answer_observable[head_r.basis == BASIS_Z];
       end
     end
     if (fifo_pop) begin
@@ -514,34 +485,26 @@ module amb_frame
   ))
   else $error("feed-forward response changed while stalled");
 
-  for (genvar t = 0; t < TYPES; t++) begin : g_trace_checks
-    a_marker_contiguous :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      entry_valid[t] && entry[t].kind == CORR_MARKER |-> entry[t].round == first_r[t])
-    else $error("trace %0d marker for round %0d, expected %0d", t, entry[t].round, first_r[t]);
-
-    a_entry_in_window :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      entry_valid[t] && entry[t].kind != CORR_MARKER
-        |-> entry[t].round - first_r[t] < MAX_LAYERS)
-    else $error("trace %0d entry for round %0d outside the window", t, entry[t].round);
-
-    a_marker_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      entry_valid[t] && entry[t].kind == CORR_MARKER |-> !held_r[t] || write_start)
-    else $error("trace %0d marker arrived before the previous window was written", t);
-  end
-
-  a_markers_agree :
+  a_commit_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    write_start |-> held_first_r[TYPE_X] == held_first_r[TYPE_Z]
-        && held_count_r[TYPE_X] == held_count_r[TYPE_Z])
-  else $error("X and Z markers disagree");
+    i_commit |-> !i_corr_x_valid && !i_corr_z_valid && !write_busy_r)
+  else $error("window committed with a correction or a history write under way");
 
-  a_final_agrees :
+  a_commit_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    final_write |-> final_parity == observable[final_basis_r == BASIS_Z])
-  else $error("final frame parity disagrees with the observable history");
+    i_commit && i_run |-> i_commit_round - write_round_r < MAX_LAYERS)
+  else $error("commit of rounds %0d to %0d", write_round_r, i_commit_round);
+
+  a_corr_layer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_corr_x_valid && i_corr_x.layer >= LAYER_W'(MAX_LAYERS))
+        && !(i_corr_z_valid && i_corr_z.layer >= LAYER_W'(MAX_LAYERS)))
+  else $error("correction beyond the window's layers");
+
+  a_final_with_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_final_valid |-> i_commit && i_final_round == i_commit_round)
+  else $error("FINAL record apart from the final window's commit");
 `endif
 
 endmodule

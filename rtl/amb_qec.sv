@@ -177,7 +177,6 @@ module amb_qec
   trace_t                                                     trace_x;
   logic                                                       trace_z_valid;
   trace_t                                                     trace_z;
-  logic                                                       trace_stale;
   logic                                                       frame_x_valid;
   logic                                                       frame_z_valid;
   logic                                                       final_valid;
@@ -490,7 +489,6 @@ module amb_qec
       .o_trace_x         (trace_x),
       .o_trace_z_valid   (trace_z_valid),
       .o_trace_z         (trace_z),
-      .o_trace_stale     (trace_stale),
       .o_final_valid     (final_valid),
       .o_final_round     (final_round),
       .o_final_basis     (final_basis),
@@ -579,9 +577,10 @@ module amb_qec
   );
 
 
-  // Frame tracker, which takes no entry of an experiment that has ended
-  assign frame_x_valid = trace_x_valid && !trace_stale;
-  assign frame_z_valid = trace_z_valid && !trace_stale;
+  // Frame tracker, fed with the corrections of the committed pass as the window manager collects
+  // them, so that it answers from the commit without waiting for the trace
+  assign frame_x_valid = corr_valid_x && corr_ready_x && !corr_first_x;
+  assign frame_z_valid = corr_valid_z && corr_ready_z && !corr_first_z;
 
   amb_frame u_frame (
       .i_clk           (i_clk),
@@ -591,10 +590,12 @@ module amb_qec
       .i_enable        (enable),
       .i_patch_lost    (patch_lost),
       .i_distance      (distance),
-      .i_trace_x_valid (frame_x_valid),
-      .i_trace_x       (trace_x),
-      .i_trace_z_valid (frame_z_valid),
-      .i_trace_z       (trace_z),
+      .i_corr_x_valid  (frame_x_valid),
+      .i_corr_x        (corr_x),
+      .i_corr_z_valid  (frame_z_valid),
+      .i_corr_z        (corr_z),
+      .i_commit        (window_commit),
+      .i_commit_round  (commit_round),
       .i_final_valid   (final_valid),
       .i_final_round   (final_round),
       .i_final_basis   (final_basis),

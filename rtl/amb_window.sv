@@ -58,7 +58,6 @@ module amb_window
     output trace_t                            o_trace_x,
     output logic                              o_trace_z_valid,
     output trace_t                            o_trace_z,
-    output logic                              o_trace_stale,
     output logic                              o_final_valid,
     output logic           [     ROUND_W-1:0] o_final_round,
     output basis_e                            o_final_basis,
@@ -166,8 +165,6 @@ module amb_window
   logic          [  LAYER_W-1:0] send_count_nxt;
   logic          [    GEN_W-1:0] send_generation_r;
   logic          [    GEN_W-1:0] send_generation_nxt;
-  logic                          send_final_r;
-  logic                          send_final_nxt;
   logic          [  ROUND_W-1:0] final_round_r;
   logic          [  ROUND_W-1:0] final_round_nxt;
   basis_e                        final_basis_r;
@@ -176,9 +173,6 @@ module amb_window
   logic                          final_raw_nxt;
   logic                          final_valid_r;
   logic                          final_valid_nxt;
-  logic                          stale_r;
-  logic                          stale;
-  logic                          trace_stale_r;
   logic                          marker;
   logic                          idle_x;
   logic                          idle_z;
@@ -598,8 +592,9 @@ module amb_window
     end
   end
 
-  // Send each committed window: corrections, then the FINAL record, then both markers.
-  // A committed window is sent to the end even when the run ends, and the next commit waits for it.
+  // Send each committed window, its corrections and then both markers, and pass the FINAL record
+  // to the frame tracker with the commit. A committed window is sent to the end even when the run
+  // ends, and the next commit waits for it.
   always_comb begin
     send_nxt            = send_r;
     send_first_nxt      = send_first_r;
@@ -607,7 +602,6 @@ module amb_window
     send_generation_nxt = send_generation_r;
     send_marks_x_nxt    = send_marks_x_r;
     send_marks_z_nxt    = send_marks_z_r;
-    send_final_nxt      = send_final_r;
     final_round_nxt     = final_round_r;
     final_basis_nxt     = final_basis_r;
     final_raw_nxt       = final_raw_r;
@@ -623,7 +617,7 @@ module amb_window
           send_generation_nxt = generation_r;
           send_marks_x_nxt    = correlate_r ? i_mark_status_x : '0;
           send_marks_z_nxt    = correlate_r ? i_mark_status_z : '0;
-          send_final_nxt      = final_window;
+          final_valid_nxt     = final_window;
           final_round_nxt     = head_plus(head_round_r, head_high_plus_r, final_layer);
           final_basis_nxt     = final_basis;
           final_raw_nxt       = final_raw;
@@ -631,8 +625,7 @@ module amb_window
       end
       SEND_STREAM: begin
         if (idle_x && idle_z) begin
-          send_nxt        = SEND_MARK;
-          final_valid_nxt = send_final_r;
+          send_nxt = SEND_MARK;
         end
       end
       SEND_MARK: begin
@@ -643,24 +636,6 @@ module amb_window
         send_nxt = SEND_IDLE;
       end
     endcase
-
-    // The frame tracker has dropped the experiment of a window sent after the run ended
-    if (stale) begin
-      final_valid_nxt = 1'b0;
-    end
-  end
-
-  // Mark the entries of a window whose run ended after its commit
-  assign stale = stale_r || clear;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stale_r       <= 1'b0;
-      trace_stale_r <= 1'b0;
-    end else begin
-      stale_r       <= stale && !commit;
-      trace_stale_r <= stale;
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -671,7 +646,6 @@ module amb_window
       send_generation_r <= '0;
       send_marks_x_r    <= '0;
       send_marks_z_r    <= '0;
-      send_final_r      <= 1'b0;
       final_round_r     <= '0;
       final_basis_r     <= BASIS_Z;
       final_raw_r       <= 1'b0;
@@ -683,7 +657,6 @@ module amb_window
       send_generation_r <= send_generation_nxt;
       send_marks_x_r    <= send_marks_x_nxt;
       send_marks_z_r    <= send_marks_z_nxt;
-      send_final_r      <= send_final_nxt;
       final_round_r     <= final_round_nxt;
       final_basis_r     <= final_basis_nxt;
       final_raw_r       <= final_raw_nxt;
@@ -712,7 +685,6 @@ module amb_window
   assign o_final_round     = final_round_r;
   assign o_final_basis     = final_basis_r;
   assign o_final_raw       = final_raw_r;
-  assign o_trace_stale     = trace_stale_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -768,10 +740,10 @@ module amb_window
     state_r == WIN_LOAD && loaded && final_window |-> i_newest_final)
   else $error("final window launched without a FINAL record at the queue's end");
 
-  a_final_before_markers :
+  a_final_with_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    marker && send_final_r && !stale_r |-> final_valid_r)
-  else $error("final record not sent ahead of the markers");
+    final_valid_r |-> window_commit_r && o_commit_round == final_round_r)
+  else $error("final record apart from the final window's commit");
 
   a_head_carry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

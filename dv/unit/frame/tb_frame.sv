@@ -8,10 +8,10 @@ module tb_frame;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned SETTLE_CYCLES = 30;
   localparam int unsigned FULL_WAIT_CYCLES = 60;
-  localparam int MARKER_GAP = 8;
+  localparam int COMMIT_GAP = 8;
   localparam int unsigned TYPES = 2;
   localparam int unsigned STATUSES = 4;
-  localparam int unsigned TRACE_W = $bits(trace_t);
+  localparam int unsigned CORR_W = $bits(correction_t);
 
   typedef struct {
     int                  mask;
@@ -35,8 +35,10 @@ module tb_frame;
   logic                      enable = 1'b0;
   logic                      patch_lost = 1'b0;
   logic       [  DIST_W-1:0] distance = DIST_W'(3);
-  logic       [   TYPES-1:0] trace_valid = '0;
-  trace_t                    trace                     [   TYPES];
+  logic       [   TYPES-1:0] corr_valid = '0;
+  correction_t               corr                      [   TYPES];
+  logic                      commit = 1'b0;
+  logic       [ ROUND_W-1:0] commit_round = '0;
   logic                      final_in_valid = 1'b0;
   logic       [ ROUND_W-1:0] final_in_round = '0;
   basis_e                    final_in_basis = BASIS_Z;
@@ -74,13 +76,12 @@ module tb_frame;
   int                        status_count              [STATUSES];
   bit                        hold = 1'b0;
   bit                        in_reset = 1'b0;
-  int                        last_marker_cycle = -1000;
-  int                        gap_needed = 0;
+  int                        last_commit_cycle = -1000;
   int                        previous_count = 0;
 
   initial begin
     for (int s = 0; s < STATUSES; s++) status_count[s] = 0;
-    for (int t = 0; t < TYPES; t++) trace[t] = '0;
+    for (int t = 0; t < TYPES; t++) corr[t] = '0;
   end
 
   amb_frame u_dut (
@@ -91,10 +92,12 @@ module tb_frame;
       .i_enable        (enable),
       .i_patch_lost    (patch_lost),
       .i_distance      (distance),
-      .i_trace_x_valid (trace_valid[TYPE_X]),
-      .i_trace_x       (trace[TYPE_X]),
-      .i_trace_z_valid (trace_valid[TYPE_Z]),
-      .i_trace_z       (trace[TYPE_Z]),
+      .i_corr_x_valid  (corr_valid[TYPE_X]),
+      .i_corr_x        (corr[TYPE_X]),
+      .i_corr_z_valid  (corr_valid[TYPE_Z]),
+      .i_corr_z        (corr[TYPE_Z]),
+      .i_commit        (commit),
+      .i_commit_round  (commit_round),
       .i_final_valid   (final_in_valid),
       .i_final_round   (final_in_round),
       .i_final_basis   (final_in_basis),
@@ -246,18 +249,19 @@ module tb_frame;
     end
   endtask
 
-  // Drive one committed window on both traces: corrections, FINAL record, markers
+  // Drive one window as the window manager does: its corrections as they are collected, then the
+  // commit with the FINAL record of a final window
   task automatic send_window(int handle);
-    int     first;
-    int     count;
-    int     final_flag;
-    int     final_round;
-    int     basis;
-    int     raw;
-    int     settle;
-    int     entries     [TYPES];
-    trace_t items       [TYPES] [$];
-    string  keyword;
+    int          first;
+    int          count;
+    int          final_flag;
+    int          final_round;
+    int          basis;
+    int          raw;
+    int          settle;
+    int          entries     [TYPES];
+    correction_t items       [TYPES] [$];
+    string       keyword;
     void'($fscanf(
         handle,
         "%d %d %d %d %d %d %d %d %d",
@@ -273,63 +277,47 @@ module tb_frame;
     ));
     for (int t = 0; t < TYPES; t++) begin
       for (int n = 0; n < entries[t]; n++) begin
-        trace_t          item;
+        correction_t     item;
         int              kind;
         longint unsigned round;
         int              index;
         void'($fscanf(handle, "%s %d %d %d", keyword, kind, round, index));
         item.kind  = corr_kind_e'(kind);
-        item.round = ROUND_W'(round);
+        item.layer = LAYER_W'(round - first);
         item.index = DATA_W'(index);
         items[t].push_back(item);
       end
     end
 
-    // Keep markers as far apart as the window manager does
-    while (cycles < last_marker_cycle + MARKER_GAP || cycles < gap_needed) @(posedge clk);
-
+    // Stream the corrections with gaps
     while (items[TYPE_X].size() != 0 || items[TYPE_Z].size() != 0) begin
       for (int t = 0; t < TYPES; t++) begin
         if (items[t].size() != 0 && $urandom_range(3) != 0) begin
-          trace_valid[t] <= 1'b1;
-          trace[t]       <= items[t].pop_front();
+          corr_valid[t] <= 1'b1;
+          corr[t]       <= items[t].pop_front();
         end else begin
-          trace_valid[t] <= 1'b0;
-          trace[t]       <= TRACE_W'({$urandom, $urandom});
+          corr_valid[t] <= 1'b0;
+          corr[t]       <= CORR_W'($urandom);
         end
       end
       @(posedge clk);
     end
-    trace_valid <= '0;
+    corr_valid <= '0;
+
+    // Commit once the previous window's rounds are written, as a window always takes longer
+    while (cycles < last_commit_cycle + previous_count + COMMIT_GAP) @(posedge clk);
+    commit       <= 1'b1;
+    commit_round <= ROUND_W'(first + count - 1);
     if (final_flag != 0) begin
       final_in_valid <= 1'b1;
       final_in_round <= ROUND_W'(final_round);
       final_in_basis <= basis_e'(basis);
       final_in_raw   <= raw[0];
-      @(posedge clk);
-      final_in_valid <= 1'b0;
     end
-
-    // Send the markers together or a few cycles apart
-    begin
-      int lag;
-      int late;
-      lag  = $urandom_range(3);
-      late = $urandom_range(1);
-      for (int step = 0; step <= lag; step++) begin
-        trace_valid[TYPE_X] <= (late == 0) ? (step == 0) : (step == lag);
-        trace_valid[TYPE_Z] <= (late == 0) ? (step == lag) : (step == 0);
-        for (int t = 0; t < TYPES; t++) begin
-          trace[t].kind  <= CORR_MARKER;
-          trace[t].round <= ROUND_W'(first);
-          trace[t].index <= DATA_W'(count);
-        end
-        @(posedge clk);
-      end
-      trace_valid <= '0;
-    end
-    gap_needed        = last_marker_cycle + previous_count + count + MARKER_GAP;
-    last_marker_cycle = cycles;
+    @(posedge clk);
+    commit         <= 1'b0;
+    final_in_valid <= 1'b0;
+    last_commit_cycle = cycles;
     previous_count    = count;
     windows++;
     if (settle != 0) begin
@@ -383,8 +371,7 @@ module tb_frame;
           patch_lost <= 1'b0;
           @(posedge clk);
           start <= 1'b0;
-          last_marker_cycle = -1000;
-          gap_needed        = 0;
+          last_commit_cycle = -1000;
           previous_count    = 0;
         end
         "disable": begin
