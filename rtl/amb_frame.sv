@@ -3,39 +3,39 @@
 module amb_frame
   import amb_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_run,
-    input  logic                      i_start,
-    input  logic                      i_enable,
-    input  logic                      i_patch_lost,
-    input  logic       [  DIST_W-1:0] i_distance,
-    input  logic                      i_corr_x_valid,
-    input  correction_t               i_corr_x,
-    input  logic                      i_corr_z_valid,
-    input  correction_t               i_corr_z,
-    input  logic                      i_commit,
-    input  logic       [ ROUND_W-1:0] i_commit_round,
-    input  logic                      i_final_valid,
-    input  logic       [ ROUND_W-1:0] i_final_round,
-    input  basis_e                    i_final_basis,
-    input  logic                      i_final_raw,
-    input  logic                      i_ff_req_valid,
-    output logic                      o_ff_req_ready,
-    input  logic       [ ROUND_W-1:0] i_ff_req_round,
-    input  basis_e                    i_ff_req_basis,
-    input  logic                      i_ff_req_raw,
-    input  logic       [FF_TAG_W-1:0] i_ff_req_tag,
-    output logic                      o_ff_rsp_valid,
-    input  logic                      i_ff_rsp_ready,
-    output logic       [FF_TAG_W-1:0] o_ff_rsp_tag,
-    output logic                      o_ff_rsp_outcome,
-    output ff_status_e                o_ff_rsp_status,
-    output logic                      o_final_valid,
-    output basis_e                    o_final_basis,
-    output logic                      o_final_outcome,
-    output logic                      o_final_raw,
-    output logic                      o_count_request
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_run,
+    input  logic                       i_start,
+    input  logic                       i_enable,
+    input  logic                       i_patch_lost,
+    input  logic        [  DIST_W-1:0] i_distance,
+    input  logic                       i_corr_x_valid,
+    input  correction_t                i_corr_x,
+    input  logic                       i_corr_z_valid,
+    input  correction_t                i_corr_z,
+    input  logic                       i_commit,
+    input  logic        [ ROUND_W-1:0] i_commit_round,
+    input  logic                       i_final_valid,
+    input  logic        [ ROUND_W-1:0] i_final_round,
+    input  basis_e                     i_final_basis,
+    input  logic                       i_final_raw,
+    input  logic                       i_ff_req_valid,
+    output logic                       o_ff_req_ready,
+    input  logic        [ ROUND_W-1:0] i_ff_req_round,
+    input  basis_e                     i_ff_req_basis,
+    input  logic                       i_ff_req_raw,
+    input  logic        [FF_TAG_W-1:0] i_ff_req_tag,
+    output logic                       o_ff_rsp_valid,
+    input  logic                       i_ff_rsp_ready,
+    output logic        [FF_TAG_W-1:0] o_ff_rsp_tag,
+    output logic                       o_ff_rsp_outcome,
+    output ff_status_e                 o_ff_rsp_status,
+    output logic                       o_final_valid,
+    output basis_e                     o_final_basis,
+    output logic                       o_final_outcome,
+    output logic                       o_final_raw,
+    output logic                       o_count_request
 );
 
   localparam int unsigned TYPES = 2;
@@ -78,93 +78,93 @@ module amb_frame
     return mask;
   endfunction
 
-  qubit_bits_t                                 row0_mask;
-  qubit_bits_t                                 column0_mask;
-  qubit_bits_t [       TYPES-1:0]              support;
-  logic        [       TYPES-1:0]              corr_valid;
-  correction_t [       TYPES-1:0]              corr;
+  qubit_bits_t                    row0_mask;
+  qubit_bits_t                    column0_mask;
+  qubit_bits_t [       TYPES-1:0] support;
+  logic        [       TYPES-1:0] corr_valid;
+  correction_t [       TYPES-1:0] corr;
 
   // Observable changes of the window in decode, by layer: X corrections move O_X, Z ones O_Z
-  round_bits_t [       TYPES-1:0]              delta_r;
-  round_bits_t [       TYPES-1:0]              delta_nxt;
+  round_bits_t [       TYPES-1:0] delta_r;
+  round_bits_t [       TYPES-1:0] delta_nxt;
 
   // History writer
-  logic                                        write_busy_r;
-  logic                                        write_busy_nxt;
-  logic        [     ROUND_W-1:0]              write_round_r;
-  logic        [     ROUND_W-1:0]              write_round_nxt;
-  logic        [     LAYER_W-1:0]              write_offset_r;
-  logic        [     LAYER_W-1:0]              write_offset_nxt;
-  logic        [     LAYER_W-1:0]              write_last_r;
-  logic        [     LAYER_W-1:0]              write_last_nxt;
-  round_bits_t [       TYPES-1:0]              write_delta_r;
-  round_bits_t [       TYPES-1:0]              write_delta_nxt;
-  logic        [       TYPES-1:0]              base_r;
-  logic        [       TYPES-1:0]              base_nxt;
-  logic        [       TYPES-1:0]              observable;
-  logic        [       TYPES-1:0]              commit_end;
-  logic        [     LAYER_W-1:0]              commit_last;
+  logic                           write_busy_r;
+  logic                           write_busy_nxt;
+  logic        [     ROUND_W-1:0] write_round_r;
+  logic        [     ROUND_W-1:0] write_round_nxt;
+  logic        [     LAYER_W-1:0] write_offset_r;
+  logic        [     LAYER_W-1:0] write_offset_nxt;
+  logic        [     LAYER_W-1:0] write_last_r;
+  logic        [     LAYER_W-1:0] write_last_nxt;
+  round_bits_t [       TYPES-1:0] write_delta_r;
+  round_bits_t [       TYPES-1:0] write_delta_nxt;
+  logic        [       TYPES-1:0] base_r;
+  logic        [       TYPES-1:0] base_nxt;
+  logic        [       TYPES-1:0] observable;
+  logic        [       TYPES-1:0] commit_end;
+  logic        [     LAYER_W-1:0] commit_last;
 
   // Latest committed window, which answers its own rounds while the writer fills the history
-  logic        [     ROUND_W-1:0]              window_first_r;
-  logic        [       TYPES-1:0]              window_base_r;
-  logic        [     ROUND_W-1:0]              window_offset;
-  logic                                        in_window;
-  logic        [       TYPES-1:0]              window_observable;
-  logic        [       TYPES-1:0]              answer_observable;
-  logic        [       TYPES-1:0]              history_r           [OBS_HISTORY];
-  logic        [     ROUND_W-1:0]              committed_round_r;
-  logic        [     ROUND_W-1:0]              committed_round_nxt;
-  logic                                        committed_any_r;
-  logic                                        committed_any_nxt;
+  logic        [     ROUND_W-1:0] window_first_r;
+  logic        [       TYPES-1:0] window_base_r;
+  logic        [     ROUND_W-1:0] window_offset;
+  logic                           in_window;
+  logic        [       TYPES-1:0] window_observable;
+  logic        [       TYPES-1:0] answer_observable;
+  logic        [       TYPES-1:0] history_r           [OBS_HISTORY];
+  logic        [     ROUND_W-1:0] committed_round_r;
+  logic        [     ROUND_W-1:0] committed_round_nxt;
+  logic                           committed_any_r;
+  logic                           committed_any_nxt;
 
   // Final outcome
-  logic        [     ROUND_W-1:0]              final_round_r;
-  logic        [     ROUND_W-1:0]              final_round_nxt;
-  basis_e                                      final_basis_r;
-  basis_e                                      final_basis_nxt;
-  logic                                        final_raw_r;
-  logic                                        final_raw_nxt;
-  logic                                        final_done_r;
-  logic                                        final_done_nxt;
-  logic                                        final_outcome_r;
-  logic                                        final_outcome_nxt;
+  logic        [     ROUND_W-1:0] final_round_r;
+  logic        [     ROUND_W-1:0] final_round_nxt;
+  basis_e                         final_basis_r;
+  basis_e                         final_basis_nxt;
+  logic                           final_raw_r;
+  logic                           final_raw_nxt;
+  logic                           final_done_r;
+  logic                           final_done_nxt;
+  logic                           final_outcome_r;
+  logic                           final_outcome_nxt;
 
   // Requests and responses
-  logic                                        request_ready_r;
-  logic                                        request_ready_nxt;
-  logic                                        push;
-  logic                                        fifo_ready;
-  logic                                        fifo_valid;
-  logic                                        fifo_pop;
-  request_t                                    fifo_head;
-  logic        [FIFO_COUNT_W-1:0]              unused_fifo_count;
-  logic        [   PENDING_W-1:0]              outstanding_r;
-  logic        [   PENDING_W-1:0]              outstanding_nxt;
-  logic        [   PENDING_W-1:0]              undecided_r;
-  logic        [   PENDING_W-1:0]              undecided_nxt;
-  logic        [   PENDING_W-1:0]              lost_count_r;
-  logic        [   PENDING_W-1:0]              lost_count_nxt;
-  logic                                        head_valid_r;
-  logic                                        head_valid_nxt;
-  request_t                                    head_r;
-  request_t                                    head_nxt;
-  logic                                        head_lost;
-  logic                                        head_invalid;
-  logic                                        head_committed;
-  logic                                        head_expired;
-  logic                                        head_decided;
-  logic                                        answer;
-  logic                                        rsp_taken;
-  logic                                        rsp_valid_r;
-  logic                                        rsp_valid_nxt;
-  logic        [    FF_TAG_W-1:0]              rsp_tag_r;
-  logic        [    FF_TAG_W-1:0]              rsp_tag_nxt;
-  logic                                        rsp_outcome_r;
-  logic                                        rsp_outcome_nxt;
-  ff_status_e                                  rsp_status_r;
-  ff_status_e                                  rsp_status_nxt;
-  logic                                        count_request_r;
+  logic                           request_ready_r;
+  logic                           request_ready_nxt;
+  logic                           push;
+  logic                           fifo_ready;
+  logic                           fifo_valid;
+  logic                           fifo_pop;
+  request_t                       fifo_head;
+  logic        [FIFO_COUNT_W-1:0] unused_fifo_count;
+  logic        [   PENDING_W-1:0] outstanding_r;
+  logic        [   PENDING_W-1:0] outstanding_nxt;
+  logic        [   PENDING_W-1:0] undecided_r;
+  logic        [   PENDING_W-1:0] undecided_nxt;
+  logic        [   PENDING_W-1:0] lost_count_r;
+  logic        [   PENDING_W-1:0] lost_count_nxt;
+  logic                           head_valid_r;
+  logic                           head_valid_nxt;
+  request_t                       head_r;
+  request_t                       head_nxt;
+  logic                           head_lost;
+  logic                           head_invalid;
+  logic                           head_committed;
+  logic                           head_expired;
+  logic                           head_decided;
+  logic                           answer;
+  logic                           rsp_taken;
+  logic                           rsp_valid_r;
+  logic                           rsp_valid_nxt;
+  logic        [    FF_TAG_W-1:0] rsp_tag_r;
+  logic        [    FF_TAG_W-1:0] rsp_tag_nxt;
+  logic                           rsp_outcome_r;
+  logic                           rsp_outcome_nxt;
+  ff_status_e                     rsp_status_r;
+  ff_status_e                     rsp_status_nxt;
+  logic                           count_request_r;
 
   always_comb begin
     case (i_distance)
@@ -191,8 +191,8 @@ module amb_frame
     endcase
   end
 
-  assign support[TYPE_X]     = column0_mask;
-  assign support[TYPE_Z]     = row0_mask;
+  assign support[TYPE_X]    = column0_mask;
+  assign support[TYPE_Z]    = row0_mask;
   assign corr_valid[TYPE_X] = i_corr_x_valid;
   assign corr_valid[TYPE_Z] = i_corr_z_valid;
   assign corr[TYPE_X]       = i_corr_x;
@@ -270,7 +270,7 @@ module amb_frame
       final_basis_nxt   = i_final_basis;
       final_raw_nxt     = i_final_raw;
       final_done_nxt    = 1'b1;
-      final_outcome_nxt = i_final_raw ^ commit_end[i_final_basis == BASIS_Z];
+      final_outcome_nxt = i_final_raw ^ commit_end[i_final_basis==BASIS_Z];
     end
 
     if (i_start || !i_run) begin
@@ -359,6 +359,9 @@ module amb_frame
   assign head_committed = committed_any_r && (head_r.round <= committed_round_r);
   assign head_expired   = ({1'b0, head_r.round} + HISTORY_SPAN) <= {1'b0, committed_round_r};
   assign head_decided   = head_lost || head_invalid || head_committed;
+  assign rsp_taken      = rsp_valid_r && i_ff_rsp_ready;
+  assign answer         = head_valid_r && head_decided && (!rsp_valid_r || i_ff_rsp_ready);
+  assign fifo_pop       = fifo_valid && (!head_valid_r || answer);
 
   // Answer a round of the latest window from its own observables, and older rounds from the history
   assign window_offset  = head_r.round - window_first_r;
@@ -370,9 +373,6 @@ module amb_frame
 
   assign answer_observable = in_window ? window_observable
       : history_r[head_r.round[HISTORY_ADDR_W-1:0]];
-  assign rsp_taken      = rsp_valid_r && i_ff_rsp_ready;
-  assign answer         = head_valid_r && head_decided && (!rsp_valid_r || i_ff_rsp_ready);
-  assign fifo_pop       = fifo_valid && (!head_valid_r || answer);
 
   always_comb begin
     head_valid_nxt  = head_valid_r;
@@ -395,7 +395,7 @@ module amb_frame
         rsp_status_nxt = FF_EXPIRED;
       end else begin
         rsp_status_nxt  = FF_OK;
-        rsp_outcome_nxt = head_r.raw ^ answer_observable[head_r.basis == BASIS_Z];
+        rsp_outcome_nxt = head_r.raw ^ answer_observable[head_r.basis==BASIS_Z];
       end
     end
     if (fifo_pop) begin

@@ -7,21 +7,21 @@ module tb_pass_probe
   import amb_pkg::*;
   import tb_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              run,
-    input logic              open,
-    input logic              launch,
-    input logic              correlate,
-    input logic              load_fire_x,
-    input logic              load_fire_z,
-    input logic              first_done_x,
-    input logic              first_done_z,
-    input logic              done_x,
-    input logic              done_z,
-    input logic       [15:0] mark_cycles_x,
-    input logic       [15:0] mark_cycles_z,
-    input logic              commit
+    input logic        clk,
+    input logic        rst_n,
+    input logic        run,
+    input logic        open,
+    input logic        launch,
+    input logic        correlate,
+    input logic        load_fire_x,
+    input logic        load_fire_z,
+    input logic        first_done_x,
+    input logic        first_done_z,
+    input logic        done_x,
+    input logic        done_z,
+    input logic [15:0] mark_cycles_x,
+    input logic [15:0] mark_cycles_z,
+    input logic        commit
 );
 
   // Count as the environment does, which reads its cycle before the edge's own increment
@@ -29,15 +29,15 @@ module tb_pass_probe
   longint open_cycle = -1;
   longint last_load_cycle = -1;
   longint launch_cycle = -1;
-  longint first_cycle[2];
-  longint done_cycle[2];
-  longint marks[2];
+  longint first_cycle              [2];
+  longint done_cycle               [2];
+  longint marks                    [2];
   longint commit_cycle = -1;
   logic   window_correlated = 1'b0;
 
-  longint pass1[2][$];
-  longint gap[2][$];
-  longint pass2[2][$];
+  longint pass1                    [2] [$];
+  longint gap                      [2] [$];
+  longint pass2                    [2] [$];
   int     windows_seen = 0;
   int     timeline_fd = 0;
   string  timeline_path;
