@@ -54,7 +54,6 @@ LIST_KEYS = {
     "generator_args",
     "ci_generator_args",
     "checker_args",
-    "hier_blocks",
 }
 INT_KEYS = {"seed", "timeout", "random_state"}
 BOOL_KEYS = {"verilator", "light_build"}
@@ -89,7 +88,6 @@ class Test:
     random_state_module: str = ""
     verilator: bool = False
     light_build: bool = False
-    hier_blocks: list = dataclasses.field(default_factory=list)
     description: str = ""
     error: str = ""
     ci_form: bool = False
@@ -428,8 +426,7 @@ def source_size(test):
 def build_key(test, root):
     # Name files relative to the root, so that a key and its recorded time hold in any clone
     paths = [os.path.relpath(path, root) for path in test.filelists + test.sources]
-    text = "\n".join([test.top] + paths + test.defines + (["light"] if test.light_build else [])
-                     + [f"hier {module}" for module in test.hier_blocks])
+    text = "\n".join([test.top] + paths + test.defines + (["light"] if test.light_build else []))
     return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:8]}"
 
 
@@ -810,14 +807,6 @@ class Runner:
             command += expand("VLT_DEFINE", define=define)
         if test.light_build:
             command += expand("VLT_LIGHT_BUILD")
-
-        # Name the modules that Verilator builds once as blocks of their own
-        if test.hier_blocks:
-            config = os.path.join(build_dir, "hier_blocks.vlt")
-            with open(config, "w", encoding="utf-8") as handle:
-                handle.write("`verilator_config\n")
-                handle.writelines(f'hier_block -module "{module}"\n' for module in test.hier_blocks)
-            command += expand("VLT_HIER", config=config)
         waivers = os.environ.get("VLT_COVERAGE_WAIVERS", "")
         command += shlex.split(waivers) + test.sources
         log_path = os.path.join(build_dir, "build.log")
