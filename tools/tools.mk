@@ -60,8 +60,6 @@ VLT_BUILD        := $(VERILATOR) --binary --timing --assert --coverage-line --co
                     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OBJCACHE=$(CCACHE)
 # A bench whose build outweighs its tests compiles the model's fast code at -Og
 VLT_LIGHT_BUILD  := -MAKEFLAGS OPT_FAST=-Og
-# A bench with several instances of a large module builds that module once
-VLT_HIER         := --hierarchical {config}
 VLT_FILELIST     := -F {file}
 VLT_DEFINE       := -D{define}
 VLT_BINARY       := {dir}/V{top}
