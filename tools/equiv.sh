@@ -29,23 +29,47 @@ for pair in "${reset_pairs[@]}"; do
 done
 reset_cycles=${EQUIV_RESET_CYCLES:-2}
 
+# Read the parameters of the top as name=value pairs
+read -ra parameters <<< "${EQUIV_PARAMETERS:-}"
+parameter_flags=()
+for parameter in "${parameters[@]}"; do
+  if [[ ! $parameter =~ ^[A-Za-z_][A-Za-z0-9_]*=[^[:space:]]+$ ]]; then
+    echo "equiv: FAIL, EQUIV_PARAMETERS entry '$parameter' is not name=value"
+    exit 4
+  fi
+  parameter_flags+=(-G "$parameter")
+done
+
 # Lay out the inputs one folder below the real work folder
 mkdir -p "$work"
 work=$(realpath "$work")
 rm -rf "$work/in"
 mkdir -p "$work/in"
 cp "$netlist" "$work/in/net.v"
+
+# Give a block's netlist the name of its RTL top, so that the hints of
+# synthesis still name the design
+netlist_top=${EQUIV_NETLIST_TOP:-$top}
+if [[ $netlist_top != "$top" ]]; then
+  count=$(grep -cE "^module ${netlist_top}[[:space:](]" "$work/in/net.v" || true)
+  if [[ $count != 1 ]]; then
+    echo "equiv: FAIL, found $count modules named $netlist_top in $netlist, expected one"
+    exit 4
+  fi
+  sed -i -E "s/^module ${netlist_top}([[:space:](])/module ${top}\1/" "$work/in/net.v"
+  echo "equiv: netlist module $netlist_top compared as $top"
+fi
 if [[ -d $stages ]]; then
   cp -r "$stages" "$work/in/stages"
 fi
 
 # Write the reference
-echo "equiv: reference of $top"
+echo "equiv: reference of $top${parameters[*]:+ with ${parameters[*]}}"
 lib_flags=()
 for lib in "${libs[@]}"; do
   lib_flags+=(--lib "$lib")
 done
-gatesyn ref --top "$top" "${lib_flags[@]}" --findings "$work/in/ref.findings" \
+gatesyn ref --top "$top" "${parameter_flags[@]}" "${lib_flags[@]}" --findings "$work/in/ref.findings" \
   -o "$work/in/ref.v" -F "$filelist"
 
 # Take values that the RTL leaves open as free choices, as the reference asks
@@ -123,8 +147,8 @@ if [[ ${#reset_pins[@]} -gt 0 ]]; then
   from_reset=" from reset (${reset_pairs[*]} for $reset_cycles cycles)"
 fi
 case $status in
-  0) echo "equiv: PASS, $top netlist equals its RTL$from_reset" ;;
-  1) echo "equiv: FAIL, $top netlist differs from its RTL$from_reset" ;;
+  0) echo "equiv: PASS, $netlist_top netlist equals its RTL$from_reset" ;;
+  1) echo "equiv: FAIL, $netlist_top netlist differs from its RTL$from_reset" ;;
   2) echo "equiv: FAIL, no answer$from_reset, either undecided or out of the budget" ;;
   *) echo "equiv: FAIL, the check could not run (exit $status)" ;;
 esac

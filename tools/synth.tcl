@@ -4,6 +4,16 @@ set top      $::env(SYNTH_TOP)
 set out_dir  $::env(SYNTH_DIR)
 set threads  $::env(SYNTH_THREADS)
 
+# Name the netlist after the block, which may be the top with other parameters
+set name $top
+if {[info exists ::env(SYNTH_NAME)] && $::env(SYNTH_NAME) ne ""} {
+  set name $::env(SYNTH_NAME)
+}
+set parameters {}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  set parameters $::env(SYNTH_PARAMETERS)
+}
+
 # Expand a file list, paths relative to the list under -F
 proc read_filelist {path files_var includes_var} {
   upvar $files_var files
@@ -46,6 +56,9 @@ set files {}
 set includes {}
 read_filelist $::env(SYNTH_FILELIST) files includes
 puts "synth: $top from [llength $files] files"
+if {$name ne $top || [llength $parameters] > 0} {
+  puts "synth: block $name, parameters [expr {[llength $parameters] ? $parameters : {as written}}]"
+}
 
 # Read libraries, slow corner, macros last
 set_thread_count $threads
@@ -61,6 +74,12 @@ foreach lef $::env(SYNTH_CELL_LEFS) {
 set options {}
 foreach include $includes {
   lappend options -include $include
+}
+foreach parameter $parameters {
+  if {![regexp {^[A-Za-z_][A-Za-z0-9_]*=\S+$} $parameter]} {
+    error "SYNTH_PARAMETERS entry $parameter is not name=value"
+  }
+  lappend options -parameter $parameter
 }
 read_rtl -top $top -ignore_assertions {*}$options $files
 
@@ -101,10 +120,25 @@ report_memories > $out_dir/memories.txt
 report_checks -path_count 20 > $out_dir/timing.txt
 report_worst_slack -max > $out_dir/worst_slack.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
-write_netlist -flat $out_dir/$top.v
+write_netlist -flat $out_dir/$name.v
+
+# Rename the flat netlist's one module to the block
+if {$name ne $top} {
+  set handle [open $out_dir/$name.v]
+  set text [read $handle]
+  close $handle
+  set count [regsub -all -line "^module ${top}\\(" $text "module ${name}(" text]
+  if {$count != 1} {
+    error "found $count modules named $top in $out_dir/$name.v, expected one"
+  }
+  set handle [open $out_dir/$name.v w]
+  puts -nonewline $handle $text
+  close $handle
+}
+
 if {$grouping eq "modules"} {
   write_netlist $out_dir/units.v
-  puts "synth: netlist $out_dir/$top.v, grouped by module in $out_dir/units.v"
+  puts "synth: netlist $out_dir/$name.v, grouped by module in $out_dir/units.v"
 } else {
-  puts "synth: netlist $out_dir/$top.v"
+  puts "synth: netlist $out_dir/$name.v"
 }
