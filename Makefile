@@ -71,11 +71,11 @@ PNR_ABSTRACT_CHECK ?= syn/check_abstract.tcl
 PNR_DIR         = $(BUILD)/pnr
 PNR_UNITS      ?= amb_ingest amb_detect amb_synq amb_window amb_graph amb_grow amb_root amb_peel \
                   amb_frame amb_monitor amb_regs amb_apb_bridge amb_calib
-PNR_BLOCKS     ?= amb_decoder amb_qec
+PNR_BLOCKS     ?= amb_decoder amb_decoder_z amb_qec
 PNR_JOBS       ?= 2
 PNR_CORES      ?= 4
 PNR_EQUIV_WALL ?= 3600
-PNR_ABSTRACTS  ?= amb_decoder
+PNR_ABSTRACTS  ?= amb_decoder amb_decoder_z
 PNR_SYNTH      ?= yes
 PNR_TIME       ?= /usr/bin/time -f '%e %M'
 PNR_PERIODS    ?= core_clk=12.5 apb_clk=40
@@ -383,15 +383,28 @@ pnr-%: SYNTH_DIR = $(PNR_DIR)/$*/synth
 # Keep the root table's registers by name, also in the blocks that hold it.
 # Synthesis merges and drops enough of them otherwise that the equivalence
 # check cannot pair the registers and ends without an answer.
-PNR_KEEP_REGISTERS ?= amb_root amb_decoder amb_qec
+PNR_KEEP_REGISTERS ?= amb_root amb_decoder amb_decoder_z amb_qec
 pnr-%: export SYNTH_REGISTERS = $(if $(filter $*,$(PNR_KEEP_REGISTERS)),keep,free)
 
 # Name the units inside each block, for its paths between units
 PNR_PARTS_amb_decoder = u_graph u_grow u_root u_peel
+PNR_PARTS_amb_decoder_z = $(PNR_PARTS_amb_decoder)
 PNR_PARTS_amb_qec     = $(SYNTH_UNITS)
 pnr-%: export SIGNOFF_UNITS = $(PNR_PARTS_$*)
 pnr-%: export EQUIV_WALL_S = $(PNR_EQUIV_WALL)
 pnr-%: export EQUIV_THREADS = $(PNR_CORES)
+
+# Lay out the Z decoder as a block of its own name
+# The instance holds the two decoders as two hard macros, so the Z type needs a
+# module name apart from the X type's amb_decoder. Its netlist is amb_decoder
+# with the Z parameter, renamed, and it is proved against that RTL.
+PNR_MODULE_amb_decoder_z     = amb_decoder
+PNR_PARAMETERS_amb_decoder_z = TYPE=amb_pkg::TYPE_Z
+pnr-%: PNR_MODULE = $(or $(PNR_MODULE_$*),$*)
+pnr-%: export SYNTH_NAME = $*
+pnr-%: export SYNTH_PARAMETERS = $(PNR_PARAMETERS_$*)
+pnr-%: export EQUIV_NETLIST_TOP = $*
+pnr-%: export EQUIV_PARAMETERS = $(PNR_PARAMETERS_$*)
 
 pnr-%: check-kit
 	@unit=$*; dir=$(abspath $(PNR_DIR)/$*); netlist=$$dir/synth/$$unit.v; \
@@ -403,7 +416,7 @@ pnr-%: check-kit
 	else \
 	  rm -rf $$dir; mkdir -p $$dir/synth; \
 	  echo "pnr: $$unit: synthesis, log in $$dir/synth.log"; \
-	  SYNTH_TOP=$$unit SYNTH_FILELIST=$$filelist SYNTH_DIR=$$dir/synth SYNTH_THREADS=$(PNR_CORES) \
+	  SYNTH_TOP=$(PNR_MODULE) SYNTH_FILELIST=$$filelist SYNTH_DIR=$$dir/synth SYNTH_THREADS=$(PNR_CORES) \
 	  SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEF=$(TECH_LEF) SYNTH_CELL_LEFS='$(CELL_LEFS)' SYNTH_SDC=$(PNR_SDC) \
 	    $(PNR_TIME) -o $$dir/time_synth.txt $(SYNTH_CMD) > $$dir/synth.log 2>&1 \
 	    || echo "pnr: $$unit: synthesis failed"; \
@@ -421,7 +434,7 @@ pnr-%: check-kit
 	  clocks=; for clock in $(EQUIV_CLOCKS); do \
 	    grep -qE "^\s*input\s+$$clock\s*;" $$netlist && clocks="$$clocks $$clock"; done; \
 	  echo "pnr: $$unit: equivalence of the routed netlist, clocks$$clocks, log in $$dir/equiv.log"; \
-	  $(PNR_TIME) -o $$dir/time_equiv.txt $(EQUIV_HOOK) $$unit $$filelist $$routed $$dir/synth/stages \
+	  $(PNR_TIME) -o $$dir/time_equiv.txt $(EQUIV_HOOK) $(PNR_MODULE) $$filelist $$routed $$dir/synth/stages \
 	    $$dir/equiv $$clocks -- $(SYNTH_LIBS) > $$dir/equiv.log 2>&1 || true; \
 	fi; \
 	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) \
