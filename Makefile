@@ -70,7 +70,7 @@ PNR_CHECK      ?= syn/check_layout.py
 PNR_ABSTRACT_CHECK ?= syn/check_abstract.tcl
 PNR_DIR         = $(BUILD)/pnr
 PNR_UNITS      ?= amb_ingest amb_detect amb_synq amb_window amb_graph amb_grow amb_root amb_peel \
-                  amb_frame amb_monitor amb_regs amb_apb_bridge amb_calib
+                  amb_mark amb_frame amb_monitor amb_regs amb_apb_bridge amb_calib
 PNR_BLOCKS     ?= amb_decoder amb_decoder_z amb_qec
 PNR_JOBS       ?= 2
 PNR_CORES      ?= 4
