@@ -9,10 +9,53 @@ set side $::env(ABSTRACT_CHECK_SIDE)
 set top $::env(DESIGN_NAME)
 set results $::env(RESULTS_DIR)
 set report_path $::env(REPORTS_DIR)/abstract_$side.rpt
+set input_transition 0.15
+if {[env_var_exists_and_non_empty ABSTRACT_CHECK_TRANSITION]} {
+  set input_transition $::env(ABSTRACT_CHECK_TRANSITION)
+}
+
+# Read the routed constraints with one transition at every input
+# A model holds each input pin as one lumped capacitance, so the driving cell
+# of the constraints sees more load there than through the resistance of the
+# routed port net, and its later and slower edge reads as hold slack that the
+# block does not have (up to 0.044 ns on the decoder's long inputs). Both sides
+# therefore drop the driving cells and take the same transition at the port.
+proc read_check_constraints {results transition} {
+  set handle [open $results/6_final.sdc]
+  set lines [split [read $handle] \n]
+  close $handle
+  set kept {}
+  set dropped 0
+  foreach line $lines {
+    if {[string match "set_driving_cell *" $line]} {
+      incr dropped
+    } else {
+      lappend kept $line
+    }
+  }
+  set path $::env(OBJECTS_DIR)/6_final_check.sdc
+  set handle [open $path w]
+  puts $handle [join $kept \n]
+  close $handle
+  read_sdc $path
+  set_input_transition $transition [all_inputs -no_clocks]
+  puts "check_abstract: $dropped driving cells replaced by a transition of $transition ns at every input"
+}
 
 if {$side eq "block"} {
-  source $::env(SCRIPTS_DIR)/load.tcl
-  load_design 6_final.odb 6_final.sdc
+  # Load the routed block as the flow's load_design does, but for the constraints
+  source_env_var_if_exists PLATFORM_TCL
+  source $::env(SCRIPTS_DIR)/read_liberty.tcl
+  read_db {*}[hier_options] $results/6_final.odb
+  read_check_constraints $results $input_transition
+  if {[file exists $::env(PLATFORM_DIR)/derate.tcl]} {
+    source $::env(PLATFORM_DIR)/derate.tcl
+  }
+  if {[env_var_exists_and_non_empty LAYER_PARASITICS_FILE]} {
+    source $::env(LAYER_PARASITICS_FILE)
+  } else {
+    source $::env(PLATFORM_DIR)/setRC.tcl
+  }
   read_spef $results/6_final.spef
   set_propagated_clock [all_clocks]
   set_clock_latency -source 0 [all_clocks]
@@ -46,7 +89,7 @@ if {$side eq "block"} {
 
   read_verilog $wrapper
   link_design ${top}_model
-  read_sdc $results/6_final.sdc
+  read_check_constraints $results $input_transition
 } else {
   error "check_abstract: ABSTRACT_CHECK_SIDE must be block or model, not $side"
 }
@@ -56,6 +99,7 @@ set report [open $report_path w]
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
 puts $report "ports [llength $inputs] [llength $outputs]"
+puts $report "input_transition $input_transition"
 foreach corner $::env(CORNERS) {
   foreach check {max min} {
     set kind [expr {$check eq "max" ? "setup" : "hold"}]

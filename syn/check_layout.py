@@ -305,6 +305,7 @@ def read_abstract(unit):
     # Compare the slack through each port of the models with the routed block
     reports = unit.stage_folder("reports")
     timed = {}
+    transitions = {}
     for side in ("block", "model"):
         text = unit.read(reports / f"abstract_{side}.rpt", f"port timing of the {side}")
         if text is None:
@@ -314,8 +315,15 @@ def read_abstract(unit):
             words = line.split()
             if words[:1] == ["port"] and len(words) == 6:
                 timed[side][tuple(words[1:5])] = None if words[5] == "none" else float(words[5])
+            elif words[:1] == ["input_transition"] and len(words) == 2:
+                transitions[side] = words[1]
             elif words[:1] != ["ports"]:
                 unit.problems.append(f"port timing of the {side} line not understood: {line}")
+    # Both sides must drive the inputs alike, or the comparison means nothing
+    if set(transitions) != {"block", "model"} or transitions["block"] != transitions["model"]:
+        unit.problems.append(f"port timing of the block and the model differ in input transition: {transitions}")
+        return
+    unit.abstract.append(f"port timing compared with a transition of {transitions['block']} ns at every input")
     expected = set()
     for port, direction in ports.items():
         if port in clock_ports:
