@@ -37,12 +37,13 @@ export CORE_UTILIZATION = 35
 endif
 export PLACE_DENSITY    = 0.60
 
-# Let the pins of the calibration unit take every track
-# Alone it has 5,304 ports (the shadow table in, both expanded tables out), more
-# than the edge of a die sized from its cells holds at every second track. In the
-# instance these are internal nets.
+# Size the calibration unit's die for its pins
+# Alone it has 5,320 ports (the shadow table in, both expanded tables out). A die
+# sized from its cells at 35% holds them only at every track, and the router then
+# left 1,061 shorts and spacing faults between neighbouring pins. At 20% the edge
+# holds them at every second track. In the instance these are internal nets.
 ifeq ($(TOP),amb_calib)
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION = 20
 endif
 
 # Widen the margin between die and core
