@@ -45,8 +45,27 @@ lib_flags=()
 for lib in "${libs[@]}"; do
   lib_flags+=(--lib "$lib")
 done
+# Bind the instances of EQUIV_MACRO_CELLS (path=cell) to their cells, as in synthesis
+config_flags=()
+if [[ -n ${EQUIV_MACRO_CELLS:-} ]]; then
+  {
+    echo "config macro_cells;"
+    echo "  design work.$top;"
+    echo "  default liblist work;"
+    for pair in $EQUIV_MACRO_CELLS; do
+      if [[ ! $pair =~ ^[A-Za-z_][A-Za-z0-9_.]*=[A-Za-z_][A-Za-z0-9_]*$ ]]; then
+        echo "equiv: FAIL, EQUIV_MACRO_CELLS entry '$pair' is not path=cell" >&2
+        exit 4
+      fi
+      echo "  instance $top.${pair%%=*} use ${pair#*=} #();"
+      echo "equiv: ${pair%%=*} compared at the pins of cell ${pair#*=}" >&2
+    done
+    echo "endconfig"
+  } > "$work/macro_cells.sv"
+  config_flags=(--config macro_cells "$work/macro_cells.sv")
+fi
 gatesyn ref --top "$top" "${lib_flags[@]}" --findings "$work/in/ref.findings" \
-  -o "$work/in/ref.v" -F "$filelist"
+  -o "$work/in/ref.v" -F "$filelist" "${config_flags[@]}"
 
 # Take values that the RTL leaves open as free choices, as the reference asks
 golden_x=free

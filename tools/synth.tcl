@@ -57,8 +57,32 @@ foreach lef $::env(SYNTH_CELL_LEFS) {
   read_lef -library $lef
 }
 
-# Read the design
+# Bind instances laid out apart to the cells of their timing models
+# SYNTH_MACRO_CELLS holds path=cell pairs. A configuration puts each cell in
+# place of its instance, so the netlist keeps the instance under the cell's
+# name, which the router's abstract of it carries. The cells' Liberty files
+# come among SYNTH_LIBS.
 set options {}
+if {[info exists ::env(SYNTH_MACRO_CELLS)] && [string trim $::env(SYNTH_MACRO_CELLS)] ne ""} {
+  set config_file $out_dir/macro_cells.sv
+  set handle [open $config_file w]
+  puts $handle "config macro_cells;"
+  puts $handle "  design work.$top;"
+  puts $handle "  default liblist work;"
+  foreach pair $::env(SYNTH_MACRO_CELLS) {
+    if {![regexp {^([A-Za-z_][A-Za-z0-9_.]*)=([A-Za-z_][A-Za-z0-9_]*)$} $pair -> path cell]} {
+      error "SYNTH_MACRO_CELLS entry $pair is not path=cell"
+    }
+    puts $handle "  instance $top.$path use $cell #();"
+    puts "synth: $path stands as cell $cell"
+  }
+  puts $handle "endconfig"
+  close $handle
+  lappend files $config_file
+  lappend options -config macro_cells
+}
+
+# Read the design
 foreach include $includes {
   lappend options -include $include
 }
