@@ -375,7 +375,22 @@ pnr-check:
 	@mkdir -p $(PNR_DIR)
 	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) \
 	  $(addprefix --abstract ,$(filter $(PNR_ABSTRACTS),$(PNR_UNITS) $(PNR_BLOCKS))) \
-	  $(addprefix $(PNR_DIR)/,$(PNR_UNITS) $(PNR_BLOCKS)) | tee $(PNR_DIR)/summary.txt
+	  $(foreach name,$(PNR_UNITS) $(PNR_BLOCKS),$(call pnr_folder,$(name))) | tee $(PNR_DIR)/summary.txt
+
+# Place blocks laid out apart into the instance as hard macros
+# Each entry names an instance and the cell of its abstract. The cell's own run
+# lies in PNR_DIR under the cell's name, or in the folder that
+# PNR_FOLDER_<cell> names. Set PNR_MACROS_amb_qec empty to lay the instance out
+# flat.
+PNR_MACROS_amb_qec ?= u_decoder_x=amb_decoder u_decoder_z=amb_decoder_z
+PNR_PLATFORM       := ihp-sg13g2
+pnr_folder        = $(or $(PNR_FOLDER_$(1)),$(abspath $(PNR_DIR)/$(1)))
+pnr_macro_cells   = $(foreach pair,$(PNR_MACROS_$(1)),$(word 2,$(subst =, ,$(pair))))
+pnr_macro_results = $(foreach cell,$(call pnr_macro_cells,$(1)),$(call pnr_folder,$(cell))/results/$(PNR_PLATFORM)/$(cell)/base)
+
+pnr-%: export SYNTH_MACRO_CELLS = $(PNR_MACROS_$*)
+pnr-%: export EQUIV_MACRO_CELLS = $(PNR_MACROS_$*)
+pnr-%: PNR_SYNTH_LIBS = $(SYNTH_LIBS) $(join $(addsuffix /,$(call pnr_macro_results,$*)),$(addsuffix _slow.lib,$(call pnr_macro_cells,$*)))
 
 # Synthesize, lay out, prove and check one unit or block
 pnr-%: SYNTH_DIR = $(PNR_DIR)/$*/synth
@@ -396,6 +411,8 @@ pnr-%: export EQUIV_THREADS = $(PNR_CORES)
 pnr-%: check-kit
 	@unit=$*; dir=$(abspath $(PNR_DIR)/$*); netlist=$$dir/synth/$$unit.v; \
 	filelist=$(abspath $(TOP_FILELIST)); \
+	for model in $(filter-out $(SYNTH_LIBS),$(PNR_SYNTH_LIBS)); do \
+	  test -f $$model || { echo "pnr: $$unit: the macro model $$model is missing"; exit 1; }; done; \
 	if [ "$(PNR_SYNTH)" = no ] && [ -f $$netlist ]; then \
 	  echo "pnr: $$unit: laying out again from $$netlist"; \
 	  find $$dir -mindepth 1 -maxdepth 1 -not -name synth -not -name synth.log -not -name time_synth.txt \
@@ -404,7 +421,7 @@ pnr-%: check-kit
 	  rm -rf $$dir; mkdir -p $$dir/synth; \
 	  echo "pnr: $$unit: synthesis, log in $$dir/synth.log"; \
 	  SYNTH_TOP=$$unit SYNTH_FILELIST=$$filelist SYNTH_DIR=$$dir/synth SYNTH_THREADS=$(PNR_CORES) \
-	  SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEF=$(TECH_LEF) SYNTH_CELL_LEFS='$(CELL_LEFS)' SYNTH_SDC=$(PNR_SDC) \
+	  SYNTH_LIBS='$(PNR_SYNTH_LIBS)' SYNTH_LEF=$(TECH_LEF) SYNTH_CELL_LEFS='$(CELL_LEFS)' SYNTH_SDC=$(PNR_SDC) \
 	    $(PNR_TIME) -o $$dir/time_synth.txt $(SYNTH_CMD) > $$dir/synth.log 2>&1 \
 	    || echo "pnr: $$unit: synthesis failed"; \
 	fi; \
@@ -412,6 +429,7 @@ pnr-%: check-kit
 	  echo "pnr: $$unit: layout, log in $$dir/flow.log"; \
 	  (cd $$dir && MAKEFLAGS= $(PNR_TIME) -o $$dir/time_layout.txt $(PNR_FLOW) \
 	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) TOP=$$unit NUM_CORES=$(PNR_CORES) \
+	    MACRO_BLOCKS='$(call pnr_macro_cells,$*)' MACRO_BLOCK_RESULTS='$(call pnr_macro_results,$*)' \
 	    SYNTH_NETLIST_FILES=$$netlist) > $$dir/flow.log 2>&1 \
 	    || echo "pnr: $$unit: layout failed"; \
 	fi; \
@@ -422,7 +440,7 @@ pnr-%: check-kit
 	    grep -qE "^\s*input\s+$$clock\s*;" $$netlist && clocks="$$clocks $$clock"; done; \
 	  echo "pnr: $$unit: equivalence of the routed netlist, clocks$$clocks, log in $$dir/equiv.log"; \
 	  $(PNR_TIME) -o $$dir/time_equiv.txt $(EQUIV_HOOK) $$unit $$filelist $$routed $$dir/synth/stages \
-	    $$dir/equiv $$clocks -- $(SYNTH_LIBS) > $$dir/equiv.log 2>&1 || true; \
+	    $$dir/equiv $$clocks -- $(PNR_SYNTH_LIBS) > $$dir/equiv.log 2>&1 || true; \
 	fi; \
 	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) \
 	  $(if $(filter $*,$(PNR_ABSTRACTS)),--abstract $*) $$dir | tee $$dir/check.txt

@@ -6,7 +6,11 @@ set apb_period  40.0
 # Port budgets
 # The maximum delays are shares of each clock's period. The negative minimum
 # output delay stands for a 0.3 ns hold time at the receiving register, which
-# the instance must meet on its own side.
+# the instance must meet on its own side. The decoder, laid out alone as a hard
+# macro, gets the same shares: the front end drives each decoder input from a
+# register through at most a read multiplexer and takes each decoder output
+# into a register behind little logic, so its 40% and the decoder's 60% make
+# up one period at every port. The instance run times these paths whole.
 set input_max_share   0.40
 set output_max_share  0.40
 set input_min_delay   0.50

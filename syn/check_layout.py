@@ -23,6 +23,7 @@ class Unit:
         self.between = []
         self.failing = []
         self.abstract = []
+        self.blocks = []
 
     def stage_folder(self, kind):
         return self.folder / kind / self.platform / self.name / "base"
@@ -52,6 +53,8 @@ def read_signoff(unit):
             unit.between.append(words[1:])
         elif words[0] == "failing" and len(words) == 8:
             unit.failing.append(words[1:])
+        elif words[0] == "block" and len(words) == 10 and words[4] in ("in", "out"):
+            unit.blocks.append(words[1:])
         elif words[0] in ("cells", "macros", "unrouted") and len(words) == 2:
             unit.figures[words[0]] = int(words[1])
         elif words[0] in ("cell_area", "macro_area") and len(words) == 2:
@@ -411,6 +414,15 @@ def show_paths(unit):
             print(
                 f"layout:   {unit.name}: {kind} {corner}: worst between units {float(words[2]):.3f} ns, "
                 f"{words[5]} -> {words[6]}, {words[3]} -> {words[4]}"
+            )
+    for name, kind, corner, direction, slack, timed, pins, start, end in unit.blocks:
+        label = "into" if direction == "in" else "out of"
+        if slack == "none":
+            print(f"layout:   {unit.name}: {kind} {corner} {label} macro {name}: no timed path, {pins} pins")
+        else:
+            print(
+                f"layout:   {unit.name}: {kind} {corner} {label} macro {name} {float(slack):.3f} ns, "
+                f"{timed} of {pins} pins on timed paths, {start} -> {end}"
             )
     for kind, corner, slack, start, end, source, target in unit.failing[:SHOWN_FAILING]:
         where = "within " + source if source == target else f"{source} -> {target}"

@@ -25,13 +25,67 @@ export ADDITIONAL_FAST_LIBS += $(foreach macro,$(SRAM_MACROS),$(SRAM_KIT)/lib/$(
 export ADDITIONAL_TYP_LIBS  += $(foreach macro,$(SRAM_MACROS),$(SRAM_KIT)/lib/$(macro)_typ_1p20V_25C.lib)
 export ADDITIONAL_GDS       += $(foreach macro,$(SRAM_MACROS),$(SRAM_KIT)/gds/$(macro).gds)
 
+# Power stripes of the core grid, shared by pdn.tcl and the decoder placement
+export POWER_STRIPE_PITCH  = 75.6
+export POWER_STRIPE_OFFSET = 13.6
+
+# Decoders as hard macros, each from the abstract and timing models of its own run
+# MACRO_BLOCKS names the cells and MACRO_BLOCK_RESULTS the results folder of
+# each run, in the same order.
+MACRO_BLOCK_FILES = $(join $(addsuffix /,$(MACRO_BLOCK_RESULTS)),$(MACRO_BLOCKS))
+MACRO_BLOCK_LEFS  = $(addsuffix .lef,$(MACRO_BLOCK_FILES))
+ifneq ($(strip $(MACRO_BLOCKS)),)
+ifneq ($(words $(MACRO_BLOCKS)),$(words $(MACRO_BLOCK_RESULTS)))
+$(error MACRO_BLOCKS and MACRO_BLOCK_RESULTS differ in length)
+endif
+MACRO_BLOCK_MISSING = $(filter-out $(wildcard $(MACRO_BLOCK_LEFS)),$(MACRO_BLOCK_LEFS))
+ifneq ($(MACRO_BLOCK_MISSING),)
+$(error abstract missing: $(MACRO_BLOCK_MISSING))
+endif
+export MACRO_BLOCKS
+export ADDITIONAL_LEFS      += $(MACRO_BLOCK_LEFS)
+export ADDITIONAL_SLOW_LIBS += $(addsuffix _slow.lib,$(MACRO_BLOCK_FILES))
+export ADDITIONAL_FAST_LIBS += $(addsuffix _fast.lib,$(MACRO_BLOCK_FILES))
+export ADDITIONAL_GDS       += $(addsuffix /6_final.gds,$(MACRO_BLOCK_RESULTS))
+endif
+
 # Floorplan
-# The full instance holds about 6 mm2 of cells and 56 SRAM macros (7 mm2) on a
-# die of 31 mm2, which leaves room for the macro halos and the channels between
-# them. A unit or the decoder is sized from its own area.
+# A unit or the decoder is sized from its own area. The flat instance holds
+# about 6 mm2 of cells and 56 SRAM macros (7 mm2) on a die of 31 mm2, which
+# leaves room for the macro halos and the channels between them.
+#
+# With the decoders as macros, the die is sized from their abstracts. The two
+# decoders sit side by side along the bottom, with a channel of
+# MACRO_BLOCK_CHANNEL around them and MACRO_BLOCK_GAP between them, because
+# a few of their pins lie on the sides and the bottom. Nearly all of their
+# pins are on the top edge, so the front end, with its 16 SRAM macros, fills a
+# strip of FRONT_END_HEIGHT above them. Its cells need about 2.2 mm2 and its
+# macros 1.7 mm2, so at a width of two decoders a strip of 1 mm leaves them at
+# under half density.
+export MACRO_BLOCK_CHANNEL = 100
+export MACRO_BLOCK_GAP     = 200
+export MACRO_ROW_SPACING   = 80
+FRONT_END_HEIGHT           = 1000
+DIE_MARGIN                 = 40
 ifeq ($(TOP),amb_qec)
+ifneq ($(strip $(MACRO_BLOCKS)),)
+BLOCK_DIE := $(shell awk -v channel=$(MACRO_BLOCK_CHANNEL) -v gap=$(MACRO_BLOCK_GAP) \
+  -v strip=$(FRONT_END_HEIGHT) -v margin=$(DIE_MARGIN) \
+  '$$1 == "SIZE" { width += $$2; if ($$4 > height) height = $$4 } \
+   END { printf "%d %d", 2 * margin + 2 * channel + width + gap * (blocks - 1) + 0.999, \
+         2 * margin + channel + height + strip + 0.999 }' blocks=$(words $(MACRO_BLOCKS)) $(MACRO_BLOCK_LEFS))
+export DIE_AREA  = 0 0 $(BLOCK_DIE)
+export CORE_AREA = $(DIE_MARGIN) $(DIE_MARGIN) $(shell echo $(BLOCK_DIE) | awk '{print $$1 - $(DIE_MARGIN), $$2 - $(DIE_MARGIN)}')
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)place_blocks.tcl
+export POST_PDN_TCL        = $(SYN_DIR)pdn_blocks.tcl
+
+# Keep the ports on the edges of the front-end strip
+BLOCK_TOP := $(shell echo $(BLOCK_DIE) | awk '{print $$2 - $(DIE_MARGIN) - $(FRONT_END_HEIGHT)}')
+export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-$(BLOCK_TOP) -exclude right:0-$(BLOCK_TOP)
+else
 export DIE_AREA  = 0 0 5600 5600
 export CORE_AREA = 20 20 5580 5580
+endif
 else
 export CORE_UTILIZATION = 35
 endif

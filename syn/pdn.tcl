@@ -15,9 +15,11 @@ define_pdn_grid -name core_grid -voltage_domains CORE -pins {TopMetal1 TopMetal2
 add_pdn_ring -grid core_grid -layers {TopMetal1 TopMetal2} -widths 5.0 -spacings 2.0 \
   -core_offsets 4.5 -connect_to_pads
 add_pdn_stripe -grid core_grid -layer Metal1 -width 0.44 -followpins -extend_to_core_ring
-add_pdn_stripe -grid core_grid -layer TopMetal1 -width 2.2 -pitch 75.6 -offset 13.6 \
+set stripe_pitch $::env(POWER_STRIPE_PITCH)
+set stripe_offset $::env(POWER_STRIPE_OFFSET)
+add_pdn_stripe -grid core_grid -layer TopMetal1 -width 2.2 -pitch $stripe_pitch -offset $stripe_offset \
   -extend_to_core_ring
-add_pdn_stripe -grid core_grid -layer TopMetal2 -width 2.2 -pitch 75.6 -offset 13.6 \
+add_pdn_stripe -grid core_grid -layer TopMetal2 -width 2.2 -pitch $stripe_pitch -offset $stripe_offset \
   -extend_to_core_ring
 add_pdn_connect -grid core_grid -layers {Metal1 TopMetal1}
 add_pdn_connect -grid core_grid -layers {TopMetal1 TopMetal2}

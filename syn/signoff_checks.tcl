@@ -23,7 +23,8 @@ foreach corner $::env(CORNERS) {
 
 # Name the unit that holds a pin
 # The netlist is flat, so a cell keeps its instance path in its name, with
-# dots between the levels. The longest listed path that prefixes it wins.
+# dots between the levels. The longest listed path that prefixes it wins. A
+# unit placed as a hard macro is a cell of its own name.
 proc pin_unit {pin units} {
   if {[get_property $pin is_port]} {
     return port
@@ -31,7 +32,8 @@ proc pin_unit {pin units} {
   set name [get_full_name [get_cells -of_objects $pin]]
   set found block
   foreach unit $units {
-    if {[string first "$unit." $name] == 0 && [string length $unit] > [string length $found]} {
+    if {($name eq $unit || [string first "$unit." $name] == 0)
+        && [string length $unit] > [string length $found]} {
       set found $unit
     }
   }
@@ -70,6 +72,81 @@ if {[llength $units] > 0} {
       }
       if {!$found} {
         puts $report [format "between %s %s none %d %s" $kind $corner [llength $paths] $last]
+      }
+    }
+  }
+}
+
+# Record the worst paths into and out of each hard macro block
+# A path into a block ends at a checked input of its timing model, and a path
+# out of it starts at the block's clock and passes an output, so each block
+# gets its worst slack in both directions at each check and corner, with the
+# number of its pins that a timed path reaches.
+set hard_blocks {}
+if {[info exists ::env(MACRO_BLOCKS)]} {
+  foreach inst [[ord::get_db_block] getInsts] {
+    if {[lsearch -exact $::env(MACRO_BLOCKS) [[$inst getMaster] getName]] >= 0} {
+      lappend hard_blocks [$inst getName]
+    }
+  }
+}
+foreach name $hard_blocks {
+  set cell [get_cells $name]
+  set inputs {}
+  set outputs {}
+  foreach pin [get_pins -of_objects $cell] {
+    set direction [get_property $pin direction]
+    if {[get_property $pin is_clock]} {
+      continue
+    }
+    if {$direction eq "input"} {
+      lappend inputs $pin
+    } elseif {$direction eq "output"} {
+      lappend outputs $pin
+    }
+  }
+  foreach corner $::env(CORNERS) {
+    foreach check {max min} {
+      set kind [expr {$check eq "max" ? "setup" : "hold"}]
+
+      # Into the block, one path for each checked input
+      set paths [find_timing_paths -to $inputs -path_delay $check -corner $corner \
+        -group_path_count [llength $inputs] -endpoint_path_count 1 -sort_by_slack]
+      set ends {}
+      foreach path $paths {
+        lappend ends [get_full_name [get_property $path endpoint]]
+      }
+      set ends [lsort -unique $ends]
+      if {[llength $paths] > 0} {
+        set path [lindex $paths 0]
+        puts $report [format "block %s %s %s in %.4f %d %d %s %s" $name $kind $corner \
+          [get_property $path slack] [llength $ends] [llength $inputs] \
+          [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+      } else {
+        puts $report [format "block %s %s %s in none 0 %d - -" $name $kind $corner [llength $inputs]]
+      }
+
+      # Out of the block, through each output
+      set worst ""
+      set timed 0
+      foreach pin $outputs {
+        set paths [find_timing_paths -through $pin -path_delay $check -corner $corner \
+          -group_path_count 1]
+        if {[llength $paths] == 0} {
+          continue
+        }
+        incr timed
+        set path [lindex $paths 0]
+        if {$worst eq "" || [get_property $path slack] < [get_property $worst slack]} {
+          set worst $path
+        }
+      }
+      if {$worst ne ""} {
+        puts $report [format "block %s %s %s out %.4f %d %d %s %s" $name $kind $corner \
+          [get_property $worst slack] $timed [llength $outputs] \
+          [get_full_name [get_property $worst startpoint]] [get_full_name [get_property $worst endpoint]]]
+      } else {
+        puts $report [format "block %s %s %s out none 0 %d - -" $name $kind $corner [llength $outputs]]
       }
     }
   }
