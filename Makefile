@@ -68,6 +68,7 @@ PNR_CONFIG     ?= syn/config.mk
 PNR_SDC        ?= syn/amb_qec.sdc
 PNR_CHECK      ?= syn/check_layout.py
 PNR_ABSTRACT_CHECK ?= syn/check_abstract.tcl
+PNR_BLOCK_ABSTRACT ?= syn/block_abstract.py
 PNR_DIR         = $(BUILD)/pnr
 PNR_UNITS      ?= amb_ingest amb_detect amb_synq amb_window amb_graph amb_grow amb_root amb_peel \
                   amb_mark amb_frame amb_monitor amb_regs amb_apb_bridge amb_calib
@@ -438,11 +439,15 @@ pnr-%: check-kit
 	    $(PNR_TIME) -o $$dir/time_synth.txt $(SYNTH_CMD) > $$dir/synth.log 2>&1 \
 	    || echo "pnr: $$unit: synthesis failed"; \
 	fi; \
+	$(foreach cell,$(call pnr_macro_cells,$*),\
+	  $(PYTHON) $(PNR_BLOCK_ABSTRACT) $(call pnr_folder,$(cell))/results/$(PNR_PLATFORM)/$(cell)/base/$(cell).lef \
+	    $$dir/abstracts/$(cell).lef || { echo "pnr: $$unit: no abstract of $(cell)"; exit 1; };) \
 	if [ -f $$netlist ]; then \
 	  echo "pnr: $$unit: layout, log in $$dir/flow.log"; \
 	  (cd $$dir && MAKEFLAGS= $(PNR_TIME) -o $$dir/time_layout.txt $(PNR_FLOW) \
 	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) TOP=$$unit NUM_CORES=$(PNR_CORES) \
 	    MACRO_BLOCKS='$(call pnr_macro_cells,$*)' MACRO_BLOCK_RESULTS='$(call pnr_macro_results,$*)' \
+	    MACRO_BLOCK_LEFS='$(foreach cell,$(call pnr_macro_cells,$*),$$dir/abstracts/$(cell).lef)' \
 	    SYNTH_NETLIST_FILES=$$netlist) > $$dir/flow.log 2>&1 \
 	    || echo "pnr: $$unit: layout failed"; \
 	fi; \

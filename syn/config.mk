@@ -31,9 +31,10 @@ export POWER_STRIPE_OFFSET = 13.6
 
 # Decoders as hard macros, each from the abstract and timing models of its own run
 # MACRO_BLOCKS names the cells and MACRO_BLOCK_RESULTS the results folder of
-# each run, in the same order.
+# each run, in the same order. MACRO_BLOCK_LEFS can name copies of the
+# abstracts that block_abstract.py made for the instance.
 MACRO_BLOCK_FILES = $(join $(addsuffix /,$(MACRO_BLOCK_RESULTS)),$(MACRO_BLOCKS))
-MACRO_BLOCK_LEFS  = $(addsuffix .lef,$(MACRO_BLOCK_FILES))
+MACRO_BLOCK_LEFS ?= $(addsuffix .lef,$(MACRO_BLOCK_FILES))
 ifneq ($(strip $(MACRO_BLOCKS)),)
 ifneq ($(words $(MACRO_BLOCKS)),$(words $(MACRO_BLOCK_RESULTS)))
 $(error MACRO_BLOCKS and MACRO_BLOCK_RESULTS differ in length)

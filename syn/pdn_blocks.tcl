@@ -80,6 +80,7 @@ foreach inst [$block getInsts] {
   set left_edge $origin_x
   set right_edge [expr {$origin_x + [$master getWidth]}]
   set joined [dict create VDD 0 VSS 0]
+  set reach [expr {round($::env(MACRO_BLOCK_CHANNEL) * [$block getDbUnitsPerMicron])}]
   set lines 0
   foreach box [power_boxes $master $top_layer] {
     lassign $box pin x_min y_min x_max y_max
@@ -95,14 +96,20 @@ foreach inst [$block getInsts] {
     set y_min [expr {$y_min + $origin_y}]
     set y_max [expr {$y_max + $origin_y}]
     set swire [lindex [$net getSWires] 0]
-    set start [facing_stripe $net $top_layer $y_min $y_max $left_edge left]
-    if {$start ne ""} {
-      odb::dbSBox_create $swire $top_layer $start $y_min [expr {$origin_x + $x_min}] $y_max STRIPE
+    set pin_left [expr {$origin_x + $x_min}]
+    set pin_right [expr {$origin_x + $x_max}]
+    set start [facing_stripe $net $top_layer $y_min $y_max $pin_left left]
+    if {$start ne "" && $start >= $left_edge - $reach} {
+      if {$start < $pin_left} {
+        odb::dbSBox_create $swire $top_layer $start $y_min $pin_left $y_max STRIPE
+      }
       dict incr joined [$net getName]
     }
-    set end [facing_stripe $net $top_layer $y_min $y_max $right_edge right]
-    if {$end ne ""} {
-      odb::dbSBox_create $swire $top_layer [expr {$origin_x + $x_max}] $y_min $end $y_max STRIPE
+    set end [facing_stripe $net $top_layer $y_min $y_max $pin_right right]
+    if {$end ne "" && $end <= $right_edge + $reach} {
+      if {$end > $pin_right} {
+        odb::dbSBox_create $swire $top_layer $pin_right $y_min $end $y_max STRIPE
+      }
       dict incr joined [$net getName]
     }
   }
