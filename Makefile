@@ -389,6 +389,13 @@ pnr_folder        = $(or $(PNR_FOLDER_$(1)),$(abspath $(PNR_DIR)/$(1)))
 pnr_macro_cells   = $(foreach pair,$(PNR_MACROS_$(1)),$(word 2,$(subst =, ,$(pair))))
 pnr_macro_results = $(foreach cell,$(call pnr_macro_cells,$(1)),$(call pnr_folder,$(cell))/results/$(PNR_PLATFORM)/$(cell)/base)
 
+# Prove the instance from its two resets
+# With the decoders as boxes, the check of the routed instance found no
+# relation between the registers from any power-up state and asked for the
+# reset, so the instance is proved from it, and its verdict says so.
+PNR_EQUIV_RESET_amb_qec ?= i_rst_n=0 i_presetn=0
+pnr-%: export EQUIV_RESET = $(PNR_EQUIV_RESET_$*)
+
 pnr-%: export SYNTH_MACRO_CELLS = $(PNR_MACROS_$*)
 pnr-%: export EQUIV_MACRO_CELLS = $(PNR_MACROS_$*)
 pnr-%: PNR_SYNTH_LIBS = $(SYNTH_LIBS) $(join $(addsuffix /,$(call pnr_macro_results,$*)),$(addsuffix _slow.lib,$(call pnr_macro_cells,$*)))
