@@ -394,7 +394,8 @@ pnr_macro_results = $(foreach cell,$(call pnr_macro_cells,$(1)),$(call pnr_folde
 # relation between the registers from any power-up state and asked for the
 # reset, so the instance is proved from it, and its verdict says so.
 PNR_EQUIV_RESET_amb_qec ?= i_rst_n=0 i_presetn=0
-pnr-%: export EQUIV_RESET = $(PNR_EQUIV_RESET_$*)
+EQUIV_RESET_GIVEN := $(EQUIV_RESET)
+pnr-%: export EQUIV_RESET = $(or $(PNR_EQUIV_RESET_$*),$(EQUIV_RESET_GIVEN))
 
 pnr-%: export SYNTH_MACRO_CELLS = $(PNR_MACROS_$*)
 pnr-%: export EQUIV_MACRO_CELLS = $(PNR_MACROS_$*)
