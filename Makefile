@@ -455,7 +455,7 @@ pnr-%: check-kit
 	  (cd $$dir && MAKEFLAGS= $(PNR_TIME) -o $$dir/time_layout.txt $(PNR_FLOW) \
 	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) TOP=$$unit NUM_CORES=$(PNR_CORES) \
 	    MACRO_BLOCKS='$(call pnr_macro_cells,$*)' MACRO_BLOCK_RESULTS='$(call pnr_macro_results,$*)' \
-	    MACRO_BLOCK_LEFS='$(foreach cell,$(call pnr_macro_cells,$*),$$dir/abstracts/$(cell).lef)' \
+	    MACRO_BLOCK_LEFS="$(foreach cell,$(call pnr_macro_cells,$*),$$dir/abstracts/$(cell).lef)" \
 	    SYNTH_NETLIST_FILES=$$netlist) > $$dir/flow.log 2>&1 \
 	    || echo "pnr: $$unit: layout failed"; \
 	fi; \
