@@ -709,10 +709,9 @@ next stage, where a stale word reads as the default entry.
 Correlated decoding
 ~~~~~~~~~~~~~~~~~~~
 
-This section fixes the signals and field layouts of correlated Y decoding
-(CONFIG.CORRELATE, see the interface specification's Decode order) ahead of the
-units that implement it. Version 1.2 is being built to it, and the README's
-Known issues say which parts are not yet in the RTL.
+This section gives the signals and field layouts of correlated Y decoding
+(CONFIG.CORRELATE, see the interface specification's Decode order), which
+version 1.2 adds.
 
 With correlation on, each decoder decodes a window twice from one load. Pass 1
 runs as with correlation off, but its corrections leave with ``o_corr_first``
