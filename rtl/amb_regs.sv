@@ -407,7 +407,8 @@ module amb_regs
       .i_rst_n              (i_rst_n),
       .i_offset             (offset),
       .i_write              (write_ok),
-      .i_write_image        (write_image),
+      .i_wdata              (i_wdata),
+      .i_byte_mask          (byte_mask),
       .o_hit                (threshold_hit),
       .o_read_value         (threshold_value),
       .o_round_period       (o_round_period),
@@ -429,14 +430,15 @@ module amb_regs
 
   // Hold the shadow calibration table
   amb_regs_table u_table (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_offset     (offset),
-      .i_write      (write_ok),
-      .i_write_image(write_image),
-      .o_hit        (table_hit),
-      .o_read_value (table_value),
-      .o_shadow     (o_shadow)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_offset    (offset),
+      .i_write     (write_ok),
+      .i_wdata     (i_wdata),
+      .i_byte_mask (byte_mask),
+      .o_hit       (table_hit),
+      .o_read_value(table_value),
+      .o_shadow    (o_shadow)
   );
 
   // Mark a copy pending until the active table takes it. An APPLY while disabled is offered to

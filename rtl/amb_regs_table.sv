@@ -7,7 +7,8 @@ module amb_regs_table
     input  logic                        i_rst_n,
     input  logic       [APB_ADDR_W-1:0] i_offset,
     input  logic                        i_write,
-    input  logic       [APB_DATA_W-1:0] i_write_image,
+    input  logic       [APB_DATA_W-1:0] i_wdata,
+    input  logic       [APB_DATA_W-1:0] i_byte_mask,
     output logic                        o_hit,
     output logic       [APB_DATA_W-1:0] o_read_value,
     output cal_table_t                  o_shadow
@@ -73,8 +74,10 @@ module amb_regs_table
     end
   end
 
-  // Write the addressed word, one weight per nibble
-  assign image = i_write_image;
+  // Write the addressed word, one weight per nibble. The written bytes are merged into the
+  // table's own word, not the register file's read value, to keep the other registers' read
+  // path out of the table's write path.
+  assign image = (o_read_value & ~i_byte_mask) | (i_wdata & i_byte_mask);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

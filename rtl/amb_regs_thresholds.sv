@@ -12,7 +12,8 @@ module amb_regs_thresholds
     input  logic                                    i_rst_n,
     input  logic [     APB_ADDR_W-1:0]              i_offset,
     input  logic                                    i_write,
-    input  logic [     APB_DATA_W-1:0]              i_write_image,
+    input  logic [     APB_DATA_W-1:0]              i_wdata,
+    input  logic [     APB_DATA_W-1:0]              i_byte_mask,
     output logic                                    o_hit,
     output logic [     APB_DATA_W-1:0]              o_read_value,
     output logic [        CYCLE_W-1:0]              o_round_period,
@@ -92,6 +93,7 @@ module amb_regs_thresholds
   logic [        CYCLE_W-1:0]              window_budget_nxt;
   logic [  CLUSTER_CAP_W-1:0]              cluster_cap_r;
   logic [  CLUSTER_CAP_W-1:0]              cluster_cap_nxt;
+  logic [     APB_DATA_W-1:0]              write_image;
   logic [HOT_THRESHOLD_W-1:0]              hot_threshold_r;
   logic [HOT_THRESHOLD_W-1:0]              hot_threshold_nxt;
   logic [        DEPTH_W-1:0]              stall_depth_rise_r;
@@ -149,6 +151,9 @@ module amb_regs_thresholds
     endcase
   end
 
+  // Merge the written bytes into the register as it reads
+  assign write_image = (o_read_value & ~i_byte_mask) | (i_wdata & i_byte_mask);
+
   // Write the addressed register
   always_comb begin
     round_period_nxt        = round_period_r;
@@ -169,30 +174,30 @@ module amb_regs_thresholds
 
     if (i_write) begin
       case (i_offset)
-        ADDR_ROUND_PERIOD:  round_period_nxt = i_write_image[LOW_LSB+:CYCLE_W];
-        ADDR_ROUND_TIMEOUT: round_timeout_nxt = i_write_image[LOW_LSB+:CYCLE_W];
-        ADDR_START_TIMEOUT: start_timeout_nxt = i_write_image;
-        ADDR_LINK_LIMIT:    link_limit_nxt = i_write_image[LOW_LSB+:LINK_LIMIT_W];
-        ADDR_WINDOW_BUDGET: window_budget_nxt = i_write_image[LOW_LSB+:CYCLE_W];
-        ADDR_CLUSTER_CAP:   cluster_cap_nxt = i_write_image[LOW_LSB+:CLUSTER_CAP_W];
-        ADDR_HOT_THRESHOLD: hot_threshold_nxt = i_write_image[LOW_LSB+:HOT_THRESHOLD_W];
+        ADDR_ROUND_PERIOD:  round_period_nxt = write_image[LOW_LSB+:CYCLE_W];
+        ADDR_ROUND_TIMEOUT: round_timeout_nxt = write_image[LOW_LSB+:CYCLE_W];
+        ADDR_START_TIMEOUT: start_timeout_nxt = write_image;
+        ADDR_LINK_LIMIT:    link_limit_nxt = write_image[LOW_LSB+:LINK_LIMIT_W];
+        ADDR_WINDOW_BUDGET: window_budget_nxt = write_image[LOW_LSB+:CYCLE_W];
+        ADDR_CLUSTER_CAP:   cluster_cap_nxt = write_image[LOW_LSB+:CLUSTER_CAP_W];
+        ADDR_HOT_THRESHOLD: hot_threshold_nxt = write_image[LOW_LSB+:HOT_THRESHOLD_W];
         ADDR_STALL_DEPTH: begin
-          stall_depth_rise_nxt    = i_write_image[RISE_LSB+:DEPTH_W];
-          stall_depth_release_nxt = i_write_image[RELEASE_LSB+:DEPTH_W];
+          stall_depth_rise_nxt    = write_image[RISE_LSB+:DEPTH_W];
+          stall_depth_release_nxt = write_image[RELEASE_LSB+:DEPTH_W];
         end
-        ADDR_STALL_TIME:    stall_time_nxt = i_write_image[LOW_LSB+:CYCLE_W];
+        ADDR_STALL_TIME:    stall_time_nxt = write_image[LOW_LSB+:CYCLE_W];
         ADDR_RATE: begin
-          rate_hyst_nxt = i_write_image[RATE_HYST_LSB+:CYCLE_W];
-          avg_shift_nxt = i_write_image[AVG_SHIFT_LSB+:AVG_SHIFT_W];
+          rate_hyst_nxt = write_image[RATE_HYST_LSB+:CYCLE_W];
+          avg_shift_nxt = write_image[AVG_SHIFT_LSB+:AVG_SHIFT_W];
         end
         default: begin
           for (int level = 0; level < THROTTLE_LEVELS; level++) begin
             if (i_offset == ADDR_THROTTLE_1 + APB_ADDR_W'(level * REG_STRIDE)) begin
-              throttle_rise_nxt[level]    = i_write_image[RISE_LSB+:DEPTH_W];
-              throttle_release_nxt[level] = i_write_image[RELEASE_LSB+:DEPTH_W];
+              throttle_rise_nxt[level]    = write_image[RISE_LSB+:DEPTH_W];
+              throttle_release_nxt[level] = write_image[RELEASE_LSB+:DEPTH_W];
             end
             if (i_offset == ADDR_GRANT_SPACING_1 + APB_ADDR_W'(level * REG_STRIDE)) begin
-              grant_spacing_nxt[level] = i_write_image[LOW_LSB+:CYCLE_W];
+              grant_spacing_nxt[level] = write_image[LOW_LSB+:CYCLE_W];
             end
           end
         end
@@ -258,7 +263,7 @@ module amb_regs_thresholds
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       i_write
   ) && (!i_write || !$isunknown(
-      {i_offset, i_write_image}
+      {i_offset, write_image}
   )))
   else $error("threshold write is unknown");
 
