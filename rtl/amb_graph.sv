@@ -104,6 +104,39 @@ module amb_graph
     end
     return slots;
   endfunction
+
+  // Positions of every group's ancillas at one row width, from the same arithmetic as
+  // amb_geom_locate and geom_step, so that the table holds exactly what they give
+  function automatic geom_pos_t [GROUPS-1:0][BANKS-1:0] group_pos_of(logic [GEOM_COL_W-1:0] width);
+    geom_pos_t   [GROUPS-1:0][BANKS-1:0] table_pos;
+    geom_pos_t                           step;
+    int unsigned                         first;
+    int unsigned                         row;
+    logic        [ ANC_W-1:0]            row_start;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      first = g * BANKS;
+      case (width)
+        GEOM_COL_W'(1): row = first;
+        GEOM_COL_W'(2): row = first >> 1;
+        GEOM_COL_W'(3): row = (first * 86) >> 8;
+        GEOM_COL_W'(4): row = first >> 2;
+        GEOM_COL_W'(5): row = (first * 52) >> 8;
+        default:        row = (first * 43) >> 8;
+      endcase
+      if (width >= GEOM_COL_W'(1) && width <= GEOM_COL_W'(5)) begin
+        row_start = ANC_W'(row * width);
+      end else begin
+        row_start = ANC_W'(row * 6);
+      end
+      step.row    = GEOM_ROW_W'(row);
+      step.column = GEOM_COL_W'(ANC_W'(first) - row_start);
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        table_pos[g][b] = step;
+        step            = geom_step(step, width);
+      end
+    end
+    return table_pos;
+  endfunction
   /* verilator coverage_on */
 
   // RAM ports
@@ -130,7 +163,8 @@ module amb_graph
   logic        [     GROUPS-1:0]                                   pending;
   logic                                                            pending_last_r;
   logic                                                            pending_last;
-  logic                                                            space_flagged;
+  logic                                                            space_flagged_r;
+  logic                                                            load_flagged;
   logic        [    GROUP_W-1:0]                                   group;
   logic                                                            group_valid;
   logic                                                            layer_accept;
@@ -140,9 +174,14 @@ module amb_graph
   logic        [    MAX_ANC-1:0]                                   table_zero;
   logic        [     GROUPS-1:0]                                   table_zero_group;
 
+  // Zero weights of every ancilla, copied from the table
+  logic        [    MAX_ANC-1:0][SPACE_SLOTS-1:0]                  space_zero_r;
+  logic        [    MAX_ANC-1:0]                                   bound_zero_r;
+  logic        [    MAX_ANC-1:0]                                   time_zero_r;
+
   // Scan stage per bank
   geom_shape_t                                                     shape;
-  geom_pos_t                                                       group_pos;
+  geom_pos_t   [     GROUPS-1:0][      BANKS-1:0]                  pos_table;
   geom_pos_t   [      BANKS-1:0]                                   pos;
   logic        [      BANKS-1:0][      ANC_W-1:0]                  anc;
   logic        [      BANKS-1:0]                                   anc_valid;
@@ -212,7 +251,7 @@ module amb_graph
     assign anc[bank] = {group, BANK_W'(bank)};
   end
 
-  // Geometry of the group, placed once and stepped along the banks
+  // Code shape
   amb_geom_shape #(
       .TYPE(TYPE)
   ) u_shape (
@@ -225,21 +264,18 @@ module amb_graph
       .o_col0_mask ()
   );
 
-  amb_geom_locate u_locate (
-      .i_width(shape.width),
-      .i_anc  (anc[0]),
-      .o_pos  (group_pos)
-  );
-
+  // Look the positions up by group in the table of the row width. The width is a register, so
+  // only the group select is left behind the group pick.
   always_comb begin
-    geom_pos_t step;
-    step   = group_pos;
-    pos[0] = step;
-    for (int b = 1; b < BANKS; b++) begin
-      step   = geom_step(step, shape.width);
-      pos[b] = step;
+    pos_table = group_pos_of('0);
+    for (int unsigned w = 1; w < (1 << GEOM_COL_W); w++) begin
+      if (shape.width == GEOM_COL_W'(w)) begin
+        pos_table = group_pos_of(GEOM_COL_W'(w));
+      end
     end
   end
+
+  assign pos = pos_table[group];
 
   // Read data with the epoch and pass checks
   // Growth fields written in another pass of the window read as zero, so the second pass starts
@@ -299,19 +335,24 @@ module amb_graph
   // Time codes of the layer below, none at the bottom of a window
   assign below_code = below_valid_r ? time_code_r : {MAX_ANC{CODE_NORMAL}};
 
-  // Find the groups of four ancillas that can hold a non-default node
-  // The layer is taken into registers first and the groups are found from them in the first cycle
-  // of its scan. The load port then reaches only the capture registers, because the hold repair
-  // of the port paths leaves no time for logic behind them.
+  // Flag a load with any space code, and register the flag with the layer. Taken from the
+  // captured codes, this OR tree stood in front of the group pick of the first scan cycle.
   always_comb begin
-    space_flagged = 1'b0;
+    load_flagged = 1'b0;
     for (int q = 0; q < MAX_DATA; q++) begin
-      if (space_code_r[q] != CODE_NORMAL) begin
-        space_flagged = 1'b1;
+      if (i_load.space_code[q] != CODE_NORMAL) begin
+        load_flagged = 1'b1;
       end
     end
+  end
+
+  // Find the groups of four ancillas that can hold a non-default node
+  // The layer is taken into registers first and the groups are found from them in the first cycle
+  // of its scan. The load port then reaches only the capture registers and the space flag,
+  // because the hold repair of the port paths leaves little time for logic behind them.
+  always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      pending_first[g] = space_flagged || table_zero_r[g];
+      pending_first[g] = space_flagged_r || table_zero_r[g];
       for (int b = 0; b < BANKS; b++) begin
         if (g * BANKS + b < MAX_ANC) begin
           if (events_r[g*BANKS+b] || time_code_r[g*BANKS+b] != CODE_NORMAL
@@ -391,12 +432,26 @@ module amb_graph
   // Capture the layer. The DOWN weight of a layer is the time weight of the layer below.
   always_ff @(posedge i_clk) begin
     if (layer_accept) begin
-      layer_r      <= i_load.layer;
-      events_r     <= i_load.events;
-      time_code_r  <= i_load.time_code;
-      down_code_r  <= below_code;
-      space_code_r <= i_load.space_code;
-      table_zero_r <= table_zero_group;
+      layer_r         <= i_load.layer;
+      events_r        <= i_load.events;
+      time_code_r     <= i_load.time_code;
+      down_code_r     <= below_code;
+      space_code_r    <= i_load.space_code;
+      space_flagged_r <= load_flagged;
+      table_zero_r    <= table_zero_group;
+    end
+  end
+
+  // Copy the zero weights every cycle. The table changes only while no layer is loaded, so the
+  // copy is never behind when a layer is scanned, and the write stage no longer reaches the
+  // weight ports, whose hold repair had landed on its paths.
+  always_ff @(posedge i_clk) begin
+    for (int a = 0; a < MAX_ANC; a++) begin
+      for (int s = 0; s < SPACE_SLOTS; s++) begin
+        space_zero_r[a][s] <= (i_weights[a].slot[s] == '0);
+      end
+      bound_zero_r[a] <= (i_weights[a].slot[SLOT_BOUND] == '0) || (i_weights[a].second == '0);
+      time_zero_r[a]  <= (i_weights[a].slot[SLOT_DOWN] == '0) || (i_weights[a].slot[SLOT_UP] == '0);
     end
   end
 
@@ -407,11 +462,13 @@ module amb_graph
   // boundary qubit's code and the other one's in code2.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      logic     [      ANC_W-1:0]             a;
-      logic     [     CODE_W-1:0]             bound_code;
-      logic     [     CODE_W-1:0]             bound_code2;
-      logic     [SPACE_SLOTS-1:0][CODE_W-1:0] corner_code;
-      cal_row_t                               row;
+      logic [      ANC_W-1:0]             a;
+      logic [     CODE_W-1:0]             bound_code;
+      logic [     CODE_W-1:0]             bound_code2;
+      logic [SPACE_SLOTS-1:0][CODE_W-1:0] corner_code;
+      logic [SPACE_SLOTS-1:0]             space_zero;
+      logic                               bound_zero;
+      logic                               time_zero;
       a = anc[b];
       for (int s = 0; s < SPACE_SLOTS; s++) begin
         corner_code[s]   = space_code[corner_data[b][s]];
@@ -435,17 +492,20 @@ module amb_graph
       write_code[b][SLOT_DOWN] = (int'(a) < MAX_ANC) ? down_code_r[a] : CODE_NORMAL;
       write_code[b][SLOT_UP] = (int'(a) < MAX_ANC) ? time_code_r[a] : CODE_NORMAL;
 
-      // Check for a weight of 0 after the flags and the table
-      row = (int'(a) < MAX_ANC) ? i_weights[a] : '0;
-      write_zero[b] = (write_code[b][SLOT_DOWN] == CODE_ERASED) || (row.slot[SLOT_DOWN] == '0)
-          || (write_code[b][SLOT_UP] == CODE_ERASED) || (row.slot[SLOT_UP] == '0);
+      // Check for a weight of 0 after the flags and the table. An ancilla past the table has
+      // weights of 0.
+      space_zero = (int'(a) < MAX_ANC) ? space_zero_r[a] : '1;
+      bound_zero = (int'(a) < MAX_ANC) ? bound_zero_r[a] : 1'b1;
+      time_zero = (int'(a) < MAX_ANC) ? time_zero_r[a] : 1'b1;
+      write_zero[b] = (write_code[b][SLOT_DOWN] == CODE_ERASED)
+          || (write_code[b][SLOT_UP] == CODE_ERASED) || time_zero;
       for (int s = 0; s < SPACE_SLOTS; s++) begin
-        if (slot_exists[b][s] && (corner_code[s] == CODE_ERASED || row.slot[s] == '0)) begin
+        if (slot_exists[b][s] && (corner_code[s] == CODE_ERASED || space_zero[s])) begin
           write_zero[b] = 1'b1;
         end
       end
-      if (bound_exists[b] && (bound_code == CODE_ERASED || row.slot[SLOT_BOUND] == '0
-          || bound_code2 == CODE_ERASED || row.second == '0)) begin
+      if (bound_exists[b] && (bound_code == CODE_ERASED || bound_code2 == CODE_ERASED
+          || bound_zero)) begin
         write_zero[b] = 1'b1;
       end
 
@@ -613,6 +673,46 @@ module amb_graph
         layer_valid_r && group_valid && anc_valid[bank] && int'(anc[bank]) < MAX_ANC
         |-> anc_slots[anc[bank]] == {bound_exists[bank], slot_exists[bank]})
     else $error("graph store slot table differs from the geometry at ancilla %0d", anc[bank]);
+  end
+
+  // The space flag and the zero weights match the captured layer and the live table
+  logic                                space_captured;
+  logic [MAX_ANC-1:0][SPACE_SLOTS-1:0] space_zero_live;
+  logic [MAX_ANC-1:0]                  bound_zero_live;
+  logic [MAX_ANC-1:0]                  time_zero_live;
+  always_comb begin
+    space_captured = 1'b0;
+    for (int q = 0; q < MAX_DATA; q++) begin
+      space_captured = space_captured || space_code_r[q] != CODE_NORMAL;
+    end
+    for (int a = 0; a < MAX_ANC; a++) begin
+      for (int s = 0; s < SPACE_SLOTS; s++) begin
+        space_zero_live[a][s] = i_weights[a].slot[s] == '0;
+      end
+      bound_zero_live[a] = i_weights[a].slot[SLOT_BOUND] == '0 || i_weights[a].second == '0;
+      time_zero_live[a]  = i_weights[a].slot[SLOT_DOWN] == '0 || i_weights[a].slot[SLOT_UP] == '0;
+    end
+  end
+
+  a_space_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      layer_first_r |-> space_flagged_r == space_captured)
+  else $error("graph store space flag differs from the captured layer");
+
+  a_zero_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      layer_valid_r && group_valid |-> {space_zero_r, bound_zero_r, time_zero_r}
+      == {space_zero_live, bound_zero_live, time_zero_live})
+  else $error("graph store zero weights changed while a layer was scanned");
+
+  // The table gives each bank the row and column of its ancilla
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_assert_pos
+    a_pos_table :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        layer_valid_r && group_valid && shape.width != '0
+        |-> pos[bank].row == GEOM_ROW_W'(int'(anc[bank]) / int'(shape.width))
+        && pos[bank].column == GEOM_COL_W'(int'(anc[bank]) % int'(shape.width)))
+    else $error("graph store position table is wrong at ancilla %0d", anc[bank]);
   end
 
   a_layer_in_range :
