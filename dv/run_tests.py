@@ -49,6 +49,7 @@ STRING_KEYS = {"top", "generator", "checker", "random_state_module", "descriptio
 LIST_KEYS = {
     "filelists",
     "sources",
+    "coverage_sources",
     "defines",
     "plusargs",
     "generator_args",
@@ -59,7 +60,7 @@ INT_KEYS = {"seed", "timeout", "random_state"}
 BOOL_KEYS = {"verilator", "light_build"}
 TEST_KEYS = STRING_KEYS | LIST_KEYS | INT_KEYS | BOOL_KEYS | {"name"}
 APPENDED_KEYS = {"defines", "plusargs"}
-PATH_KEYS = {"filelists", "sources"}
+PATH_KEYS = {"filelists", "sources", "coverage_sources"}
 
 
 class SetupError(Exception):
@@ -75,6 +76,7 @@ class Test:
     top: str = ""
     filelists: list = dataclasses.field(default_factory=list)
     sources: list = dataclasses.field(default_factory=list)
+    coverage_sources: list = dataclasses.field(default_factory=list)
     defines: list = dataclasses.field(default_factory=list)
     plusargs: list = dataclasses.field(default_factory=list)
     seed: int = 1
@@ -91,6 +93,11 @@ class Test:
     description: str = ""
     error: str = ""
     ci_form: bool = False
+
+    @property
+    def build_sources(self):
+        """Sources of the coverage build, which may add files that only Verilator compiles."""
+        return self.sources + [path for path in self.coverage_sources if path not in self.sources]
 
     @property
     def key(self):
@@ -406,7 +413,7 @@ def tail(path, count=LOG_TAIL_LINES):
 
 
 def source_size(test):
-    files = list(test.sources)
+    files = list(test.build_sources)
     for filelist in test.filelists:
         folder = os.path.dirname(filelist)
         try:
@@ -425,7 +432,7 @@ def source_size(test):
 
 def build_key(test, root):
     # Name files relative to the root, so that a key and its recorded time hold in any clone
-    paths = [os.path.relpath(path, root) for path in test.filelists + test.sources]
+    paths = [os.path.relpath(path, root) for path in test.filelists + test.build_sources]
     text = "\n".join([test.top] + paths + test.defines + (["light"] if test.light_build else []))
     return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:8]}"
 
@@ -664,8 +671,8 @@ class Runner:
             command += expand("VLT_RANDOM_STATE")
         return command
 
-    def missing_inputs(self, test):
-        paths = test.filelists + test.sources
+    def missing_inputs(self, test, binary=None):
+        paths = test.filelists + (test.build_sources if binary else test.sources)
         paths += [path for path in (test.generator, test.checker) if path]
         return [os.path.relpath(path, self.root) for path in paths if not os.path.exists(path)]
 
@@ -706,7 +713,7 @@ class Runner:
         if test.kind == "model":
             return self.run_model_test(test, test_dir, log, meter)
 
-        missing = self.missing_inputs(test)
+        missing = self.missing_inputs(test, binary)
         if missing:
             return False, "missing " + ", ".join(missing)
         env = self.environment(test, test_dir)
@@ -808,7 +815,7 @@ class Runner:
         if test.light_build:
             command += expand("VLT_LIGHT_BUILD")
         waivers = os.environ.get("VLT_COVERAGE_WAIVERS", "")
-        command += shlex.split(waivers) + test.sources
+        command += shlex.split(waivers) + test.build_sources
         log_path = os.path.join(build_dir, "build.log")
         meter = []
         with open(log_path, "w", encoding="utf-8") as log:

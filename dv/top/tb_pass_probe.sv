@@ -1,8 +1,10 @@
 // Pass and mark cycles of correlated windows
 
 // The probe reads the window manager's launch, commit and load handshakes and each decoder's
-// pass ends through hierarchical references, so it only reports. It is compiled into the
-// correlated rate and burst tests alone, because a synthesized netlist has none of these names.
+// pass ends through hierarchical references, so it only reports. The simulator compiles it into
+// the correlated rate and burst tests alone, because a synthesized netlist has none of these
+// names. The coverage build of tb_top holds it for every test, so it stays idle unless the test
+// gives +pass_probe.
 module tb_pass_probe
   import amb_pkg::*;
   import tb_pkg::*;
@@ -41,9 +43,11 @@ module tb_pass_probe
   int     windows_seen = 0;
   int     timeline_fd = 0;
   string  timeline_path;
+  bit     enabled = 1'b0;
 
   initial begin
-    if ($value$plusargs("pass_timeline=%s", timeline_path)) begin
+    enabled = $test$plusargs("pass_probe");
+    if (enabled && $value$plusargs("pass_timeline=%s", timeline_path)) begin
       timeline_fd = $fopen(timeline_path, "w");
       if (timeline_fd == 0) error("pass_probe", $sformatf("cannot write %s", timeline_path));
     end
@@ -61,6 +65,10 @@ module tb_pass_probe
   // Follow each window from its open to its commit
   always @(posedge clk) begin
     cycle++;
+    if (enabled) follow_window();
+  end
+
+  function automatic void follow_window();
     if (rst_n !== 1'b1 || run !== 1'b1) begin
       forget_window();
       open_cycle = -1;
@@ -92,7 +100,7 @@ module tb_pass_probe
         marks[1]      = mark_cycles_z;
       end
     end
-  end
+  endfunction
 
   // Count a window whose types both ran two passes, as a type without a graph runs none
   function automatic void record_window();
@@ -128,9 +136,14 @@ module tb_pass_probe
              sorted.size());
   endfunction
 
-  // Report once the simulation ends, and fail when no correlated window was timed
+  // Report once the simulation ends
   final begin
     if (timeline_fd != 0) $fclose(timeline_fd);
+    if (enabled) report_passes();
+  end
+
+  // Fail when no correlated window was timed
+  function automatic void report_passes();
     if (windows_seen == 0) begin
       $display("ERROR pass_probe: no window ran two passes in both types, so no pass was timed");
     end else begin
@@ -141,7 +154,7 @@ module tb_pass_probe
         figure("pass2", t, pass2[t]);
       end
     end
-  end
+  endfunction
 
 endmodule
 
