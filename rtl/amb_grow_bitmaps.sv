@@ -63,7 +63,9 @@ module amb_grow_bitmaps
     input  logic                                              i_scan_query,
     input  logic                                              i_group_limit,
     output logic [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_scan_rows,
+    output logic [MAX_LAYERS-1:0]                             o_scan_busy,
     output logic [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_new_rows,
+    output logic [MAX_LAYERS-1:0]                             o_new_busy,
     output logic [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_slot_rows,
     output logic [MAX_LAYERS-1:0][  ANC_SLOTS-1:0]            o_anchor,
     output logic                                              o_any_fresh,
@@ -132,6 +134,35 @@ module amb_grow_bitmaps
       end
       o_scan_rows[r] = i_window_rows[r] ? (row & anc_mask) : '0;
       o_new_rows[r]  = i_window_rows[r] ? (front_r[r] & ~last_front_r[r] & anc_mask) : '0;
+    end
+  end
+
+  // Find the busy rows of each scan before its selects
+  // The scan kind and the joined classes each drive every bit of the rows, so they select only
+  // after each bitmap's own reduction, to keep their buffer trees off the path into the scans.
+  always_comb begin
+    for (int r = 0; r < MAX_LAYERS; r++) begin
+      logic [ANC_SLOTS-1:0] live;
+      logic                 zero_busy;
+      logic                 fresh_busy;
+      logic                 front_busy;
+      logic                 back_busy;
+      logic                 query_busy;
+      live = i_window_rows[r] ? anc_mask : '0;
+      zero_busy = |(zero_r[r] & live);
+      fresh_busy = |(cand_r[r] & fresh_r[r] & live);
+      front_busy = |(cand_r[r] & last_front_r[r] & live);
+      back_busy = |(cand_r[r] & ~last_front_r[r] & live);
+      query_busy = fresh_busy || (i_joined_active && front_busy)
+          || (i_joined_inactive && back_busy);
+      if (i_scan_zero) begin
+        o_scan_busy[r] = zero_busy;
+      end else if (i_scan_query) begin
+        o_scan_busy[r] = query_busy;
+      end else begin
+        o_scan_busy[r] = |(front_r[r] & live);
+      end
+      o_new_busy[r] = |(front_r[r] & ~last_front_r[r] & live);
     end
   end
 

@@ -2,12 +2,12 @@
 
 module amb_grow_ctrl
   import amb_pkg::DIST_W, amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W;
-  import amb_pkg::MAX_DISTANCE;
+  import amb_pkg::MAX_DISTANCE, amb_pkg::MAX_ANC;
   import amb_pkg::SLOT_COUNT, amb_pkg::SPACE_SLOTS;
   import amb_pkg::WEIGHT_W;
   import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::BOUNDARY_NODE;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::window_shape_t, amb_pkg::geom_shape_t;
-  import amb_pkg::joined_t;
+  import amb_pkg::joined_t, amb_pkg::cal_row_t, amb_pkg::cal_rows_t;
 #(
     parameter  stab_type_e  TYPE     = TYPE_X,
     parameter  int unsigned LANES    = amb_pkg::LANES,
@@ -18,6 +18,7 @@ module amb_grow_ctrl
     input  logic                                                       i_clk,
     input  logic                                                       i_rst_n,
     input  logic          [    DIST_W-1:0]                             i_distance,
+    input  cal_rows_t                                                  i_weights,
     input  logic                                                       i_flush,
     input  logic                                                       i_bitmap_clear,
     input  logic                                                       i_launch,
@@ -67,6 +68,7 @@ module amb_grow_ctrl
     output logic          [   LAYER_W-1:0]                             o_group_row,
     output logic          [     LANES-1:0]                             o_group_lane,
     output logic          [     LANES-1:0][      ANC_W-1:0]            o_group_anc,
+    output cal_row_t      [     LANES-1:0]                             o_group_weight,
     output logic                                                       o_group_zero,
     output logic                                                       o_group_limit,
     output logic                                                       o_group_grow,
@@ -157,9 +159,12 @@ module amb_grow_ctrl
 
   // Bitmaps
   logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] scan_rows;
+  logic          [   MAX_LAYERS-1:0]                scan_rows_busy;
   logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] new_rows;
+  logic          [   MAX_LAYERS-1:0]                new_rows_busy;
   logic          [   MAX_LAYERS-1:0][ANC_SLOTS-1:0] slot_rows;
   logic          [    ANC_SLOTS-1:0]                anc_mask;
+  logic          [    ANC_SLOTS-1:0]                anc_mask_r;
   geom_shape_t                                      geom_shape;
 
   // Scan output
@@ -167,6 +172,8 @@ module amb_grow_ctrl
   logic          [      LAYER_W-1:0]                scan_row;
   logic          [        LANES-1:0]                scan_lane;
   logic          [        LANES-1:0][    ANC_W-1:0] scan_anc;
+  logic          [        LANES-1:0][ANC_SLOTS-1:0] scan_anc_hot;
+  cal_row_t      [        LANES-1:0]                scan_weight;
   logic                                             scan_take;
   logic                                             scan_busy;
 
@@ -176,6 +183,8 @@ module amb_grow_ctrl
   logic          [      LAYER_W-1:0]                limit_row;
   logic          [        LANES-1:0]                limit_lane;
   logic          [        LANES-1:0][    ANC_W-1:0] limit_anc;
+  logic          [        LANES-1:0][ANC_SLOTS-1:0] limit_anc_hot;
+  cal_row_t      [        LANES-1:0]                limit_weight;
   logic                                             limit_take;
   logic                                             limit_busy;
   logic                                             limit_rows_done;
@@ -212,21 +221,31 @@ module amb_grow_ctrl
     end
   end
 
+  // Copy the ancilla mask into a register, because it gates every bit of the scanned rows
+  // The shape changes only while the instance is disabled, and a window launches at least two
+  // cycles after a distance change (a_distance_settled), so the copy is current when the first
+  // scan reads its rows (a_anc_mask_current).
+  always_ff @(posedge i_clk) begin
+    anc_mask_r <= anc_mask;
+  end
+
   amb_grow_iter #(
       .LANES(LANES)
   ) u_iter (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(scan_start),
-      .i_stop (i_flush),
-      .i_hold (scan_kind_r == SCAN_QUERY && !query_started_r && !settle),
-      .i_rows (scan_rows),
-      .i_take (scan_take),
-      .o_valid(scan_valid),
-      .o_row  (scan_row),
-      .o_lane (scan_lane),
-      .o_anc  (scan_anc),
-      .o_busy (scan_busy)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (scan_start),
+      .i_stop   (i_flush),
+      .i_hold   (scan_kind_r == SCAN_QUERY && !query_started_r && !settle),
+      .i_rows   (scan_rows),
+      .i_busy   (scan_rows_busy),
+      .i_take   (scan_take),
+      .o_valid  (scan_valid),
+      .o_row    (scan_row),
+      .o_lane   (scan_lane),
+      .o_anc    (scan_anc),
+      .o_anc_hot(scan_anc_hot),
+      .o_busy   (scan_busy)
   );
 
   // Phase events
@@ -252,11 +271,13 @@ module amb_grow_ctrl
       .i_res_query        (i_res_query),
       .i_res_row          (i_res_node[0][NODE_W-1:ANC_W]),
       .i_rows             (new_rows),
+      .i_busy             (new_rows_busy),
       .i_take             (limit_take),
       .o_valid            (limit_valid),
       .o_row              (limit_row),
       .o_lane             (limit_lane),
       .o_anc              (limit_anc),
+      .o_anc_hot          (limit_anc_hot),
       .o_on               (limit_on),
       .o_idle             (limit_idle),
       .o_busy             (limit_busy),
@@ -326,12 +347,14 @@ module amb_grow_ctrl
       .i_retire_boundary(i_retire_boundary),
       .i_retire_far     (i_retire_far),
       .i_window_rows    (window_rows_r),
-      .i_anc_mask       (anc_mask),
+      .i_anc_mask       (anc_mask_r),
       .i_scan_zero      (scan_kind_r == SCAN_ZERO),
       .i_scan_query     (scan_kind_r == SCAN_QUERY),
       .i_group_limit    (group_limit),
       .o_scan_rows      (scan_rows),
+      .o_scan_busy      (scan_rows_busy),
       .o_new_rows       (new_rows),
+      .o_new_busy       (new_rows_busy),
       .o_slot_rows      (slot_rows),
       .o_anchor         (o_anchor),
       .o_any_fresh      (any_fresh),
@@ -343,9 +366,25 @@ module amb_grow_ctrl
   // Offer the limit scan's groups to the read stage during and after the activity queries
   assign group_limit = group_limit_r;
   assign group_valid = group_limit ? limit_valid : scan_valid && phase_r != PHASE_QUERY;
-  assign group_row = group_limit ? limit_row : scan_row;
-  assign group_lane = group_limit ? limit_lane : scan_lane;
-  assign group_anc = group_limit ? limit_anc : scan_anc;
+  assign group_row   = group_limit ? limit_row : scan_row;
+  assign group_lane  = group_limit ? limit_lane : scan_lane;
+  assign group_anc   = group_limit ? limit_anc : scan_anc;
+
+  // Look up the weight rows of both scans' groups, and select between them last
+  // The lookup starts from the scans' one-hot registers, so neither the phase select nor the
+  // fanout of the ancilla numbers lies on the path into the read stage.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      scan_weight[lane]  = '0;
+      limit_weight[lane] = '0;
+      for (int a = 0; a < MAX_ANC; a++) begin
+        scan_weight[lane]  = scan_weight[lane] | (scan_anc_hot[lane][a] ? i_weights[a] : '0);
+        limit_weight[lane] = limit_weight[lane] | (limit_anc_hot[lane][a] ? i_weights[a] : '0);
+      end
+    end
+  end
+
+  assign o_group_weight = group_limit ? limit_weight : scan_weight;
 
   assign o_group_valid = group_valid;
   assign o_group_row = group_row;
@@ -696,6 +735,19 @@ module amb_grow_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       phase_r == PHASE_GROW || phase_r == PHASE_DONE |-> limit_idle)
   else $error("limit scan still running in the growth phase");
+
+  a_anc_mask_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r != PHASE_IDLE |-> anc_mask_r == anc_mask)
+  else $error("ancilla slot mask register out of step with the code shape during a window");
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_weight_assertions
+    a_group_weight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        group_valid && group_anc[lane] < ANC_W'(MAX_ANC) |->
+        o_group_weight[lane] == i_weights[group_anc[lane]])
+    else $error("weight row of lane %0d out of step with its ancilla", lane);
+  end
 
   a_take_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_group_take |-> group_valid)

@@ -25,11 +25,13 @@ module amb_grow_limit
     input  logic [   LAYER_W-1:0]                i_res_row,
     // Newly active nodes and the limit scan over them
     input  logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] i_rows,
+    input  logic [MAX_LAYERS-1:0]                i_busy,
     input  logic                                 i_take,
     output logic                                 o_valid,
     output logic [   LAYER_W-1:0]                o_row,
     output logic [     LANES-1:0]                o_lane,
     output logic [     LANES-1:0][    ANC_W-1:0] o_anc,
+    output logic [     LANES-1:0][ANC_SLOTS-1:0] o_anc_hot,
     output logic                                 o_on,
     output logic                                 o_idle,
     output logic                                 o_busy,
@@ -54,6 +56,7 @@ module amb_grow_limit
   // Limit scan of the newly active nodes, which follows the activity results
   logic                                 limit_on;
   logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] limit_rows;
+  logic [MAX_LAYERS-1:0]                limit_rows_busy;
   logic                                 limit_busy;
   logic                                 limit_start;
   logic                                 limit_running_r;
@@ -68,7 +71,8 @@ module amb_grow_limit
 
   always_comb begin
     for (int r = 0; r < MAX_LAYERS; r++) begin
-      limit_rows[r] = limit_span_r[r] ? i_rows[r] : '0;
+      limit_rows[r]      = limit_span_r[r] ? i_rows[r] : '0;
+      limit_rows_busy[r] = limit_span_r[r] && i_busy[r];
     end
   end
 
@@ -137,18 +141,20 @@ module amb_grow_limit
   amb_grow_iter #(
       .LANES(LANES)
   ) u_limit_iter (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(limit_start),
-      .i_stop (i_flush),
-      .i_hold (1'b0),
-      .i_rows (limit_rows),
-      .i_take (i_take),
-      .o_valid(o_valid),
-      .o_row  (o_row),
-      .o_lane (o_lane),
-      .o_anc  (o_anc),
-      .o_busy (limit_busy)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (limit_start),
+      .i_stop   (i_flush),
+      .i_hold   (1'b0),
+      .i_rows   (limit_rows),
+      .i_busy   (limit_rows_busy),
+      .i_take   (i_take),
+      .o_valid  (o_valid),
+      .o_row    (o_row),
+      .o_lane   (o_lane),
+      .o_anc    (o_anc),
+      .o_anc_hot(o_anc_hot),
+      .o_busy   (limit_busy)
   );
 
   assign o_on        = limit_on;

@@ -3,9 +3,9 @@
 module amb_grow_read
   import amb_pkg::ANC_W, amb_pkg::LAYER_W, amb_pkg::NODE_W, amb_pkg::SLOT_W, amb_pkg::SLOT_COUNT;
   import amb_pkg::SPACE_SLOTS, amb_pkg::SLOT_BOUND, amb_pkg::SLOT_DOWN, amb_pkg::SLOT_UP;
-  import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::MAX_ANC, amb_pkg::COUNT_W;
+  import amb_pkg::MAX_LAYERS, amb_pkg::ANC_SLOTS, amb_pkg::COUNT_W;
   import amb_pkg::stab_type_e, amb_pkg::TYPE_X, amb_pkg::geom_shape_t;
-  import amb_pkg::node_entry_t, amb_pkg::NODE_ENTRY_W, amb_pkg::cal_row_t, amb_pkg::cal_rows_t;
+  import amb_pkg::node_entry_t, amb_pkg::NODE_ENTRY_W, amb_pkg::cal_row_t;
 #(
     parameter  stab_type_e  TYPE    = TYPE_X,
     parameter  int unsigned LANES   = amb_pkg::LANES,
@@ -23,7 +23,6 @@ module amb_grow_read
     input  logic                                                                  i_clk,
     input  logic                                                                  i_rst_n,
     input  logic                                                                  i_flush,
-    input  cal_rows_t                                                             i_weights,
     // Scan state
     input  geom_shape_t                                                           i_geom,
     input  logic        [   LAYER_W-1:0]                                          i_first_layer,
@@ -38,6 +37,7 @@ module amb_grow_read
     input  logic        [   LAYER_W-1:0]                                          i_group_row,
     input  logic        [     LANES-1:0]                                          i_group_lane,
     input  logic        [     LANES-1:0][     ANC_W-1:0]                          i_group_anc,
+    input  cal_row_t    [     LANES-1:0]                                          i_group_weight,
     input  logic                                                                  i_group_zero,
     input  logic                                                                  i_group_limit,
     input  logic                                                                  i_group_grow,
@@ -106,7 +106,6 @@ module amb_grow_read
   logic        [  LANES-1:0][     READS-1:0][   INDEX_W-1:0]              take_source;
   logic        [  LANES-1:0][     READS-1:0][    LANE_W-1:0]              take_source_lane;
   logic                                                                   take;
-  cal_row_t    [  LANES-1:0]                                              lane_weight;
 
   // Ring of groups in flight, oldest at the head
   logic        [INDEX_W-1:0]                                              head_r;
@@ -331,18 +330,6 @@ module amb_grow_read
     end
   end
 
-  // Select each lane's weight row by compare, so that no index can fall past the table
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_weight[lane] = '0;
-      for (int a = 0; a < MAX_ANC; a++) begin
-        if (i_group_anc[lane] == ANC_W'(a)) begin
-          lane_weight[lane] = i_weights[a];
-        end
-      end
-    end
-  end
-
   // Group fields at the take
   always_ff @(posedge i_clk) begin
     if (take) begin
@@ -362,7 +349,7 @@ module amb_grow_read
       source_r[tail_r]         <= take_source;
       source_lane_r[tail_r]    <= take_source_lane;
       for (int lane = 0; lane < LANES; lane++) begin
-        entry_weight_r[tail_r][lane] <= lane_weight[lane];
+        entry_weight_r[tail_r][lane] <= i_group_weight[lane];
         for (int s = 0; s < SLOT_COUNT; s++) begin
           entry_peer_r[tail_r][lane][s] <= (slot_peer[lane][s] != '0);
         end

@@ -32,6 +32,7 @@ module amb_peel_scan
 );
 
   logic    [MAX_LAYERS-1:0][ANC_SLOTS-1:0] rows;
+  logic    [MAX_LAYERS-1:0]                rows_busy;
   logic                                    valid;
   logic    [   LAYER_W-1:0]                row;
   logic    [     PORTS-1:0]                lane;
@@ -56,24 +57,27 @@ module amb_peel_scan
       for (int a = 0; a < ANC_SLOTS; a++) begin
         rows[r][a] = i_leaves[r][a] && (a % BANKS == BANK);
       end
+      rows_busy[r] = |rows[r];
     end
   end
 
   amb_grow_iter #(
       .LANES(PORTS)
   ) u_iter (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_start(i_start),
-      .i_stop (i_flush),
-      .i_hold (1'b0),
-      .i_rows (rows),
-      .i_take (take),
-      .o_valid(valid),
-      .o_row  (row),
-      .o_lane (lane),
-      .o_anc  (anc),
-      .o_busy (iter_busy)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (i_start),
+      .i_stop   (i_flush),
+      .i_hold   (1'b0),
+      .i_rows   (rows),
+      .i_busy   (rows_busy),
+      .i_take   (take),
+      .o_valid  (valid),
+      .o_row    (row),
+      .o_lane   (lane),
+      .o_anc    (anc),
+      .o_anc_hot(),
+      .o_busy   (iter_busy)
   );
 
   assign take = i_enable && valid;
