@@ -230,6 +230,7 @@ module amb_root
   // Maintenance
   logic                                                scrub_busy;
   logic                                                maintenance;
+  logic                                                maintenance_held;
 
   // Register the window tag for the finds, compression and root writes
   // The tag changes only when a window opens or a second pass starts. The flush that opens a
@@ -239,10 +240,15 @@ module amb_root
     epoch_r <= i_epoch;
   end
 
+  // Keep the scrub request of this cycle away from the finds and the query cache
+  // It comes from the decoder's ports late in the cycle. Every request stage is empty while it is
+  // asserted, and the scrub read that follows it holds the requests off by itself.
+  assign maintenance_held = scrub_busy || i_clear_valid || (|i_set_valid);
+
   // Send groups of queries alone to the query finds, and only while no union is in flight
   assign req_query_group = (i_req_lane & ~i_req_query) == '0;
   assign union_idle = find_empty && !correct_valid_r && !resolve_valid_r && write_empty;
-  assign query_valid = i_req_valid && req_query_group && union_idle && !maintenance;
+  assign query_valid = i_req_valid && req_query_group && union_idle && !maintenance_held;
   // Hold requests while the scrubber's read and rewrite own the bank ports. A query read granted
   // in those cycles would capture the scrubber's word instead of its own.
   assign o_req_ready = !maintenance
@@ -263,7 +269,7 @@ module amb_root
       .i_rst_n           (i_rst_n),
       .i_flush           (i_flush),
       .i_epoch           (epoch_r),
-      .i_maintenance     (maintenance),
+      .i_maintenance     (maintenance_held),
       .i_stamp           (stamp),
       .i_take            (find_take),
       .o_room            (find_room),
@@ -450,7 +456,7 @@ module amb_root
       .i_rst_n         (i_rst_n),
       .i_flush         (i_flush),
       .i_epoch         (epoch_r),
-      .i_forget        (find_take || maintenance || i_epoch != epoch_r),
+      .i_forget        (find_take || maintenance_held || i_epoch != epoch_r),
       .i_req_valid     (query_valid),
       .o_req_ready     (query_ready),
       .i_req_lane      (i_req_lane),

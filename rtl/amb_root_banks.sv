@@ -120,7 +120,6 @@ module amb_root_banks #(
   logic [ REQS-1:0]                                   alloc_req;
   logic [ REQS-1:0][     BANK_W-1:0]                  alloc_bank;
   logic [ REQS-1:0][BANK_ADDR_W-1:0]                  alloc_word;
-  logic [ REQS-1:0][    ENTRY_W-1:0]                  alloc_data;
   logic [ REQS-1:0][            1:0]                  alloc_rank;
   logic [ REQS-1:0][            1:0]                  read_rank;
   logic [ REQS-1:0][            1:0]                  compress_rank;
@@ -130,6 +129,11 @@ module amb_root_banks #(
   logic [ REQS-1:0]                                   alloc_port;
   logic [ ENDS-1:0]                                   read_blocked;
   logic [ ENDS-1:0]                                   compress_blocked;
+  logic [BANKS-1:0][      PORTS-1:0][BANK_ADDR_W-1:0] ranked_word;
+  logic [BANKS-1:0][      PORTS-1:0][    ENTRY_W-1:0] ranked_data;
+  logic [BANKS-1:0][            1:0]                  compress_offset;
+  logic [BANKS-1:0][      PORTS-1:0][BANK_ADDR_W-1:0] compress_word;
+  logic [BANKS-1:0][      PORTS-1:0][    ENTRY_W-1:0] compress_data;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     amb_ram_2p #(
@@ -159,7 +163,6 @@ module amb_root_banks #(
     alloc_req  = '0;
     alloc_bank = '0;
     alloc_word = '0;
-    alloc_data = '0;
 
     for (int e = 0; e < ENDS; e++) begin
       read_blocked[e] = 1'b0;
@@ -185,7 +188,6 @@ module amb_root_banks #(
       alloc_req[COMPRESS_BASE+e]  = i_compress_valid[e] && !compress_blocked[e] && !i_flush;
       alloc_bank[COMPRESS_BASE+e] = i_compress_addr[e][BANK_W-1:0];
       alloc_word[COMPRESS_BASE+e] = word_of(i_compress_addr[e]);
-      alloc_data[COMPRESS_BASE+e] = i_compress_data[e];
     end
   end
 
@@ -226,45 +228,89 @@ module amb_root_banks #(
       alloc_port[i]  = alloc_rank[i][0];
     end
     for (int e = 0; e < ENDS; e++) begin
-      o_read_grant[e] = alloc_grant[READ_BASE+e] && !i_maintenance;
+      o_read_grant[e] = alloc_grant[READ_BASE+e];
       o_read_bank[e]  = alloc_bank[READ_BASE+e];
       o_read_port[e]  = alloc_port[READ_BASE+e];
     end
   end
 
+  // Pick the compression of each rank on every bank, from registers alone
+  // A compression of rank k takes port k after the writes and reads of its bank, whether or not
+  // it is granted, so its word and data reach the pins through one late select instead of through
+  // its grant.
+  always_comb begin
+    ranked_word = '0;
+    ranked_data = '0;
+    for (int e = 0; e < ENDS; e++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int k = 0; k < PORTS; k++) begin
+          logic pick;
+          pick = i_compress_valid[e] && i_compress_addr[e][BANK_W-1:0] == BANK_W'(b)
+              && i_compress_rank[e] == 2'(k);
+          ranked_word[b][k] = ranked_word[b][k] |
+              ({BANK_ADDR_W{pick}} & word_of(i_compress_addr[e]));
+          ranked_data[b][k] = ranked_data[b][k] | ({ENTRY_W{pick}} & i_compress_data[e]);
+        end
+      end
+    end
+  end
+
+  // Shift the ranks past the writes and reads of each bank
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      compress_offset[b] = add_saturated(write_total[b], read_total[b]);
+      compress_word[b]   = '0;
+      compress_data[b]   = '0;
+      if (compress_offset[b] == 2'd0) begin
+        compress_word[b] = ranked_word[b];
+        compress_data[b] = ranked_data[b];
+      end else if (compress_offset[b] == 2'd1) begin
+        compress_word[b][1] = ranked_word[b][0];
+        compress_data[b][1] = ranked_data[b][0];
+      end
+    end
+  end
+
   // Drive the bank ports, maintenance alone while idle
+  // The maintenance accesses are ORed in rather than selected, because the maintenance request
+  // arrives late from the decoder's ports and would otherwise select every pin. Nothing else
+  // takes a port while it runs, which the assertions below check.
   always_comb begin
     logic chosen;
     chosen    = 1'b0;
-    ram_en    = '0;
-    ram_we    = '0;
-    ram_addr  = '0;
-    ram_wdata = '0;
-    if (i_maintenance) begin
-      ram_en    = i_maint_en;
-      ram_we    = i_maint_we;
-      ram_addr  = i_maint_word;
-      ram_wdata = i_maint_data;
-    end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        for (int p = 0; p < PORTS; p++) begin
-          ram_en[b][p]   = i_query_en[b][p];
-          ram_addr[b][p] = i_query_word[b][p];
-          for (int i = 0; i < REQS; i++) begin
-            chosen = alloc_grant[i] && alloc_bank[i] == BANK_W'(b) && alloc_port[i] == p[0];
-            ram_en[b][p] = ram_en[b][p] | chosen;
-            ram_we[b][p] = ram_we[b][p] | (chosen && i >= COMPRESS_BASE);
-            ram_addr[b][p] = ram_addr[b][p] | ({BANK_ADDR_W{chosen}} & alloc_word[i]);
-            ram_wdata[b][p] = ram_wdata[b][p] | ({ENTRY_W{chosen}} & alloc_data[i]);
-          end
-          // The writes were given their ports in the cycle before, so the pins see their registers
-          if (i_write_en[b][p]) begin
-            ram_en[b][p]    = 1'b1;
-            ram_we[b][p]    = 1'b1;
-            ram_addr[b][p]  = i_write_word[b][p];
-            ram_wdata[b][p] = i_write_data[b][p];
+    ram_en    = i_maint_en;
+    ram_we    = i_maint_we;
+    ram_addr  = i_maint_word;
+    ram_wdata = i_maint_data;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        logic                   request_en;
+        logic                   request_we;
+        logic [BANK_ADDR_W-1:0] request_addr;
+        logic [    ENTRY_W-1:0] request_wdata;
+        request_en    = i_query_en[b][p];
+        request_we    = 1'b0;
+        request_addr  = i_query_word[b][p] | compress_word[b][p];
+        request_wdata = compress_data[b][p];
+        for (int i = 0; i < REQS; i++) begin
+          chosen     = alloc_grant[i] && alloc_bank[i] == BANK_W'(b) && alloc_port[i] == p[0];
+          request_en = request_en | chosen;
+          request_we = request_we | (chosen && i >= COMPRESS_BASE);
+          if (i < COMPRESS_BASE) begin
+            request_addr = request_addr | ({BANK_ADDR_W{chosen}} & alloc_word[i]);
           end
         end
+        // The writes were given their ports in the cycle before, so the pins see their registers
+        if (i_write_en[b][p]) begin
+          request_en    = 1'b1;
+          request_we    = 1'b1;
+          request_addr  = i_write_word[b][p];
+          request_wdata = i_write_data[b][p];
+        end
+        ram_en[b][p]    = ram_en[b][p] | request_en;
+        ram_we[b][p]    = ram_we[b][p] | request_we;
+        ram_addr[b][p]  = ram_addr[b][p] | request_addr;
+        ram_wdata[b][p] = ram_wdata[b][p] | request_wdata;
       end
     end
   end
@@ -283,6 +329,44 @@ module amb_root_banks #(
       end
     end
   end
+
+  logic [BANKS-1:0][PORTS-1:0] compress_pins_right;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        compress_pins_right[b][p] = 1'b1;
+        for (int e = 0; e < ENDS; e++) begin
+          if (alloc_grant[COMPRESS_BASE+e] && alloc_bank[COMPRESS_BASE+e] == BANK_W'(b)
+              && alloc_port[COMPRESS_BASE+e] == p[0] && !i_write_en[b][p]
+              && (ram_addr[b][p] != alloc_word[COMPRESS_BASE+e]
+              || ram_wdata[b][p] != i_compress_data[e])) begin
+            compress_pins_right[b][p] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_compress_pins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) compress_pins_right == '1)
+  else $error("root table compression granted with another word or data on its port");
+
+  a_compress_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_compress_valid != '0 |-> i_query_en == '0)
+  else $error("root table compression beside a query read");
+
+  a_maintenance_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_maintenance |-> alloc_req == '0 && i_query_en == '0 && i_write_en == '0
+      && i_query_word == '0)
+  else $error("root table bank request while maintenance owns the ports");
+
+  a_maintenance_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_maintenance |-> i_maint_en == '0 && i_maint_we == '0 && i_maint_word == '0
+      && i_maint_data == '0)
+  else $error("root table maintenance access outside maintenance");
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_assertions
     for (genvar port = 0; port < PORTS; port++) begin : g_port_assertions

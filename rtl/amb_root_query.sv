@@ -98,7 +98,6 @@ module amb_root_query
   logic        [         FINDS-1:0][ADDR_W-1:0]             find_ptr_r;
   logic        [         FINDS-1:0][BANK_W-1:0]             find_bank_r;
   logic        [         FINDS-1:0]                         find_port_r;
-  logic        [         FINDS-1:0]                         find_stale_r;
   logic        [         FINDS-1:0][ADDR_W-1:0]             find_parent_r;
   logic        [         FINDS-1:0]                         find_parity_r;
   logic        [         FINDS-1:0]                         find_capped_r;
@@ -108,6 +107,7 @@ module amb_root_query
   logic        [         FINDS-1:0][ADDR_W-1:0]             find_parent;
   logic        [         FINDS-1:0]                         find_parity;
   logic        [         FINDS-1:0]                         find_capped;
+  logic        [         FINDS-1:0]                         find_live;
   logic        [         FINDS-1:0]                         find_found;
   logic        [         FINDS-1:0]                         read_req;
   logic        [         FINDS-1:0]                         find_hit;
@@ -141,17 +141,13 @@ module amb_root_query
   assign accept      = i_req_valid && o_req_ready;
   assign o_empty     = group_valid_r == '0;
 
-  // Check the entries read, stale tags as roots of their own
+  // Check the entries read
   always_comb begin
     for (int f = 0; f < FINDS; f++) begin
-      find_parent[f] = find_parent_r[f];
-      find_parity[f] = find_parity_r[f];
-      find_capped[f] = find_capped_r[f];
-      if (find_stale_r[f]) begin
-        find_parent[f] = find_ptr_r[f];
-        find_parity[f] = 1'b0;
-        find_capped[f] = 1'b0;
-      end
+      find_live[f]           = group_valid_r[f/LANES];
+      find_parent[f]         = find_parent_r[f];
+      find_parity[f]         = find_parity_r[f];
+      find_capped[f]         = find_capped_r[f];
       find_hit[f]            = 1'b0;
       find_hit_active[f]     = 1'b0;
       find_hit_capped_odd[f] = 1'b0;
@@ -162,10 +158,10 @@ module amb_root_query
           find_hit_capped_odd[f] = cache_capped_odd_r[c];
         end
       end
-      find_found[f] = (find_state_r[f] == FIND_CHECK)
+      find_found[f] = find_live[f] && (find_state_r[f] == FIND_CHECK)
           && (find_parent[f] == find_ptr_r[f] || find_parent[f] == BOUNDARY || find_hit[f]);
-      read_req[f] = (find_state_r[f] == FIND_READ)
-          || (find_state_r[f] == FIND_CHECK && !find_found[f]);
+      read_req[f] = find_live[f] && ((find_state_r[f] == FIND_READ)
+          || (find_state_r[f] == FIND_CHECK && !find_found[f]));
       read_addr[f] = (find_state_r[f] == FIND_READ) ? find_ptr_r[f] : find_parent[f];
       read_bank[f] = read_addr[f][BANK_W-1:0];
 
@@ -212,8 +208,11 @@ module amb_root_query
   end
 
   // Advance the finds
+  // A flush leaves the finds as they are, because it empties their groups, which masks them until
+  // a new group starts them. This keeps the flush, which comes from the decoder's ports, off the
+  // find states.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
+    if (!i_rst_n) begin
       for (int f = 0; f < FINDS; f++) begin
         find_state_r[f] <= FIND_DONE;
       end
@@ -267,11 +266,18 @@ module amb_root_query
         find_bank_r[f] <= read_bank[f];
         find_port_r[f] <= read_port[f];
       end
+      // Replace a stale entry by a root of its own as it is registered, which keeps the tag
+      // compare off the paths into the banks
       if (find_state_r[f] == FIND_WAIT) begin
-        find_stale_r[f]  <= i_ram_epoch[find_bank_r[f]][find_port_r[f]] != i_epoch;
-        find_parent_r[f] <= i_ram_parent[find_bank_r[f]][find_port_r[f]];
-        find_parity_r[f] <= i_ram_parity[find_bank_r[f]][find_port_r[f]];
-        find_capped_r[f] <= i_ram_capped[find_bank_r[f]][find_port_r[f]];
+        if (i_ram_epoch[find_bank_r[f]][find_port_r[f]] != i_epoch) begin
+          find_parent_r[f] <= find_ptr_r[f];
+          find_parity_r[f] <= 1'b0;
+          find_capped_r[f] <= 1'b0;
+        end else begin
+          find_parent_r[f] <= i_ram_parent[find_bank_r[f]][find_port_r[f]];
+          find_parity_r[f] <= i_ram_parity[find_bank_r[f]][find_port_r[f]];
+          find_capped_r[f] <= i_ram_capped[find_bank_r[f]][find_port_r[f]];
+        end
       end
     end
   end
