@@ -185,7 +185,7 @@ module amb_root_banks #(
           compress_blocked[e] = 1'b1;
         end
       end
-      alloc_req[COMPRESS_BASE+e]  = i_compress_valid[e] && !compress_blocked[e] && !i_flush;
+      alloc_req[COMPRESS_BASE+e]  = i_compress_valid[e] && !compress_blocked[e];
       alloc_bank[COMPRESS_BASE+e] = i_compress_addr[e][BANK_W-1:0];
       alloc_word[COMPRESS_BASE+e] = word_of(i_compress_addr[e]);
     end
@@ -288,18 +288,24 @@ module amb_root_banks #(
         logic                   request_we;
         logic [BANK_ADDR_W-1:0] request_addr;
         logic [    ENTRY_W-1:0] request_wdata;
+        logic                   compress_en;
         request_en    = i_query_en[b][p];
-        request_we    = 1'b0;
         request_addr  = i_query_word[b][p] | compress_word[b][p];
         request_wdata = compress_data[b][p];
+        compress_en   = 1'b0;
         for (int i = 0; i < REQS; i++) begin
-          chosen     = alloc_grant[i] && alloc_bank[i] == BANK_W'(b) && alloc_port[i] == p[0];
-          request_en = request_en | chosen;
-          request_we = request_we | (chosen && i >= COMPRESS_BASE);
+          chosen = alloc_grant[i] && alloc_bank[i] == BANK_W'(b) && alloc_port[i] == p[0];
           if (i < COMPRESS_BASE) begin
+            request_en   = request_en | chosen;
             request_addr = request_addr | ({BANK_ADDR_W{chosen}} & alloc_word[i]);
+          end else begin
+            compress_en = compress_en | chosen;
           end
         end
+        // Drop a compression in a flush at the last gate, because the flush comes from the
+        // decoder's ports
+        request_en = request_en | (compress_en && !i_flush);
+        request_we = compress_en && !i_flush;
         // The writes were given their ports in the cycle before, so the pins see their registers
         if (i_write_en[b][p]) begin
           request_en    = 1'b1;
