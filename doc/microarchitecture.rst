@@ -2038,6 +2038,12 @@ are ranked on each bank and offset by the registered count of writes there.
 The compressions are ranked among themselves when they are registered, and are
 offset by the writes and the reads. A compression dropped after its rank was
 taken leaves a gap, which only costs the later one its port for that cycle.
+Each bank picks the word and data of its compression of rank 0 and of rank 1
+from the registered compressions, and the offset alone chooses the port that
+each of them takes. A compression's address and data therefore reach the pins
+without passing through its grant. A compression that is not granted leaves
+its word and data on a port that is not enabled, and a compression during a
+flush is dropped at the enable, the last gate before the pins.
 
 A read of a word that has a buffered write in either row waits for the write,
 because a read and a write of one word in one cycle return unknown data. A
@@ -2051,6 +2057,16 @@ they run only while no request is in flight, queries included. A scrub step
 holds the ports for two more cycles, its read and its rewrite, so
 ``o_req_ready`` stays low until they end. A query taken in those cycles would
 otherwise read the scrubber's word in place of its own.
+
+The maintenance accesses are ORed onto the bank pins rather than selected,
+because nothing else takes a port while they run. The find stage, the query
+requests and the query cache see only the maintenance that began in an
+earlier cycle (``maintenance_held``). The scrub request of the current cycle
+comes from the decoder's ports ``i_load_valid`` and ``i_open`` late in the
+cycle, and it reaches only the maintenance accesses and ``o_req_ready``.
+A flush empties the query groups and leaves their finds as they are. A query
+find counts only while its group is valid, so the flush from the decoder's
+ports does not reach the find states.
 
 Unions change only roots, so a compression, which sets a node two or more
 steps from its found root to that root, never targets a root and always
@@ -2172,6 +2188,14 @@ Assertions
    * - ``a_no_read_during_write``
      - amb_root_banks
      - outside maintenance, no bank reads and writes one word in one cycle
+   * - ``a_maintenance_alone``, ``a_maintenance_quiet``
+     - amb_root_banks
+     - no request, query or buffered write meets a maintenance access, and
+       the maintenance accesses are all zero outside maintenance
+   * - ``a_compress_pins``, ``a_compress_apart``
+     - amb_root_banks
+     - a granted compression finds its own word and data on its port, and no
+       compression meets a query read
    * - ``a_resolve_in_order``
      - amb_root
      - requests fire in the order in which they were taken
@@ -2299,8 +2323,9 @@ or of the clock constraints:
      - the ports chosen a cycle ahead (``u_writes.port_en_r``,
        ``port_word_r``, ``port_data_r``, ``grant_r``)
    * - window tag to the bank pins, through the end of a walk
-     - the stale flag of each entry read (``u_find.end_stale_r``, and
-       ``u_query.find_stale_r`` for the activity queries)
+     - the stale flag of each entry read (``u_find.end_stale_r``), and for
+       the activity queries the entry itself, registered as a root of its own
+       when it is stale (``u_query.find_parent_r``)
    * - compression address to the bank pins
      - the compressions' drop and rank, taken a cycle ahead
        (``u_find.compress_rank_r``)
@@ -2331,6 +2356,67 @@ is 0.337 and 0.152 ns, and the routed netlist is proved equal to the RTL.
 In the decoder's layout (``make pnr PNR_UNITS= PNR_BLOCKS=amb_decoder``) the
 only failing end in the root table is ``res_active_r``, which the decoder's
 port ``i_cluster_cap`` misses by 0.002 ns at the slow corner.
+
+The next layout of the two decoders missed setup at the slow corner on four
+root table paths. Two start at the decoder's ports, which arrive at 40% of the
+period and also carry the delay cells that the router adds for hold. The
+others end at a bank's pins. Each is shortened in the RTL as the table shows,
+and none of the changes moves a result or a handshake by a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path, decoder and slack
+     - Change
+   * - ``i_load_valid`` to ``u_find.end_port_r``, X, -0.370 ns
+     - The finds, the query requests and the query cache take only the
+       maintenance begun in an earlier cycle, and the maintenance accesses
+       are ORed onto the bank pins. The scrub request no longer reaches the
+       find stage.
+   * - ``i_run`` to ``u_query.find_state_r``, Z, -0.354 ns
+     - The flush no longer resets the query finds, which are masked by their
+       groups.
+   * - ``u_find.compress_addr_r`` to a bank's ``B_DIN``, Z, -0.193 ns
+     - Each bank picks its compressions of rank 0 and 1 from registers, and
+       the offset of the writes and reads selects their ports.
+   * - ``u_query.find_stale_r`` to a bank's ``B_ADDR``, Z, -0.071 ns
+     - A stale entry is registered as a root of its own, so the stale flag
+       and its select are gone.
+
+A compression during a flush is also dropped at the bank's enable instead of
+at its request, which takes the flush out of the port allocation.
+The synthesis step of ``make pnr-amb_decoder`` gives these slacks before any
+repair, on the paths of the table. Between two such runs the slacks of
+unchanged logic move by up to 0.5 ns, so only the larger differences count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Paths
+     - Before
+     - After
+   * - worst from ``i_load_valid``
+     - -1.03 ns, into ``u_find.compress_rank_r``
+     - 0.96 ns, into the growth engine, and no path into the root table's
+       finds
+   * - worst from ``i_open``
+     - -0.85 ns, into ``u_find.compress_rank_r``
+     - 1.16 ns, into the growth engine
+   * - worst from ``i_run`` into the root table
+     - 2.00 ns, into a bank's read row and ``B_WEN``
+     - 2.56 ns, into the write buffer's reset, and no path into
+       ``u_query.find_state_r``
+   * - worst from ``u_find.compress_addr_r``
+     - 4.97 ns, through the compression's grant
+     - 5.72 ns, into a bank's ``B_ADDR``
+   * - worst from a query find's entry into the bank pins
+     - -0.69 ns, from ``u_query.find_stale_r`` into ``B_ADDR``
+     - 0.17 ns, from ``u_query.find_parent_r``
+
+The worst root table paths of that step now run from the find stage's walk
+states into the banks' write and memory enables (-1.06 ns before repair,
+against -1.16 ns before the change). They did not fail in the routed
+decoders, but they remain the root table's longest paths into the banks.
 
 The resolve's first half chains the size compare and add of two lanes in one
 cycle, which is the worst path with ideal clocks. With one request in the
