@@ -62,10 +62,10 @@ module tb_cover
   logic [SYND_BITS-1:0] prev_synd;
   int                   prev_round = -1;
   int                   top_round = -1;
-  bit                   lost_rounds                [int];
-  int                   flip_run                   [SYND_BITS];
+  bit                   lost_rounds                    [int];
+  int                   flip_run                       [SYND_BITS];
   int                   longest_run = 0;
-  int                   time_rounds                [        2] [$];
+  int                   time_rounds                    [        2] [$];
   int                   outstanding = 0;
   int                   quiet = TRAFFIC_CYCLES;
 
@@ -77,6 +77,15 @@ module tb_cover
   logic                 lost_in_buffer = 1'b0;
   logic                 boundary_cluster = 1'b0;
   logic                 depth_stall;
+
+  // Matches of each cover property
+  int                   hits_lost_round_in_buffer = 0;
+  int                   hits_stuck_ancilla = 0;
+  int                   hits_boundary_cluster = 0;
+  int                   hits_stall_with_ff_pending = 0;
+  int                   hits_marks_applied = 0;
+  int                   hits_marks_overflow = 0;
+  int                   hits_reset_beside_decoding = 0;
 
   assign idle        = !rst_n || stall_reason == REASON_DISABLED;
   assign depth_stall = stall && stall_reason == REASON_DEPTH;
@@ -211,29 +220,62 @@ module tb_cover
     end
   end
 
+  // Count every match of a cover property in its action block, so that a simulator without
+  // a coverage database gives the same counts as Verilator's user coverage points
   cover_lost_round_in_buffer :
-  cover property (@(posedge clk) lost_in_buffer);
+  cover property (@(posedge clk) lost_in_buffer) hits_lost_round_in_buffer++;
 
   cover_stuck_ancilla :
-  cover property (@(posedge clk) longest_run >= STUCK_ROUNDS);
+  cover property (@(posedge clk) longest_run >= STUCK_ROUNDS) hits_stuck_ancilla++;
 
   cover_boundary_cluster :
-  cover property (@(posedge clk) boundary_cluster);
+  cover property (@(posedge clk) boundary_cluster) hits_boundary_cluster++;
 
   cover_stall_with_ff_pending :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(depth_stall) && outstanding > 0);
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      depth_stall
+  ) && outstanding > 0)
+    hits_stall_with_ff_pending++;
 
   // Mark bits are {OVERFLOW, APPLIED}
   cover_marks_applied :
   cover property (@(posedge clk) (trace_x_valid && trace_x_kind == KIND_MARKER && trace_x_marks[0])
-                  || (trace_z_valid && trace_z_kind == KIND_MARKER && trace_z_marks[0]));
+                  || (trace_z_valid && trace_z_kind == KIND_MARKER && trace_z_marks[0]))
+    hits_marks_applied++;
 
   cover_marks_overflow :
   cover property (@(posedge clk) (trace_x_valid && trace_x_kind == KIND_MARKER && trace_x_marks[1])
-                  || (trace_z_valid && trace_z_kind == KIND_MARKER && trace_z_marks[1]));
+                  || (trace_z_valid && trace_z_kind == KIND_MARKER && trace_z_marks[1]))
+    hits_marks_overflow++;
 
   cover_reset_beside_decoding :
-  cover property (@(posedge clk) $fell(rst_n) && quiet < TRAFFIC_CYCLES && neighbours_decoding);
+  cover property (@(posedge clk) $fell(
+      rst_n
+  ) && quiet < TRAFFIC_CYCLES && neighbours_decoding)
+    hits_reset_beside_decoding++;
+
+  // Append the counts of this instance to the file of plusarg cover_counts
+  final begin
+    string path;
+    string name;
+    int    file;
+    if ($value$plusargs("cover_counts=%s", path)) begin
+      name = (PREFIX == "") ? "env" : PREFIX.substr(0, PREFIX.len() - 2);
+      file = $fopen(path, "a");
+      if (file == 0) begin
+        $display("ERROR [%scover] cannot open %s for the cover point counts", PREFIX, path);
+      end else begin
+        $fdisplay(file, "%s lost_round_in_buffer %0d", name, hits_lost_round_in_buffer);
+        $fdisplay(file, "%s stuck_ancilla %0d", name, hits_stuck_ancilla);
+        $fdisplay(file, "%s boundary_cluster %0d", name, hits_boundary_cluster);
+        $fdisplay(file, "%s stall_with_ff_pending %0d", name, hits_stall_with_ff_pending);
+        $fdisplay(file, "%s marks_applied %0d", name, hits_marks_applied);
+        $fdisplay(file, "%s marks_overflow %0d", name, hits_marks_overflow);
+        $fdisplay(file, "%s reset_beside_decoding %0d", name, hits_reset_beside_decoding);
+        $fclose(file);
+      end
+    end
+  end
 
 endmodule
 
