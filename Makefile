@@ -115,7 +115,8 @@ help:
 	@echo "make test        every registered test (TESTS=glob, RANDOM_STATE=seed, TEST_ROOTS=dirs)"
 	@echo "make figures     the performance tests in full, then the table of their figures"
 	@echo "make elab        synthesis read of the design: no latch, loop, undriven or multiply driven net"
-	@echo "make coverage    Verilator line and branch coverage of the Verilator-capable tests"
+	@echo "make coverage    Verilator line and branch coverage of the Verilator-capable tests, and"
+	@echo "                 the cover points, also from the tests that count them in the simulator"
 	@echo "make ci-test     every test once, the Verilator-capable ones in the coverage build, with"
 	@echo "                 the CI forms of the long performance tests, then the coverage report"
 	@echo "make formal      every formal/*.sby and formal/*/*.sby job"
@@ -177,7 +178,8 @@ elab:
 
 # Coverage
 
-# Merge the coverage data, then judge each unit and the cover points. It continues the
+# Merge the coverage data, then judge each unit, then add up the cover points of the
+# coverage builds and of the tests that count them in the simulator. It continues the
 # shell line of a recipe, in which status is 1 if the tests that made the data failed.
 define COVERAGE_REPORT
 ls $(BUILD)/coverage/dat/*.dat > /dev/null 2>&1 || { echo "coverage: no coverage data"; exit 1; }; \
@@ -185,7 +187,7 @@ $(VERILATOR_COV) --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/dat/*.da
 $(VERILATOR_COV) --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/merged.dat || exit 1; \
 $(VERILATOR_COV) --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
   $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/annotate.log || exit 1; \
-awk -F "'" -v root=$(ROOT)/ -v min=$(COV_MIN) -v points="$(COVER_POINTS)" \
+awk -F "'" -v root=$(ROOT)/ -v min=$(COV_MIN) \
   '/^C / { file = ""; type = ""; name = ""; line = ""; column = ""; \
     fields = split($$2, pairs, "\001"); \
     for (i = 2; i <= fields; i++) { split(pairs[i], pair, "\002"); \
@@ -193,7 +195,6 @@ awk -F "'" -v root=$(ROOT)/ -v min=$(COV_MIN) -v points="$(COVER_POINTS)" \
       else if (pair[1] == "o") name = pair[2]; else if (pair[1] == "l") line = pair[2]; \
       else if (pair[1] == "n") column = pair[2] } \
     if (index(file, root) == 1) file = substr(file, length(root) + 1); \
-    if (type == "user" && file == "dv/top/tb_cover.sv") { sub("^cover_", "", name); cover[name] += $$3; next } \
     if (file !~ /^rtl\// || (type != "line" && type != "branch")) next; \
     key = file ":" line ":" column ":" type ":" name; kind[key] = type; \
     unit = file; sub("^rtl/", "", unit); sub("\\.sv$$", "", unit); owner[key] = unit; units[unit] = 1; \
@@ -216,26 +217,23 @@ awk -F "'" -v root=$(ROOT)/ -v min=$(COV_MIN) -v points="$(COVER_POINTS)" \
       if (!total["", type]) { print "coverage: no " type " points in rtl/"; fail = 1 } \
       else if (covered["", type] < min / 100 * total["", type]) { \
         printf "coverage: %s coverage is below %d%%\n", type, min; fail = 1 } } \
-    wanted = split(points, names, " "); \
-    for (k = 1; k <= wanted; k++) { n = names[k]; \
-      if (!(n in cover)) { print "coverage: cover point " n " is missing"; fail = 1 } \
-      else { printf "coverage: cover point %-24s %s\n", n, (cover[n] > 0 ? "hit " cover[n] " times" : "NOT HIT"); \
-        if (cover[n] == 0) fail = 1 } } \
     exit fail }' $(BUILD)/coverage/merged.dat | tee $(BUILD)/coverage/summary.txt || status=1; \
+$(PYTHON) dv/cover_report.py --build $(BUILD) --points "$(COVER_POINTS)" \
+  | tee -a $(BUILD)/coverage/summary.txt || status=1; \
 echo "coverage: annotated sources in $(BUILD)/coverage/annotated/"; \
 if [ $$status -ne 0 ]; then echo "coverage: FAIL"; exit 1; fi; \
 echo "coverage: PASS"
 endef
 
 coverage:
-	@rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated
+	@rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated $(BUILD)/coverage/cover_sources.txt
 	@status=0; $(RUNNER) --coverage $(TEST_ROOTS) || status=1; \
 	$(COVERAGE_REPORT)
 
 # Run every test once for CI. The Verilator-capable tests run only in their coverage build,
 # the others in the simulator, and the long performance tests in their CI form.
 ci-test:
-	@rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated
+	@rm -rf $(BUILD)/coverage/dat $(BUILD)/coverage/annotated $(BUILD)/coverage/cover_sources.txt
 	@tests=0; $(RUNNER) --ci --summary $(BUILD)/tests/summary.txt $(TEST_ROOTS) || tests=1; \
 	status=0; ( $(COVERAGE_REPORT) ) || tests=1; \
 	exit $$tests

@@ -199,7 +199,9 @@ def plan(options, mode, jobs):
     if mode == "test":
         items = [test_item(test, plain) for test in tests]
     elif mode == "coverage":
-        items = build_items(tests, run_tests.build_weight(jobs), options.compile_jobs or jobs)
+        items = build_items([test for test in tests if test.verilator], run_tests.build_weight(jobs),
+                            options.compile_jobs or jobs)
+        items += [test_item(test, plain) for test in tests if not test.verilator]
     else:
         items = build_items([test for test in tests if test.verilator], run_tests.build_weight(jobs),
                             None, flexible=True)

@@ -40,6 +40,8 @@ KILL_GRACE = 5
 WALL_FACTOR = 4
 CPU_CHECK = 2.0
 CI_SUFFIX = "@ci"
+COVER_COUNTS_NAME = "cover_counts.txt"
+COVER_SOURCES_NAME = "cover_sources.txt"
 HEARTBEAT = 60
 POLL = 0.2
 UNKNOWN = float("inf")
@@ -56,7 +58,7 @@ LIST_KEYS = {
     "checker_args",
 }
 INT_KEYS = {"seed", "timeout", "random_state"}
-BOOL_KEYS = {"verilator", "light_build"}
+BOOL_KEYS = {"verilator", "light_build", "cover_counts"}
 TEST_KEYS = STRING_KEYS | LIST_KEYS | INT_KEYS | BOOL_KEYS | {"name"}
 APPENDED_KEYS = {"defines", "plusargs"}
 PATH_KEYS = {"filelists", "sources"}
@@ -88,6 +90,7 @@ class Test:
     random_state_module: str = ""
     verilator: bool = False
     light_build: bool = False
+    cover_counts: bool = False
     description: str = ""
     error: str = ""
     ci_form: bool = False
@@ -530,6 +533,28 @@ class Records:
         return path
 
 
+def write_cover_sources(build, tests):
+    """List the tests whose cover point counts the coverage report adds up: every test of
+    the coverage builds, by its coverage data and its count file, and every test with
+    cover_counts that ran in the simulator, by its count file."""
+    path = os.path.join(build, "coverage", COVER_SOURCES_NAME)
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    lines = []
+    for test in sorted(tests, key=lambda test: test.name):
+        if test.kind != "sim":
+            continue
+        if test.verilator:
+            folder = os.path.join(build, "coverage", "tests", test.key)
+            data = os.path.join(build, "coverage", "dat", f"{test.name}.dat")
+            lines.append(f"verilator {test.name} {os.path.join(folder, COVER_COUNTS_NAME)} {data}")
+        elif test.cover_counts:
+            folder = os.path.join(build, "tests", test.key)
+            lines.append(f"simulator {test.name} {os.path.join(folder, COVER_COUNTS_NAME)} -")
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("".join(line + "\n" for line in lines))
+    return path
+
+
 def build_groups(tests, root):
     groups = {}
     for test in tests:
@@ -730,8 +755,9 @@ class Runner:
             if code != 0:
                 return False, f"generator exit {code}"
 
-        # Simulate
+        # Simulate, asking a bench with the test plan's cover points for their counts
         plusargs = [item.format(**fields) for item in test.plusargs]
+        plusargs.append(f"+cover_counts={os.path.join(test_dir, COVER_COUNTS_NAME)}")
         if binary:
             coverage = os.path.join(self.build, "coverage", "dat", f"{test.name}.dat")
             command = self.verilator_command(test, binary, coverage) + plusargs
@@ -950,7 +976,7 @@ def collect(options):
     if patterns:
         tests = [test for test in tests if any(fnmatch.fnmatch(test.name, p) for p in patterns)]
     if options.coverage:
-        tests = [test for test in tests if test.verilator]
+        tests = [test for test in tests if test.verilator or test.cover_counts]
     if getattr(options, "ci", False):
         for test in tests:
             if test.ci_generator_args:
@@ -1092,7 +1118,13 @@ def main():
         # two builds share the machine, and start a build's tests when it ends. Beside other
         # work fewer compile jobs keep the simulations, whose time limits count wall time,
         # from starving.
-        items = build_items(tests, build_weight(jobs), max(1, options.compile_jobs or jobs))
+        in_builds = [test for test in tests if test.verilator]
+        items = build_items(in_builds, build_weight(jobs), max(1, options.compile_jobs or jobs))
+        in_simulator = [test for test in tests if not test.verilator]
+        if in_simulator:
+            print(f"{mode}: {len(in_simulator)} tests in the simulator for their cover point counts: "
+                  f"{', '.join(test.name for test in in_simulator)}", flush=True)
+        items += [test_item(test) for test in in_simulator]
     elif options.ci:
         # Start a build on up to half the workers, as many as are free, and compile with a
         # job per worker, so that the pool neither idles for a build nor runs more processes
@@ -1110,7 +1142,11 @@ def main():
     run_ordered(jobs, items)
     stop.set()
     areas = {"test": [plain], "coverage": [covered], "ci": [plain, covered]}[run_kind]
+    if run_kind == "coverage" and plain.changed:
+        areas.append(plain)
     saved = [records.save() for records in areas]
+    if run_kind != "test":
+        write_cover_sources(options.build, tests)
     print(f"{mode}: CPU {sum(cpu_total) / 60:.1f} min, recorded in "
           f"{' and '.join(os.path.relpath(path, options.root) for path in saved)}", flush=True)
 
