@@ -1176,9 +1176,20 @@ the load writes.
 
 An accepted layer is captured whole, and the groups of four ancillas that need
 a write are found from the captured registers in the first cycle of the
-layer's scan. The load port therefore reaches registers through their load
-enable alone. The time codes of the layer below are marked absent by a flush
-rather than cleared.
+layer's scan. The load port reaches registers through their load enable, and
+only the OR of the space codes is formed in front of them. It is captured with
+the layer as a flag that marks every group, because the same OR of the
+captured codes would stand in front of the first group pick. The time codes of
+the layer below are marked absent by a flush rather than cleared.
+
+The write stage takes the row and column of each ancilla of the picked group
+from a table that holds every group at each row width, so only a multiplexer
+follows the group pick. The table is built from the same arithmetic as
+amb_geom_locate and geom_step. The stage also keeps a register copy of which
+weights of each ``i_weights`` row are 0, refreshed in every cycle, and forms
+``o_node_zero`` from it. The copy is one cycle behind the port. This is
+harmless because the table changes only before the window takes it, and no
+layer is loaded until then.
 
 Growth passes
 ~~~~~~~~~~~~~
