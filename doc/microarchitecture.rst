@@ -2361,7 +2361,9 @@ The next layout of the two decoders missed setup at the slow corner on four
 root table paths. Two start at the decoder's ports, which arrive at 40% of the
 period and also carry the delay cells that the router adds for hold. The
 others end at a bank's pins. Each is shortened in the RTL as the table shows,
-and none of the changes moves a result or a handshake by a cycle.
+and none of the changes moves a result or a handshake by a cycle. The decoder
+tests (``make test TESTS='decoder.*'``) write the same cycles for every window
+as before.
 
 .. list-table::
    :header-rows: 1
