@@ -1176,9 +1176,20 @@ the load writes.
 
 An accepted layer is captured whole, and the groups of four ancillas that need
 a write are found from the captured registers in the first cycle of the
-layer's scan. The load port therefore reaches registers through their load
-enable alone. The time codes of the layer below are marked absent by a flush
-rather than cleared.
+layer's scan. The load port reaches registers through their load enable, and
+only the OR of the space codes is formed in front of them. It is captured with
+the layer as a flag that marks every group, because the same OR of the
+captured codes would stand in front of the first group pick. The time codes of
+the layer below are marked absent by a flush rather than cleared.
+
+The write stage takes the row and column of each ancilla of the picked group
+from a table that holds every group at each row width, so only a multiplexer
+follows the group pick. The table is built from the same arithmetic as
+amb_geom_locate and geom_step. The stage also keeps a register copy of which
+weights of each ``i_weights`` row are 0, refreshed in every cycle, and forms
+``o_node_zero`` from it. The copy is one cycle behind the port. This is
+harmless because the table changes only before the window takes it, and no
+layer is loaded until then.
 
 Growth passes
 ~~~~~~~~~~~~~
@@ -2361,7 +2372,9 @@ The next layout of the two decoders missed setup at the slow corner on four
 root table paths. Two start at the decoder's ports, which arrive at 40% of the
 period and also carry the delay cells that the router adds for hold. The
 others end at a bank's pins. Each is shortened in the RTL as the table shows,
-and none of the changes moves a result or a handshake by a cycle.
+and none of the changes moves a result or a handshake by a cycle. The decoder
+tests (``make test TESTS='decoder.*'``) write the same cycles for every window
+as before.
 
 .. list-table::
    :header-rows: 1
