@@ -1520,7 +1520,8 @@ record.
    * - amb_grow_ctrl
      - phase sequence, the frontier scan (amb_grow_iter), activity queries
        and the count of their results, the root-table request mux, the group
-       offer, the shape of the code, pass count, status
+       offer with the weight rows of its ancillas, the shape of the code,
+       pass count, status
    * - amb_grow_limit
      - limit scan (a second amb_grow_iter) and its row bounds, the merge of
        the retired step limits and the step of the pass
@@ -1530,8 +1531,8 @@ record.
        rows that each scan reads
    * - amb_grow_read
      - read stage: the ring of groups in flight, far ends of every slot
-       (amb_grow_slots), expanded weights, node store reads of the two oldest
-       groups, captured read data and forwarding
+       (amb_grow_slots), the group's expanded weights, node store reads of the
+       two oldest groups, captured read data and forwarding
    * - amb_grow_post
      - write stage: growth decision of each lane (amb_grow_lane), node store
        writes, the retire record, and the report queue that merges the lane
@@ -1554,6 +1555,10 @@ take order.
    * - ``group_row``, ``group_lane``, ``group_anc``
      - LAYER_W, LANES, LANES × ANC_W
      - row, used lanes and the ancilla of each lane, ascending by lane
+   * - ``group_weight``
+     - LANES × cal_row_t
+     - expanded weight row of each lane's ancilla (the row of ancilla 0 for
+       an unused lane)
    * - ``group_zero``, ``group_limit``, ``group_grow``
      - 1 each
      - kind of the group: zero-weight fusion, limit scan or growth scan
@@ -1630,8 +1635,35 @@ launch.
 
 Every row index into the bitmaps and every ancilla index into the weight
 rows is held inside its array. A row past the window's rows, such as the row
-of B, writes no bit, and a weight row is picked by compare. The growth
-engine's reference for the equivalence check then holds no open value.
+of B, writes no bit, and a weight row is picked by a one-hot select that has
+no term past the last ancilla. The growth engine's reference for the
+equivalence check then holds no open value.
+
+Scan and weight paths
+^^^^^^^^^^^^^^^^^^^^^
+
+A few registers of the control part drive every bit of the bitmaps' rows or
+every lane's weight select. In the decoder's layout their buffer trees
+spread over the whole block, so these registers are kept off the deep part
+of the paths that they feed. None of the changes below moves a result by a
+cycle.
+
+- amb_grow_iter finds the next row with work from one busy flag a row, which
+  its caller forms. amb_grow_bitmaps reduces each bitmap to its busy flags
+  first, and only then selects by the scan kind and by the classes joined
+  (``i_joined_active``, ``i_joined_inactive``). The kind still selects the
+  row bits themselves, but these meet the row search only at its last mux.
+- The ancilla slot mask (``anc_mask_r``) is a register copy of the compare
+  with the code shape. The shape changes only while the instance is
+  disabled, so the copy is current from the first scan of every window
+  (``a_anc_mask_current``).
+- A take from the pipeline or the root table selects the scan's next mask
+  last, because the root table's ready follows the decoder's load port.
+- Each scan keeps a one-hot copy of its group's ancillas next to the
+  ancilla numbers (``o_anc_hot``). The control part looks up the weight rows
+  for the frontier scan's group and for the limit scan's group, and
+  ``group_limit_r`` selects between the two looked-up rows
+  (``a_group_weight``).
 
 Growth pipeline
 ~~~~~~~~~~~~~~~
