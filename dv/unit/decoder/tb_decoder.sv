@@ -203,6 +203,8 @@ module tb_decoder;
   int                            min_scan_flushes;
   int                            correlated;
   int                            mark_port;
+  int                            edges;
+  int                            open_flush;
   string                         vectors;
   string                         cycles_file;
 
@@ -234,6 +236,8 @@ module tb_decoder;
   bit                            passes_held;
   int                            flushes = 0;
   int                            scan_flushes = 0;
+  int                            launches = 0;
+  int                            launch_gap = -1;
 
   // Timing by window kind
   int                            kind_windows           [string];
@@ -322,7 +326,7 @@ module tb_decoder;
 
   // Check that a stalled correction holds
   always @(posedge clk) begin
-    if (rst_n && run && corr_valid && !corr_ready) begin
+    if (rst_n && run && !open && corr_valid && !corr_ready) begin
       correction_t held;
       held = corr;
       @(posedge clk);
@@ -508,11 +512,19 @@ module tb_decoder;
   // cycle of pass 1, then end them
   // Drive each mark signal once a cycle, because two nonblocking writes of one signal in a time
   // step were seen to lose the mark under Verilator
-  task automatic send_marks();
+  // A sender stops once its launch is no longer the latest, so that a sender of an abandoned window
+  // never drives the marks of the next one
+  task automatic send_marks(int launch_id);
     int k;
-    idle_cycles($urandom_range(2, 40));
+    int delay;
+    if (edges != 0 && $urandom_range(2) == 0) begin
+      delay = $urandom_range(1, 3);
+    end else begin
+      delay = $urandom_range(2, 40);
+    end
+    idle_cycles(delay);
     k = 0;
-    while (k < sent_marks.size() && run && decoding) begin
+    while (k < sent_marks.size() && run && decoding && launch_id == launches) begin
       if ($urandom_range(3) == 0) begin
         mark_valid <= 1'b0;
       end else begin
@@ -523,7 +535,7 @@ module tb_decoder;
       @(posedge clk);
     end
     mark_valid <= 1'b0;
-    marks_end  <= run && decoding;
+    marks_end  <= run && decoding && launch_id == launches;
     @(posedge clk);
     marks_end <= 1'b0;
   endtask
@@ -701,7 +713,7 @@ module tb_decoder;
     next_shape.layers      = LAYER_W'(layer_count);
     next_shape.bottom_open = bottom_open[0];
     next_shape.top_open    = top_open[0];
-    idle_cycles($urandom_range(2));
+    idle_cycles((launch_gap < 0) ? $urandom_range(2) : launch_gap);
 
     // Check that the last window's pass count was held until this launch
     if (passes_held && passes !== done_passes) begin
@@ -728,9 +740,10 @@ module tb_decoder;
     launch <= 1'b0;
     decoding     = 1'b1;
     launch_cycle = cycle;
+    launches++;
     if (correlated != 0 && mark_port != 0) begin
       fork
-        send_marks();
+        send_marks(launches);
       join_none
     end
   endtask
@@ -806,6 +819,348 @@ module tb_decoder;
     scan_flushes += hit;
     $display("decoder: window %0d (%s) flushed %s growth scan %0d of %0d", window_index, kind,
              hit ? "in" : "after its end, aimed at", target, expect_passes);
+  endtask
+
+  // Edge cases of the control inputs. Each window is decoded once against the model, after a case
+  // that drives run, open, reset or the loads at an edge. The window that a case abandons carries
+  // other events than the one that is checked, so a layer, a root or a result that outlives the
+  // flush changes the corrections.
+  typedef enum int {
+    EDGE_BACK_TO_BACK,
+    EDGE_LOAD_RUN,
+    EDGE_LAUNCH_RUN,
+    EDGE_DECODE_RUN,
+    EDGE_LOAD_RESET,
+    EDGE_DECODE_RESET,
+    EDGE_LOAD_OPEN,
+    EDGE_LAUNCH_OPEN,
+    EDGE_DECODE_OPEN
+  } edge_case_e;
+
+  typedef enum int {
+    FLUSH_RUN,
+    FLUSH_RESET,
+    FLUSH_OPEN
+  } flush_e;
+
+  localparam int unsigned EDGE_CASES = 9;
+  localparam int unsigned EDGE_CASES_PLAIN = 6;
+
+  // Mid-decode flush triggers
+  localparam int TRIGGER_AFTER_LAUNCH = 0;
+  localparam int TRIGGER_CORRECTION = 1;
+  localparam int TRIGGER_FIRST_DONE = 2;
+  localparam int TRIGGER_MARKS_END = 3;
+  localparam int TRIGGER_RANDOM = 4;
+
+  layer_load_t decoy                    [MAX_LAYERS];
+  int          edge_hits                [EDGE_CASES];
+  int          edge_seen                [string];
+  int          edge_flushes = 0;
+  bit          window_opened = 1'b0;
+  bit          done_last_cycle = 1'b0;
+  bit          registers_changed = 1'b0;
+
+  function automatic string flush_name(flush_e how);
+    case (how)
+      FLUSH_RUN:   return "run";
+      FLUSH_RESET: return "reset";
+      default:     return "open";
+    endcase
+  endfunction
+
+  // Draw the abandoned window: the shape and codes of the checked one, a quarter of the ancillas set.
+  // Layer 0 of an open bottom has no nodes, and keeps no event as in the model's windows.
+  task automatic make_decoy();
+    logic [MAX_ANC-1:0] mask;
+    mask = (MAX_ANC'(1) << ((d * d - 1) / 2)) - MAX_ANC'(1);
+    for (int k = 0; k < layer_count; k++) begin
+      decoy[k]        = layers[k];
+      decoy[k].events = MAX_ANC'({$urandom, $urandom} & {$urandom, $urandom}) & mask;
+    end
+    if (bottom_open != 0) begin
+      decoy[0].events = '0;
+    end
+  endtask
+
+  task automatic open_window();
+    open <= 1'b1;
+    @(posedge clk);
+    open <= 1'b0;
+    window_opened = 1'b1;
+  endtask
+
+  task automatic start_flush(flush_e how);
+    case (how)
+      FLUSH_RUN: run <= 1'b0;
+      FLUSH_RESET: begin
+        rst_n <= 1'b0;
+        run   <= 1'b0;
+      end
+      default: begin
+        open       <= 1'b1;
+        load_valid <= 1'b0;
+      end
+    endcase
+  endtask
+
+  // Take the flush and keep the outputs quiet, then raise run after low_cycles cycles, with open in
+  // the same cycle when asked. Return where the next window's open or first load can be driven.
+  task automatic end_flush(flush_e how, int low_cycles, bit open_with_run);
+    @(posedge clk);
+    launch     <= 1'b0;
+    load_valid <= 1'b0;
+    load       <= '0;
+    open       <= 1'b0;
+    window_opened = (how == FLUSH_OPEN);
+    @(negedge clk);
+    decoding    = 1'b0;
+    quiet       = 1'b1;
+    passes_held = 1'b0;
+    edge_flushes++;
+    if (how == FLUSH_OPEN) begin
+      return;
+    end
+    if (how == FLUSH_RUN) begin
+      repeat (low_cycles - 1) @(posedge clk);
+    end else begin
+      repeat (RESET_CYCLES) @(posedge clk);
+      rst_n <= 1'b1;
+      window_cycles = 0;
+      @(posedge clk);
+      while (!init_done) begin
+        if (window_cycles > INIT_CYCLES_MAX) begin
+          $display("FAIL: no o_init_done %0d cycles after reset", INIT_CYCLES_MAX);
+          $fatal(1, "init");
+        end
+        @(posedge clk);
+      end
+    end
+
+    // Raise run, and open with it or in the cycle after
+    run <= 1'b1;
+    if (open_with_run) begin
+      open_window();
+    end else begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Load the checked window or the abandoned one, one layer a cycle when tight, and start a flush
+  // at the cut: before layer cut_layer is offered (phase 0), as it is offered (1), in the cycle of
+  // its transfer (2) or in the cycle after its transfer (3)
+  task automatic load_layers(bit use_decoy, bit tight, int cut_layer, int cut_phase, flush_e how);
+    for (int k = 0; k < layer_count; k++) begin
+      while (!tight && $urandom_range(
+          7
+      ) == 0) begin
+        load_valid <= 1'b0;
+        @(posedge clk);
+      end
+      if (k == cut_layer && cut_phase == 0) begin
+        load_valid <= 1'b0;
+        start_flush(how);
+        return;
+      end
+      load_valid <= 1'b1;
+      load       <= use_decoy ? decoy[k] : layers[k];
+      if (k == cut_layer && cut_phase == 1) begin
+        start_flush(how);
+        return;
+      end
+
+      // Flush in the transfer cycle, seen from the ready of the falling edge before it
+      if (k == cut_layer && cut_phase == 2) begin
+        @(negedge clk);
+        while (!load_ready) begin
+          @(posedge clk);
+          @(negedge clk);
+        end
+        start_flush(how);
+        return;
+      end
+      @(posedge clk);
+      while (!load_ready) begin
+        @(posedge clk);
+      end
+      if (k == cut_layer && cut_phase == 3) begin
+        if (k + 1 < layer_count && how == FLUSH_RUN) begin
+          load <= use_decoy ? decoy[k+1] : layers[k+1];
+        end else begin
+          load_valid <= 1'b0;
+        end
+        start_flush(how);
+        return;
+      end
+    end
+    load_valid <= 1'b0;
+    load       <= '0;
+  endtask
+
+  // Drive a launch without waiting for it, for a launch in the cycle of a flush
+  task automatic drive_launch();
+    window_shape_t next_shape;
+    next_shape.layers      = LAYER_W'(layer_count);
+    next_shape.bottom_open = bottom_open[0];
+    next_shape.top_open    = top_open[0];
+    launch      <= 1'b1;
+    shape       <= next_shape;
+    correlate   <= (correlated != 0);
+    corr_weight <= WEIGHT_W'(window_corr_weight);
+  endtask
+
+  // Wait for the trigger of a flush in mid-decode, or for the end of the window
+  task automatic wait_trigger(int trigger);
+    int wait_cycles;
+    wait_cycles = (trigger == TRIGGER_AFTER_LAUNCH) ? $urandom_range(0, 3) :
+        $urandom_range(1, ABANDON_CYCLES_MAX);
+    forever begin
+      if (done_seen || (rst_n && run && done)) break;
+      if ((trigger == TRIGGER_AFTER_LAUNCH || trigger == TRIGGER_RANDOM) && wait_cycles <= 0) break;
+      if (trigger == TRIGGER_CORRECTION && corr_valid) break;
+      if (trigger == TRIGGER_FIRST_DONE && first_done) break;
+      if (trigger == TRIGGER_MARKS_END && marks_end) break;
+      @(posedge clk);
+      wait_cycles--;
+    end
+    while (marks_busy) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Wait for o_done of the checked window, with o_busy high until then
+  task automatic wait_done();
+    forever begin
+      @(posedge clk);
+      if (decoding && cycle > launch_cycle && !done_seen && !done && !busy) begin
+        errors++;
+        $error("window %0d: o_busy low before done", window_index);
+      end
+      if (rst_n && run && done) break;
+    end
+    @(negedge clk);
+    decoding = 1'b0;
+  endtask
+
+  task automatic edge_window(int index, output int load_cycles);
+    edge_case_e which;
+    flush_e     how;
+    int         count;
+    int         hit;
+    int         phase;
+    int         cut_layer;
+    int         trigger;
+    int         low_cycles;
+    bit         open_with_run;
+    string      label;
+    string      ending;
+    int         start;
+
+    count = (open_flush != 0) ? EDGE_CASES : EDGE_CASES_PLAIN;
+    which = edge_case_e'(index % count);
+    hit   = edge_hits[which]++;
+    case (which)
+      EDGE_LOAD_RESET, EDGE_DECODE_RESET:                 how = FLUSH_RESET;
+      EDGE_LOAD_OPEN, EDGE_LAUNCH_OPEN, EDGE_DECODE_OPEN: how = FLUSH_OPEN;
+      default:                                            how = FLUSH_RUN;
+    endcase
+    low_cycles    = 1 + hit % 3;
+    open_with_run = (hit % 2 == 0);
+    case (which)
+      EDGE_BACK_TO_BACK: begin
+        label = (done_last_cycle && !registers_changed) ? "back_to_back" : "after_idle";
+      end
+
+      // Flush around one load, most often the first
+      EDGE_LOAD_RUN, EDGE_LOAD_RESET, EDGE_LOAD_OPEN: begin
+        phase     = (how == FLUSH_OPEN) ? 3 * (hit % 2) : hit % 4;
+        cut_layer = (hit % 3 == 2) ? $urandom_range(layer_count - 1) : 0;
+        make_decoy();
+        open_window();
+        load_layers(1'b1, hit % 2 == 0, cut_layer, phase, how);
+        end_flush(how, low_cycles, open_with_run);
+        label = $sformatf("load_%s_layer_%0d_phase_%0d", flush_name(how), cut_layer, phase);
+      end
+
+      // Flush after the last load: with no launch, with the launch, or one to three cycles after it
+      EDGE_LAUNCH_RUN, EDGE_LAUNCH_OPEN: begin
+        phase = hit % 5;
+        if (how == FLUSH_OPEN && phase == 1) phase = 0;
+        make_decoy();
+        open_window();
+        load_layers(1'b1, 1'b1, -1, 0, how);
+        if (phase == 0) begin
+          start_flush(how);
+        end else if (phase == 1) begin
+          drive_launch();
+          start_flush(how);
+        end else begin
+          launch_gap = 0;
+          start_decode();
+          launch_gap = -1;
+          repeat (phase - 2) @(posedge clk);
+          while (marks_busy) @(posedge clk);
+          start_flush(how);
+        end
+        end_flush(how, low_cycles, open_with_run);
+        label = $sformatf("launch_%s_phase_%0d", flush_name(how), phase);
+      end
+
+      // Flush in mid-decode
+      default: begin
+        if (correlated != 0) begin
+          trigger = hit % 5;
+        end else begin
+          trigger = (hit % 3 == 2) ? TRIGGER_RANDOM : hit % 3;
+        end
+        make_decoy();
+        open_window();
+        load_layers(1'b1, 1'b0, -1, 0, how);
+        start_decode();
+        wait_trigger(trigger);
+        ending = done_seen ? "_done" : "";
+        label  = $sformatf("decode_%s_trigger_%0d%s", flush_name(how), trigger, ending);
+        start_flush(how);
+        end_flush(how, low_cycles, open_with_run);
+      end
+    endcase
+
+    // Load the checked window with no gap and launch it in the cycle after its last load
+    $display("decoder: window %0d (%s), %s", window_index, kind, label);
+    start = cycle;
+    if (!window_opened) begin
+      open_window();
+    end
+    load_layers(1'b0, 1'b1, -1, 0, FLUSH_RUN);
+    load_cycles = cycle - start;
+    launch_gap  = 0;
+    start_decode();
+    launch_gap = -1;
+    wait_done();
+    done_last_cycle = 1'b1;
+    window_opened   = 1'b0;
+    if (!edge_seen.exists(label)) edge_seen[label] = 0;
+    edge_seen[label]++;
+  endtask
+
+  // Report the cases hit, and fail a run that missed one
+  task automatic report_edges();
+    int count;
+    count = (open_flush != 0) ? EDGE_CASES : EDGE_CASES_PLAIN;
+    foreach (edge_seen[name]) begin
+      $display("decoder: edge case %-32s %3d windows", name, edge_seen[name]);
+    end
+    $display("decoder: %0d flushes before the checked windows", edge_flushes);
+    for (int k = 0; k < count; k++) begin
+      if (edge_hits[k] == 0) begin
+        errors++;
+        $error("edge case %0d never ran", k);
+      end
+    end
+    if (!edge_seen.exists("back_to_back")) begin
+      errors++;
+      $error("no window was opened in the cycle after the last one's o_done");
+    end
   endtask
 
   function automatic string describe(logic [CORR_W-1:0] value);
@@ -1020,6 +1375,8 @@ module tb_decoder;
     if (!$value$plusargs("min_scan_flushes=%d", min_scan_flushes)) min_scan_flushes = 0;
     if (!$value$plusargs("correlate=%d", correlated)) correlated = 0;
     if (!$value$plusargs("mark_port=%d", mark_port)) mark_port = 0;
+    if (!$value$plusargs("edges=%d", edges)) edges = 0;
+    if (!$value$plusargs("open_flush=%d", open_flush)) open_flush = 0;
 
     // Decode as a first pass with correlation on, whose corrections name the marked qubits
     if ($test$plusargs("mark_qubits")) begin
@@ -1069,7 +1426,9 @@ module tb_decoder;
       read_window(handle);
 
       // Change the registers and weights only while the decoder is idle
+      registers_changed = 1'b0;
       if (distance != DIST_W'(d) || cluster_cap != CAP_W'(cap) || weights != window_weights) begin
+        registers_changed = 1'b1;
         idle_cycles(2);
         distance    <= DIST_W'(d);
         cluster_cap <= CAP_W'(cap);
@@ -1077,6 +1436,19 @@ module tb_decoder;
         idle_cycles(2);
       end
       window_cycles = 0;
+
+      // Drive the control inputs at an edge before the window, then decode it
+      if (edges != 0) begin
+        edge_window(w, load_cycles);
+        check_window();
+        record_timing(load_cycles, cycles_handle);
+        decoded++;
+        if (decoded % 10 == 0 || decoded == window_total) begin
+          $display("decoder: %0d of %0d windows decoded, %0d errors", decoded, window_total,
+                   errors);
+        end
+        continue;
+      end
 
       // Interrupt some windows, then decode them again
       if ((abandon_every > 0 && w % abandon_every == abandon_every - 1)
@@ -1148,6 +1520,9 @@ module tb_decoder;
         end
       end
 `endif
+    end
+    if (edges != 0) begin
+      report_edges();
     end
     if (flushes > 0) begin
       $display("decoder: %0d windows flushed, %0d of them in a growth scan", flushes, scan_flushes);
