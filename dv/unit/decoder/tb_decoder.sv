@@ -833,8 +833,7 @@ module tb_decoder;
     EDGE_LOAD_RESET,
     EDGE_DECODE_RESET,
     EDGE_LOAD_OPEN,
-    EDGE_LAUNCH_OPEN,
-    EDGE_DECODE_OPEN
+    EDGE_LAUNCH_OPEN
   } edge_case_e;
 
   typedef enum int {
@@ -843,7 +842,7 @@ module tb_decoder;
     FLUSH_OPEN
   } flush_e;
 
-  localparam int unsigned EDGE_CASES = 9;
+  localparam int unsigned EDGE_CASES = 8;
   localparam int unsigned EDGE_CASES_PLAIN = 6;
 
   // Mid-decode flush triggers
@@ -1060,9 +1059,9 @@ module tb_decoder;
     which = edge_case_e'(index % count);
     hit   = edge_hits[which]++;
     case (which)
-      EDGE_LOAD_RESET, EDGE_DECODE_RESET:                 how = FLUSH_RESET;
-      EDGE_LOAD_OPEN, EDGE_LAUNCH_OPEN, EDGE_DECODE_OPEN: how = FLUSH_OPEN;
-      default:                                            how = FLUSH_RUN;
+      EDGE_LOAD_RESET, EDGE_DECODE_RESET: how = FLUSH_RESET;
+      EDGE_LOAD_OPEN, EDGE_LAUNCH_OPEN:   how = FLUSH_OPEN;
+      default:                            how = FLUSH_RUN;
     endcase
     low_cycles    = 1 + hit % 3;
     open_with_run = (hit % 2 == 0);
@@ -1085,7 +1084,8 @@ module tb_decoder;
       // Flush after the last load: with no launch, with the launch, or one to three cycles after it
       EDGE_LAUNCH_RUN, EDGE_LAUNCH_OPEN: begin
         phase = hit % 5;
-        if (how == FLUSH_OPEN && phase == 1) phase = 0;
+        // Open only before the launch, because the decoder asserts that no window opens while busy
+        if (how == FLUSH_OPEN) phase = 0;
         make_decoy();
         open_window();
         load_layers(1'b1, 1'b1, -1, 0, how);
