@@ -205,6 +205,7 @@ module tb_decoder;
   int                            mark_port;
   int                            edges;
   int                            open_flush;
+  int                            late_weights;
   string                         vectors;
   string                         cycles_file;
 
@@ -859,6 +860,7 @@ module tb_decoder;
   bit          window_opened = 1'b0;
   bit          done_last_cycle = 1'b0;
   bit          registers_changed = 1'b0;
+  int          late_changes = 0;
 
   function automatic string flush_name(flush_e how);
     case (how)
@@ -1125,9 +1127,18 @@ module tb_decoder;
       end
     endcase
 
-    // Load the checked window with no gap and launch it in the cycle after its last load
+    // Load the checked window with no gap and launch it in the cycle after its last load. New
+    // weights arrive with the open, or in the cycle before the first load after a flush by open,
+    // which is as late as the weight table's ready lets them come.
     $display("decoder: window %0d (%s), %s", window_index, kind, label);
     start = cycle;
+    if (weights != window_weights) begin
+      weights <= window_weights;
+      late_changes++;
+      if (window_opened) begin
+        @(posedge clk);
+      end
+    end
     if (!window_opened) begin
       open_window();
     end
@@ -1150,7 +1161,12 @@ module tb_decoder;
     foreach (edge_seen[name]) begin
       $display("decoder: edge case %-32s %3d windows", name, edge_seen[name]);
     end
-    $display("decoder: %0d flushes before the checked windows", edge_flushes);
+    $display("decoder: %0d flushes before the checked windows, %0d weight changes next to a load",
+             edge_flushes, late_changes);
+    if (late_weights != 0 && late_changes == 0) begin
+      errors++;
+      $error("no weight change came next to a load");
+    end
     for (int k = 0; k < count; k++) begin
       if (edge_hits[k] == 0) begin
         errors++;
@@ -1377,6 +1393,7 @@ module tb_decoder;
     if (!$value$plusargs("mark_port=%d", mark_port)) mark_port = 0;
     if (!$value$plusargs("edges=%d", edges)) edges = 0;
     if (!$value$plusargs("open_flush=%d", open_flush)) open_flush = 0;
+    if (!$value$plusargs("late_weights=%d", late_weights)) late_weights = 0;
 
     // Decode as a first pass with correlation on, whose corrections name the marked qubits
     if ($test$plusargs("mark_qubits")) begin
@@ -1426,8 +1443,10 @@ module tb_decoder;
       read_window(handle);
 
       // Change the registers and weights only while the decoder is idle
+      // With late_weights, the edge cases change the weights themselves
       registers_changed = 1'b0;
-      if (distance != DIST_W'(d) || cluster_cap != CAP_W'(cap) || weights != window_weights) begin
+      if (distance != DIST_W'(d) || cluster_cap != CAP_W'(cap)
+          || (weights != window_weights && (late_weights == 0 || edges == 0))) begin
         registers_changed = 1'b1;
         idle_cycles(2);
         distance    <= DIST_W'(d);
