@@ -4,15 +4,17 @@ set core_period 12.5
 set apb_period  40.0
 
 # Port budgets
-# The maximum delays are shares of each clock's period. The negative minimum
-# output delay stands for a 0.3 ns hold time at the receiving register, which
-# the instance must meet on its own side. The decoder, laid out alone as a hard
-# macro, gets the same shares: the front end drives each decoder input from a
-# register through at most a read multiplexer and takes each decoder output
-# into a register behind little logic, so its 40% and the decoder's 60% make
-# up one period at every port. The instance run times these paths whole.
-set input_max_share   0.40
-set output_max_share  0.40
+# The maximum delays are shares of each clock's period. An input delay is the
+# share that the driving unit has used and an output delay the share left to
+# the receiving unit, so the two sides of a port between units compose only
+# where the output share and the input share add up to at least one period.
+# Every port gets half the period on each side. The negative minimum output
+# delay stands for a 0.3 ns hold time at the receiving register, which the
+# instance must meet on its own side. A unit's slack against these budgets is a
+# figure of that unit alone, and the decoder and instance runs time the paths
+# between units whole.
+set input_max_share   0.50
+set output_max_share  0.50
 set input_min_delay   0.50
 set output_min_delay -0.30
 
@@ -24,9 +26,9 @@ set port_load    0.010
 # The graph store drives o_acc_rdata from its SRAM macros through one
 # multiplexer, and their clock-to-output alone takes over half the period at the
 # slow corner. The growth engine registers i_acc_rdata behind one bank select.
-# The graph store therefore keeps 20% of the period for the port and the growth
-# engine gets 70%, which adds up to less than one period as the 40% budgets do.
-set memory_read_output_share 0.20
+# The graph store therefore keeps 70% of the period and the growth engine 30%,
+# and the two shares again add up to one period.
+set memory_read_output_share 0.30
 set memory_read_input_share  0.70
 set memory_read_outputs {o_acc_rdata}
 set memory_read_inputs  {i_acc_rdata}
