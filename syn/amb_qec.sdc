@@ -5,16 +5,17 @@ set apb_period  40.0
 
 # Port budgets
 # The maximum delays are shares of each clock's period. An input delay is the
-# share that the driving unit has used and an output delay the share left to
-# the receiving unit, so the two sides of a port between units compose only
-# where the output share and the input share add up to at least one period.
-# Every port gets half the period on each side. The negative minimum output
-# delay stands for a 0.3 ns hold time at the receiving register, which the
-# instance must meet on its own side. A unit's slack against these budgets is a
+# share that the driver has used and an output delay the share left to the
+# receiver, so the two sides of a port compose only where the output share and
+# the input share add up to at least one period. A unit or a decoder gets half
+# the period on each side of every port. Its slack against these budgets is a
 # figure of that unit alone, and the decoder and instance runs time the paths
-# between units whole.
-set input_max_share   0.50
-set output_max_share  0.50
+# between units whole. The instance, the only block with both clocks, meets the
+# chip's budgets of the specification's port timing instead. The negative
+# minimum output delay stands for a 0.3 ns hold time at the receiving register,
+# which the instance must meet on its own side.
+set unit_max_share     0.50
+set instance_max_share 0.40
 set input_min_delay   0.50
 set output_min_delay -0.30
 
@@ -75,6 +76,14 @@ if {[llength [get_ports -quiet i_pclk]] > 0} {
 }
 set has_core [expr {[lsearch -exact $clocks core] >= 0}]
 set has_apb  [expr {[lsearch -exact $clocks apb] >= 0}]
+
+# Pick the budgets of a unit or of the instance
+set input_max_share  $unit_max_share
+set output_max_share $unit_max_share
+if {$has_core && $has_apb} {
+  set input_max_share  $instance_max_share
+  set output_max_share $instance_max_share
+}
 
 set_clock_uncertainty -setup 0.20 [all_clocks]
 set_clock_uncertainty -hold 0.05 [all_clocks]
