@@ -40,10 +40,11 @@ Clocks and resets
 
 The instance has two clock domains. The core domain runs every unit on
 ``i_clk`` (80 MHz) with ``i_rst_n``. The APB front end runs on ``i_pclk`` with
-``i_presetn``. The clocks are asynchronous to each other. Both resets are
+``i_presetn``, at up to 25 MHz (a period of at least 40 ns), so ``i_pclk`` is
+the slower clock. The clocks are asynchronous to each other. Both resets are
 active low and synchronous to their own clock, and each must be held low for
-at least four cycles of the slower of the two clocks. The readout, sequencer,
-trace and feed-forward ports all belong to the core domain.
+at least four ``i_pclk`` cycles. The readout, sequencer, trace and
+feed-forward ports all belong to the core domain.
 
 Ports
 -----
@@ -1456,12 +1457,13 @@ A core reset clears every core register. It returns every entry of the
 shadow and active calibration tables to its reset value (2, and 1 for W_c)
 and TABLE_STATUS.GENERATION to 0,
 and clears TABLE_STATUS.PENDING. While ``i_rst_n`` is low and after
-it, ``o_s_tready``, ``o_tinj_grant``, ``o_ff_req_ready``, ``o_ff_rsp_valid``
-and the trace valids are low, ``o_stall`` is high with reason DISABLED, and
-``o_patch_lost`` is low. Pending feed-forward requests are discarded without
-response. After the reset the instance runs its initialization pass, which
-clears every tagged RAM in about 260 cycles while STATUS.INITIALIZING is set.
-The instance cannot be enabled during the pass. The hot history needs no
+it, ``o_s_tready``, ``o_tinj_grant``, ``o_ff_rsp_valid`` and the trace valids
+are low, ``o_stall`` is high with reason DISABLED, and ``o_patch_lost`` is
+low. The reset holds ``o_ff_req_ready`` low only while ``i_rst_n`` is low,
+and it rises in the first cycle after the reset. Pending feed-forward requests
+are discarded without response. After the reset the instance runs its
+initialization pass, which clears every tagged RAM in about 260 cycles while
+STATUS.INITIALIZING is set. The instance cannot be enabled during the pass. The hot history needs no
 clear, because a history row is read only after 256 rounds of the current
 experiment have been written over the old contents, and rounds before round 0
 count as zero.
