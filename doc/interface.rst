@@ -397,13 +397,14 @@ software clears CTRL.ENABLE.
 
 The ingest keeps an expected round E, which is 0 at enable. A frame is judged
 when its last word arrives. It is dropped when its CRC is wrong, its length
-is wrong (``i_s_tlast`` early, or missing on the CRC word, in which case every
-word up to and including the next ``i_s_tlast`` belongs to the bad frame), or
-its header is bad (wrong magic, unknown type, distance other than
+is not the one that the Frame length table gives for CONFIG.DISTANCE
+(``i_s_tlast`` early, or missing on the CRC word, in which case every word up
+to and including the next ``i_s_tlast`` belongs to the bad frame), or its
+header is bad (wrong magic, unknown type, distance other than
 CONFIG.DISTANCE, a nonzero reserved bit, bit 12 set in a ROUND frame). A
 frame that fails several checks is counted once, as a length error before a
 CRC error before a header error. Nonzero unused bits in a field's last word
-are ignored. A dropped frame is counted, raises
+are ignored. A frame dropped for its CRC, length or header is counted, raises
 IRQ_STATUS.FRAME_ERROR and has no other effect. Its round becomes lost, and is
 filled later by the gap or timeout rules.
 
@@ -454,7 +455,10 @@ More than LINK_LIMIT consecutive erased records (inserted by gaps or
 timeouts) is a link loss and raises patch lost (cause LINK). A NORMAL record
 resets the run. When the run passes LINK_LIMIT partway through a gap fill,
 the rest of the fill is dropped, and GAP_ROUNDS counts the rounds up to and
-including the one that passed the limit.
+including the one that passed the limit. When the queue overflows partway
+through a gap fill, the rest of the fill is dropped, GAP_ROUNDS counts the
+rounds inserted until the loss takes effect (at most n - E), and the frame
+counts in FRAMES_OK only when its own record was inserted before then.
 
 From enable until round 0 is in the queue, the stall reason is NO_LINK. When
 no record has been accepted or inserted START_TIMEOUT cycles after enable,
@@ -474,7 +478,8 @@ Flow control
 erased records of a gap or timeout are being inserted, and while detection
 cannot take a record. While the instance is disabled, after the FINAL record,
 and while the patch is lost, ``o_s_tready`` is high and every frame is
-discarded. Frames discarded while disabled or lost are not counted.
+discarded. A frame is judged or discarded by the state in the cycle of its
+last word. Frames discarded while disabled or lost are not counted.
 
 ``o_s_tready`` can stay high for one cycle after the last word of a good
 frame, so the first word of the next frame can be taken while the frame waits
@@ -1417,7 +1422,8 @@ A write updates only the bytes whose strobe is set.
      - IRQ_STATUS
      - W1C
      - [0] LOST, [1] DONE, [2] STALL (stall rose while enabled), [3]
-       FRAME_ERROR, [4] THROTTLE (level rose from 0), [5] HOT (0)
+       FRAME_ERROR (frame dropped for its CRC, length or header), [4] THROTTLE
+       (level rose from 0), [5] HOT (0)
    * - 0x0C4
      - IRQ_ENABLE
      - RW
