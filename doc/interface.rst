@@ -1095,8 +1095,9 @@ tag.
      - R <= C < R + 256; outcome = m XOR O_b(R)
    * - LOST
      - 1
-     - the patch is lost, or the instance was disabled while the request was
-       pending, or the request arrived while disabled; outcome 0
+     - the request was pending at patch lost or at a disable (also when its
+       round has committed), or arrived while the patch was lost or the
+       instance disabled; outcome 0
    * - EXPIRED
      - 2
      - round R has been committed but R + 256 <= C, where C is the last
@@ -1107,11 +1108,13 @@ tag.
        outcome 0
 
 INVALID is checked before OK, so a request for the FINAL round itself is
-INVALID. A request waits until its round has been committed or its status is
-decided otherwise. The frame tracker takes a window's corrections at its
-commit, so a response does not wait for the window's entries on the trace
-ports, and FINAL_OUTCOME is set with the final window's commit. A core reset discards every pending request, and the sequencer
-must then drop its outstanding tags. The final outcome of an experiment is the
+INVALID. A request is pending until its response is presented. It waits until
+its round has been committed or its status is decided otherwise, and takes
+the status that holds when its response is presented. The frame tracker takes a window's
+corrections at its commit, so a response does not wait for the window's
+entries on the trace ports, and FINAL_OUTCOME is set with the final window's
+commit. A core reset discards every pending request, and the sequencer must
+then drop its outstanding tags. The final outcome of an experiment is the
 raw parity of the FINAL data XOR O_b(F) for the FINAL basis b, which includes
 the corrections of the data-measurement layer, and is read
 in FINAL_OUTCOME.
@@ -1221,7 +1224,8 @@ are answered with LOST, the carried defects are cleared, and frames are
 discarded. A window that has already committed still completes its trace
 (`Trace`_). The frame tracker has taken that window at its commit and takes
 nothing more after the disable, so FINAL_OUTCOME is valid after the disable
-only when the final window committed before it.
+only when the final window committed before it or in its cycle
+(`Meeting requests`_).
 A pending table copy is taken at the disable.
 Setting CTRL.ENABLE again starts a new experiment at round 0. The window tags
 and RAM contents need no second initialization pass.
@@ -1281,11 +1285,13 @@ A write updates only the bytes whose strobe is set.
    * - 0x018
      - COMMIT_ROUND
      - RO
-     - last committed round, 0xFFFFFFFF before the first commit
+     - last committed round, 0xFFFFFFFF after core reset and from enable
+       until the experiment's first commit
    * - 0x01C
      - FINAL_OUTCOME
      - RO
-     - [0] VALID, [1] BASIS, [2] OUTCOME, [3] RAW
+     - [0] VALID, [1] BASIS, [2] OUTCOME, [3] RAW. An enable clears VALID and
+       keeps the other bits.
    * - 0x020
      - ROUND_PERIOD
      - RW
@@ -1421,9 +1427,9 @@ A write updates only the bytes whose strobe is set.
    * - 0x0C0
      - IRQ_STATUS
      - W1C
-     - [0] LOST, [1] DONE, [2] STALL (stall rose while enabled), [3]
-       FRAME_ERROR (frame dropped for its CRC, length or header), [4] THROTTLE
-       (level rose from 0), [5] HOT (0)
+     - [0] LOST, [1] DONE (STATUS.DONE rose), [2] STALL (stall rose while
+       enabled), [3] FRAME_ERROR (frame dropped for its CRC, length or
+       header), [4] THROTTLE (level rose from 0), [5] HOT (0)
    * - 0x0C4
      - IRQ_ENABLE
      - RW
@@ -1544,6 +1550,9 @@ Meeting requests
      - the rest of the window's entries and its marker leave. The frame
        tracker took the window at its commit, so FINAL_OUTCOME is valid when
        it was the final window
+   * - CTRL.ENABLE cleared in the cycle the final window commits
+     - the window commits (trace, WINDOWS and COMMIT_ROUND) and FINAL_OUTCOME
+       is valid, and STATUS.DONE and IRQ_STATUS.DONE stay clear
    * - Patch lost and window commit in one cycle
      - patch lost wins, the window is not committed
    * - CTRL.APPLY in the cycle a window commits

@@ -122,7 +122,7 @@
 #define AMB_QEC_QUEUE_DEPTH_PEAK_SHIFT  16u
 #define AMB_QEC_QUEUE_DEPTH_PEAK_MASK   0x01FF0000u
 
-/* COMMIT_ROUND before the first commit */
+/* COMMIT_ROUND from enable until the experiment's first commit */
 #define AMB_QEC_COMMIT_ROUND_NONE 0xFFFFFFFFu
 
 /* FINAL_OUTCOME */
