@@ -627,7 +627,9 @@ NORMAL or erased record in the queue. It is the final window instead when the
 queue holds a FINAL record whose round F is at most kd+2d-1. The final window
 covers rounds kd to F and commits all of them. A FINAL record never stands in
 for round kd+2d-1, so a FINAL frame behind a backlog waits for the normal
-windows ahead of it.
+windows ahead of it. A window's decode time runs from its launch to its
+commit, so it includes the window's load. DECODE_TIME, the rate and elapsed
+inputs of `Throttle`_, STALL_TIME and WINDOW_BUDGET all count this time.
 
 A FINAL frame at round 0, 1 or 2 makes window 0 final with only F+1 rounds,
 and a type can then have no layer with detectors (`Window boundaries`_). For
@@ -651,9 +653,9 @@ followed by peeling, or two of them with correlated decoding
 * committed corrections go to the trace ports and the frame tracker;
 * the queue releases rounds kd to kd+d-1 (all rounds of the final window).
 
-A window whose decode runs past WINDOW_BUDGET cycles from launch to commit
-raises patch lost (cause BUDGET). A cluster that is capped and odd when growth
-ends raises patch lost (cause CAPPED). Neither window commits.
+A window whose decode time runs past WINDOW_BUDGET cycles raises patch lost
+(cause BUDGET). A cluster that is capped and odd when growth ends raises
+patch lost (cause CAPPED). Neither window commits.
 
 Decode order
 ------------
@@ -1128,13 +1130,16 @@ Throttle
 The throttle level is the highest level that any input asks for.
 
 * Depth: level i (1 to 4) is raised when the queue depth is at least
-  THROTTLE_i.RISE, and released when it is below THROTTLE_i.RELEASE.
+  THROTTLE_i.RISE, and released when it is below THROTTLE_i.RELEASE. Where
+  both hold, the level is raised.
 * Service rate: after each commit, the average decode time is updated as
-  avg = avg + (t - avg) >> AVG_SHIFT, where t is the cycles from launch to
-  commit. With window period P = d * ROUND_PERIOD, the rate input asks for
-  level 1 from avg >= P until avg < P - RATE_HYST.
+  avg = avg + ((t - avg) >>> AVG_SHIFT), an arithmetic shift that rounds
+  down, where t is the window's decode time (`Windows`_). At enable, avg and
+  the DECODE_TIME maximum are 0. With window period P = d * ROUND_PERIOD, the
+  rate input asks for level 1 from avg >= P until avg < P - RATE_HYST.
 * Elapsed time: the window in progress asks for level 1 from elapsed >= P
-  until elapsed < P - RATE_HYST. Elapsed is zero when no window is running.
+  until elapsed < P - RATE_HYST. Elapsed is the decode time of the window in
+  progress so far, and zero when no window is running.
 
 Inputs are compared in one registered stage, so ``o_throttle_level`` changes
 within two cycles of the input that causes it.
@@ -1153,7 +1158,8 @@ Stall
 ~~~~~
 
 ``o_stall`` is high while any cause holds. ``o_stall_reason`` names the
-cause with the lowest code.
+cause with the lowest code. Where the rise and the release of DEPTH both
+hold, the DEPTH stall is raised.
 
 .. list-table:: Stall
    :header-rows: 1
@@ -1281,7 +1287,8 @@ A write updates only the bytes whose strobe is set.
    * - 0x014
      - QUEUE_DEPTH
      - RO
-     - [8:0] depth, [24:16] peak depth since enable
+     - [8:0] depth, [24:16] peak depth since enable, never below the depth
+       of the same read
    * - 0x018
      - COMMIT_ROUND
      - RO
