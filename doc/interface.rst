@@ -1599,9 +1599,11 @@ latency, from the last frame of the window that commits the requested round
 to the response, is at most 800 cycles. After a 40-round burst at 10%
 density, the queue depth peaks below 192 rounds and returns below
 THROTTLE_1.RELEASE within 400 rounds, and level 1 rises within 8 cycles of
-the depth reaching THROTTLE_1.RISE. These figures hold with the reset table,
-and also with a calibrated table made by the rule of `Choosing weights`_ from
-per-qubit error rates that spread over a decade.
+the depth reaching THROTTLE_1.RISE. These figures hold with the reset table.
+They also hold when every qubit has its own error rate, spread log-uniformly
+over a factor of 10 around the mean rate of the load, these rates drive the
+faults, and the table is made from them by the rule of `Choosing weights`_. A
+burst adds faults at one rate on every qubit.
 
 The same figures hold with CONFIG.CORRELATE set and W_c = 1, with both
 tables, when the data errors are depolarizing (X, Y and Z equally likely) at
