@@ -40,10 +40,11 @@ Clocks and resets
 
 The instance has two clock domains. The core domain runs every unit on
 ``i_clk`` (80 MHz) with ``i_rst_n``. The APB front end runs on ``i_pclk`` with
-``i_presetn``. The clocks are asynchronous to each other. Both resets are
+``i_presetn``, at up to 25 MHz (a period of at least 40 ns), so ``i_pclk`` is
+the slower clock. The clocks are asynchronous to each other. Both resets are
 active low and synchronous to their own clock, and each must be held low for
-at least four cycles of the slower of the two clocks. The readout, sequencer,
-trace and feed-forward ports all belong to the core domain.
+at least four ``i_pclk`` cycles. The readout, sequencer, trace and
+feed-forward ports all belong to the core domain.
 
 Ports
 -----
@@ -396,13 +397,14 @@ software clears CTRL.ENABLE.
 
 The ingest keeps an expected round E, which is 0 at enable. A frame is judged
 when its last word arrives. It is dropped when its CRC is wrong, its length
-is wrong (``i_s_tlast`` early, or missing on the CRC word, in which case every
-word up to and including the next ``i_s_tlast`` belongs to the bad frame), or
-its header is bad (wrong magic, unknown type, distance other than
+is not the one that the Frame length table gives for CONFIG.DISTANCE
+(``i_s_tlast`` early, or missing on the CRC word, in which case every word up
+to and including the next ``i_s_tlast`` belongs to the bad frame), or its
+header is bad (wrong magic, unknown type, distance other than
 CONFIG.DISTANCE, a nonzero reserved bit, bit 12 set in a ROUND frame). A
 frame that fails several checks is counted once, as a length error before a
 CRC error before a header error. Nonzero unused bits in a field's last word
-are ignored. A dropped frame is counted, raises
+are ignored. A frame dropped for its CRC, length or header is counted, raises
 IRQ_STATUS.FRAME_ERROR and has no other effect. Its round becomes lost, and is
 filled later by the gap or timeout rules.
 
@@ -453,7 +455,10 @@ More than LINK_LIMIT consecutive erased records (inserted by gaps or
 timeouts) is a link loss and raises patch lost (cause LINK). A NORMAL record
 resets the run. When the run passes LINK_LIMIT partway through a gap fill,
 the rest of the fill is dropped, and GAP_ROUNDS counts the rounds up to and
-including the one that passed the limit.
+including the one that passed the limit. When the queue overflows partway
+through a gap fill, the rest of the fill is dropped, GAP_ROUNDS counts the
+rounds inserted until the loss takes effect (at most n - E), and the frame
+counts in FRAMES_OK only when its own record was inserted before then.
 
 From enable until round 0 is in the queue, the stall reason is NO_LINK. When
 no record has been accepted or inserted START_TIMEOUT cycles after enable,
@@ -473,7 +478,8 @@ Flow control
 erased records of a gap or timeout are being inserted, and while detection
 cannot take a record. While the instance is disabled, after the FINAL record,
 and while the patch is lost, ``o_s_tready`` is high and every frame is
-discarded. Frames discarded while disabled or lost are not counted.
+discarded. A frame is judged or discarded by the state in the cycle of its
+last word. Frames discarded while disabled or lost are not counted.
 
 ``o_s_tready`` can stay high for one cycle after the last word of a good
 frame, so the first word of the next frame can be taken while the frame waits
@@ -621,7 +627,9 @@ NORMAL or erased record in the queue. It is the final window instead when the
 queue holds a FINAL record whose round F is at most kd+2d-1. The final window
 covers rounds kd to F and commits all of them. A FINAL record never stands in
 for round kd+2d-1, so a FINAL frame behind a backlog waits for the normal
-windows ahead of it.
+windows ahead of it. A window's decode time runs from its launch to its
+commit, so it includes the window's load. DECODE_TIME, the rate and elapsed
+inputs of `Throttle`_, STALL_TIME and WINDOW_BUDGET all count this time.
 
 A FINAL frame at round 0, 1 or 2 makes window 0 final with only F+1 rounds,
 and a type can then have no layer with detectors (`Window boundaries`_). For
@@ -645,9 +653,9 @@ followed by peeling, or two of them with correlated decoding
 * committed corrections go to the trace ports and the frame tracker;
 * the queue releases rounds kd to kd+d-1 (all rounds of the final window).
 
-A window whose decode runs past WINDOW_BUDGET cycles from launch to commit
-raises patch lost (cause BUDGET). A cluster that is capped and odd when growth
-ends raises patch lost (cause CAPPED). Neither window commits.
+A window whose decode time runs past WINDOW_BUDGET cycles raises patch lost
+(cause BUDGET). A cluster that is capped and odd when growth ends raises
+patch lost (cause CAPPED). Neither window commits.
 
 Decode order
 ------------
@@ -1089,8 +1097,9 @@ tag.
      - R <= C < R + 256; outcome = m XOR O_b(R)
    * - LOST
      - 1
-     - the patch is lost, or the instance was disabled while the request was
-       pending, or the request arrived while disabled; outcome 0
+     - the request was pending at patch lost or at a disable (also when its
+       round has committed), or arrived while the patch was lost or the
+       instance disabled; outcome 0
    * - EXPIRED
      - 2
      - round R has been committed but R + 256 <= C, where C is the last
@@ -1101,11 +1110,13 @@ tag.
        outcome 0
 
 INVALID is checked before OK, so a request for the FINAL round itself is
-INVALID. A request waits until its round has been committed or its status is
-decided otherwise. The frame tracker takes a window's corrections at its
-commit, so a response does not wait for the window's entries on the trace
-ports, and FINAL_OUTCOME is set with the final window's commit. A core reset discards every pending request, and the sequencer
-must then drop its outstanding tags. The final outcome of an experiment is the
+INVALID. A request is pending until its response is presented. It waits until
+its round has been committed or its status is decided otherwise, and takes
+the status that holds when its response is presented. The frame tracker takes a window's
+corrections at its commit, so a response does not wait for the window's
+entries on the trace ports, and FINAL_OUTCOME is set with the final window's
+commit. A core reset discards every pending request, and the sequencer must
+then drop its outstanding tags. The final outcome of an experiment is the
 raw parity of the FINAL data XOR O_b(F) for the FINAL basis b, which includes
 the corrections of the data-measurement layer, and is read
 in FINAL_OUTCOME.
@@ -1119,13 +1130,16 @@ Throttle
 The throttle level is the highest level that any input asks for.
 
 * Depth: level i (1 to 4) is raised when the queue depth is at least
-  THROTTLE_i.RISE, and released when it is below THROTTLE_i.RELEASE.
+  THROTTLE_i.RISE, and released when it is below THROTTLE_i.RELEASE. Where
+  both hold, the level is raised.
 * Service rate: after each commit, the average decode time is updated as
-  avg = avg + (t - avg) >> AVG_SHIFT, where t is the cycles from launch to
-  commit. With window period P = d * ROUND_PERIOD, the rate input asks for
-  level 1 from avg >= P until avg < P - RATE_HYST.
+  avg = avg + ((t - avg) >>> AVG_SHIFT), an arithmetic shift that rounds
+  down, where t is the window's decode time (`Windows`_). At enable, avg and
+  the DECODE_TIME maximum are 0. With window period P = d * ROUND_PERIOD, the
+  rate input asks for level 1 from avg >= P until avg < P - RATE_HYST.
 * Elapsed time: the window in progress asks for level 1 from elapsed >= P
-  until elapsed < P - RATE_HYST. Elapsed is zero when no window is running.
+  until elapsed < P - RATE_HYST. Elapsed is the decode time of the window in
+  progress so far, and zero when no window is running.
 
 Inputs are compared in one registered stage, so ``o_throttle_level`` changes
 within two cycles of the input that causes it.
@@ -1144,7 +1158,8 @@ Stall
 ~~~~~
 
 ``o_stall`` is high while any cause holds. ``o_stall_reason`` names the
-cause with the lowest code.
+cause with the lowest code. Where the rise and the release of DEPTH both
+hold, the DEPTH stall is raised.
 
 .. list-table:: Stall
    :header-rows: 1
@@ -1215,7 +1230,8 @@ are answered with LOST, the carried defects are cleared, and frames are
 discarded. A window that has already committed still completes its trace
 (`Trace`_). The frame tracker has taken that window at its commit and takes
 nothing more after the disable, so FINAL_OUTCOME is valid after the disable
-only when the final window committed before it.
+only when the final window committed before it or in its cycle
+(`Meeting requests`_).
 A pending table copy is taken at the disable.
 Setting CTRL.ENABLE again starts a new experiment at round 0. The window tags
 and RAM contents need no second initialization pass.
@@ -1271,15 +1287,18 @@ A write updates only the bytes whose strobe is set.
    * - 0x014
      - QUEUE_DEPTH
      - RO
-     - [8:0] depth, [24:16] peak depth since enable
+     - [8:0] depth, [24:16] peak depth since enable, never below the depth
+       of the same read
    * - 0x018
      - COMMIT_ROUND
      - RO
-     - last committed round, 0xFFFFFFFF before the first commit
+     - last committed round, 0xFFFFFFFF after core reset and from enable
+       until the experiment's first commit
    * - 0x01C
      - FINAL_OUTCOME
      - RO
-     - [0] VALID, [1] BASIS, [2] OUTCOME, [3] RAW
+     - [0] VALID, [1] BASIS, [2] OUTCOME, [3] RAW. An enable clears VALID and
+       keeps the other bits.
    * - 0x020
      - ROUND_PERIOD
      - RW
@@ -1415,8 +1434,9 @@ A write updates only the bytes whose strobe is set.
    * - 0x0C0
      - IRQ_STATUS
      - W1C
-     - [0] LOST, [1] DONE, [2] STALL (stall rose while enabled), [3]
-       FRAME_ERROR, [4] THROTTLE (level rose from 0), [5] HOT (0)
+     - [0] LOST, [1] DONE (STATUS.DONE rose), [2] STALL (stall rose while
+       enabled), [3] FRAME_ERROR (frame dropped for its CRC, length or
+       header), [4] THROTTLE (level rose from 0), [5] HOT (0)
    * - 0x0C4
      - IRQ_ENABLE
      - RW
@@ -1456,12 +1476,13 @@ A core reset clears every core register. It returns every entry of the
 shadow and active calibration tables to its reset value (2, and 1 for W_c)
 and TABLE_STATUS.GENERATION to 0,
 and clears TABLE_STATUS.PENDING. While ``i_rst_n`` is low and after
-it, ``o_s_tready``, ``o_tinj_grant``, ``o_ff_req_ready``, ``o_ff_rsp_valid``
-and the trace valids are low, ``o_stall`` is high with reason DISABLED, and
-``o_patch_lost`` is low. Pending feed-forward requests are discarded without
-response. After the reset the instance runs its initialization pass, which
-clears every tagged RAM in about 260 cycles while STATUS.INITIALIZING is set.
-The instance cannot be enabled during the pass. The hot history needs no
+it, ``o_s_tready``, ``o_tinj_grant``, ``o_ff_rsp_valid`` and the trace valids
+are low, ``o_stall`` is high with reason DISABLED, and ``o_patch_lost`` is
+low. The reset holds ``o_ff_req_ready`` low only while ``i_rst_n`` is low,
+and it rises in the first cycle after the reset. Pending feed-forward requests
+are discarded without response. After the reset the instance runs its
+initialization pass, which clears every tagged RAM in about 260 cycles while
+STATUS.INITIALIZING is set. The instance cannot be enabled during the pass. The hot history needs no
 clear, because a history row is read only after 256 rounds of the current
 experiment have been written over the old contents, and rounds before round 0
 count as zero.
@@ -1536,6 +1557,9 @@ Meeting requests
      - the rest of the window's entries and its marker leave. The frame
        tracker took the window at its commit, so FINAL_OUTCOME is valid when
        it was the final window
+   * - CTRL.ENABLE cleared in the cycle the final window commits
+     - the window commits (trace, WINDOWS and COMMIT_ROUND) and FINAL_OUTCOME
+       is valid, and STATUS.DONE and IRQ_STATUS.DONE stay clear
    * - Patch lost and window commit in one cycle
      - patch lost wins, the window is not committed
    * - CTRL.APPLY in the cycle a window commits
@@ -1575,9 +1599,11 @@ latency, from the last frame of the window that commits the requested round
 to the response, is at most 800 cycles. After a 40-round burst at 10%
 density, the queue depth peaks below 192 rounds and returns below
 THROTTLE_1.RELEASE within 400 rounds, and level 1 rises within 8 cycles of
-the depth reaching THROTTLE_1.RISE. These figures hold with the reset table,
-and also with a calibrated table made by the rule of `Choosing weights`_ from
-per-qubit error rates that spread over a decade.
+the depth reaching THROTTLE_1.RISE. These figures hold with the reset table.
+They also hold when every qubit has its own error rate, spread log-uniformly
+over a factor of 10 around the mean rate of the load, these rates drive the
+faults, and the table is made from them by the rule of `Choosing weights`_. A
+burst adds faults at one rate on every qubit.
 
 The same figures hold with CONFIG.CORRELATE set and W_c = 1, with both
 tables, when the data errors are depolarizing (X, Y and Z equally likely) at
