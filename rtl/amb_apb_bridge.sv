@@ -87,8 +87,9 @@ module amb_apb_bridge
   assign transfer = i_psel && !(i_penable && pready_r);
 
   // Step the handshake
-  // Read data and error are taken without a synchronizer because the core holds them steady
-  // from before its acknowledge rises until the request has fallen.
+  // Read data and error are taken without a synchronizer. The core loads them on the edge that
+  // raises its acknowledge and holds them until the request falls, and they are taken two i_pclk
+  // cycles after the acknowledge reaches its synchronizer, so the constraints bound their delay.
   always_comb begin
     req_nxt     = req_r;
     load        = 1'b0;
@@ -132,8 +133,10 @@ module amb_apb_bridge
   end
 
   // Hold the access for the core
-  // These registers have no reset on purpose, so that an APB reset cannot change the address
-  // or data of an access that the core may still be carrying out.
+  // These registers load on the edge that raises the request, and the core takes them two i_clk
+  // cycles after the request reaches its synchronizer, so the constraints bound their delay.
+  // They have no reset on purpose, so that an APB reset cannot change the address or data of an
+  // access that the core may still be carrying out.
   always_ff @(posedge i_pclk) begin
     if (i_presetn && load) begin
       addr_r  <= i_paddr[APB_ADDR_W-1:WORD_ADDR_LSB];

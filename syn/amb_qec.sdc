@@ -89,13 +89,51 @@ set_clock_uncertainty -setup 0.20 [all_clocks]
 set_clock_uncertainty -hold 0.05 [all_clocks]
 set_clock_transition 0.15 [all_clocks]
 
-# Cut the two clocks apart
-# The only paths between them run through the two-flop synchronizers of the
-# register crossing, whose address and data registers are loaded only while
-# the request is held, so no timed path between the clocks is meaningful.
+# Bound the register crossing
+# The bridge loads its address, data, strobes and direction on the i_pclk edge
+# that raises its request, and the register file loads its read data and error
+# on the i_clk edge that raises its acknowledge. Only the request and the
+# acknowledge pass synchronizers, and each side takes the other's bus two of its
+# own cycles after its synchronizer first sees the edge (25 ns in the core, two
+# APB periods in the bridge). Every path between the clocks is therefore held to
+# one core period of data path, without clock latency, which is half the core's
+# wait and within the bridge's at any APB period over 6.25 ns. Only the paths
+# into the first stage of each synchronizer are cut. A clock group or a false
+# path between the clocks would override these maximum delays, so neither is
+# used.
+set crossing_max_delay $core_period
+set crossing_min_delay 0.0
+set crossing_synchronizers {
+  u_regs.u_req_sync              apb_clk
+  u_apb_bridge.u_ack_sync        core_clk
+  u_apb_bridge.u_core_ready_sync core_clk
+  u_apb_bridge.u_irq_sync        core_clk
+}
+
+# Find a register by its flat name, or by its hierarchical one before flattening
+proc crossing_cells {path} {
+  set cells [get_cells -quiet "${path}*"]
+  if {[llength $cells] == 0} {
+    set cells [get_cells -quiet "[string map {. /} $path]*"]
+  }
+  return $cells
+}
+
 if {[llength $clocks] == 2} {
-  set_clock_groups -asynchronous -name core_apb \
-    -group [get_clocks core_clk] -group [get_clocks apb_clk]
+  foreach {launch capture} {apb_clk core_clk core_clk apb_clk} {
+    set_max_delay -ignore_clock_latency $crossing_max_delay \
+      -from [get_clocks $launch] -to [get_clocks $capture]
+    set_min_delay -ignore_clock_latency $crossing_min_delay \
+      -from [get_clocks $launch] -to [get_clocks $capture]
+  }
+  foreach {synchronizer launch} $crossing_synchronizers {
+    set first_stage [crossing_cells $synchronizer.meta_r]
+    if {[llength $first_stage] == 0} {
+      puts "amb_qec.sdc: no first stage of $synchronizer, its input stays bounded"
+      continue
+    }
+    set_false_path -from [get_clocks $launch] -to $first_stage
+  }
 }
 
 # Apply port delays by domain
