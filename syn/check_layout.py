@@ -12,7 +12,6 @@ SHOWN_FAILING = 20
 STEPS = ("synth", "layout", "abstract", "equiv")
 MODEL_TOLERANCE = 0.01
 
-
 class Unit:
     def __init__(self, folder, platform):
         self.folder = Path(folder)
@@ -24,6 +23,7 @@ class Unit:
         self.failing = []
         self.abstract = []
         self.blocks = []
+        self.crossings = {}
 
     def stage_folder(self, kind):
         return self.folder / kind / self.platform / self.name / "base"
@@ -55,6 +55,8 @@ def read_signoff(unit):
             unit.failing.append(words[1:])
         elif words[0] == "block" and len(words) == 10 and words[4] in ("in", "out"):
             unit.blocks.append(words[1:])
+        elif words[0] == "crossing" and len(words) == 9:
+            unit.crossings[(words[1], words[2], words[3])] = words[4:]
         elif words[0] in ("cells", "macros", "unrouted") and len(words) == 2:
             unit.figures[words[0]] = int(words[1])
         elif words[0] in ("cell_area", "macro_area") and len(words) == 2:
@@ -74,11 +76,43 @@ def read_signoff(unit):
                 unit.problems.append(f"{check} slack {slack:.3f} ns at the {corner} corner, {path}")
 
     unit.figures["clocks"] = clocks
+    check_crossings(unit, clocks)
     for key in ("cells", "cell_area", "macros", "macro_area", "unrouted"):
         if key not in unit.figures:
             unit.problems.append(f"sign-off report has no {key} line")
     if unit.figures.get("unrouted", 0) > 0:
         unit.problems.append(f"{unit.figures['unrouted']} signal nets are not routed")
+
+
+def check_crossings(unit, clocks):
+    # A block with two clocks needs both directions of its crossing timed at each corner
+    for launch in clocks:
+        for capture in clocks:
+            if launch == capture:
+                continue
+            for corner in CORNERS:
+                found = unit.crossings.get((launch, capture, corner))
+                if found is None:
+                    unit.problems.append(f"no crossing line from {launch} to {capture} at the {corner} corner")
+                    continue
+                setup, hold, ends, start, end = found
+                if "none" in (setup, hold) or ends == "0" or "-" in (start, end):
+                    unit.problems.append(f"no timed path from {launch} to {capture} at the {corner} corner")
+                    continue
+                try:
+                    slacks = {"setup": float(setup), "hold": float(hold)}
+                    int(ends)
+                except ValueError:
+                    unit.problems.append(f"crossing line from {launch} to {capture} not understood")
+                    continue
+                for kind, slack in slacks.items():
+                    if slack < 0:
+                        unit.problems.append(
+                            f"{kind} slack {slack:.3f} ns from {launch} to {capture} at the {corner} corner"
+                        )
+    for launch, capture, corner in unit.crossings:
+        if launch not in clocks or capture not in clocks:
+            unit.problems.append(f"crossing line from {launch} to {capture} names a clock that the report lacks")
 
 
 def check_clocks(unit, periods):
@@ -423,6 +457,11 @@ def show_paths(unit):
                 f"layout:   {unit.name}: {kind} {corner}: worst between units {float(words[2]):.3f} ns, "
                 f"{words[5]} -> {words[6]}, {words[3]} -> {words[4]}"
             )
+    for (launch, capture, corner), (setup, hold, ends, start, end) in sorted(unit.crossings.items()):
+        print(
+            f"layout:   {unit.name}: {launch} to {capture} {corner}: setup {setup} ns, hold {hold} ns, "
+            f"{ends} ends, worst setup {start} -> {end}"
+        )
     for name, kind, corner, direction, slack, timed, pins, start, end in unit.blocks:
         label = "into" if direction == "in" else "out of"
         if slack == "none":

@@ -21,6 +21,48 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Record the worst paths between the clocks
+# The constraints time only the buses of the register crossing between the two
+# clocks, by a maximum and a minimum delay, and cut the synchronizer inputs.
+# Each direction gets a line at each corner with its worst setup and hold slack,
+# the number of ends that a setup path reaches and the worst setup path.
+set clock_names {}
+foreach clock [all_clocks] {
+  lappend clock_names [get_full_name $clock]
+}
+foreach launch $clock_names {
+  foreach capture $clock_names {
+    if {$launch eq $capture} {
+      continue
+    }
+    foreach corner $::env(CORNERS) {
+      # Read each search before the next, which frees its paths
+      set setup_paths [find_timing_paths -from [get_clocks $launch] -to [get_clocks $capture] \
+        -path_delay max -corner $corner -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack]
+      set ends [llength $setup_paths]
+      set setup none
+      set start -
+      set end -
+      if {$ends > 0} {
+        set path [lindex $setup_paths 0]
+        set setup [format %.4f [get_property $path slack]]
+        set start [get_full_name [get_property $path startpoint]]
+        set end [get_full_name [get_property $path endpoint]]
+      }
+      set hold_paths [find_timing_paths -from [get_clocks $launch] -to [get_clocks $capture] \
+        -path_delay min -corner $corner -group_path_count 1 -sort_by_slack]
+      set hold none
+      if {[llength $hold_paths] > 0} {
+        set hold [format %.4f [get_property [lindex $hold_paths 0] slack]]
+      }
+      puts $report [format "crossing %s %s %s %s %s %d %s %s" $launch $capture $corner $setup $hold \
+        $ends $start $end]
+      puts [format "signoff: %s to %s at the %s corner, setup %s, hold %s, %d ends" $launch $capture \
+        $corner $setup $hold $ends]
+    }
+  }
+}
+
 # Name the unit that holds a pin
 # The netlist is flat, so a cell keeps its instance path in its name, with
 # dots between the levels. The longest listed path that prefixes it wins. A
