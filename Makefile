@@ -372,7 +372,7 @@ pnr: check-kit
 
 pnr-check:
 	@mkdir -p $(PNR_DIR)
-	$(PYTHON) $(PNR_CHECK) --sdc $(PNR_SDC) $(addprefix --period ,$(PNR_PERIODS)) \
+	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) \
 	  $(addprefix --abstract ,$(filter $(PNR_ABSTRACTS),$(PNR_UNITS) $(PNR_BLOCKS))) \
 	  $(foreach name,$(PNR_UNITS) $(PNR_BLOCKS),$(call pnr_folder,$(name))) | tee $(PNR_DIR)/summary.txt
 
@@ -466,7 +466,7 @@ pnr-%: check-kit
 	  $(PNR_TIME) -o $$dir/time_equiv.txt $(EQUIV_HOOK) $(PNR_MODULE) $$filelist $$routed $$dir/synth/stages \
 	    $$dir/equiv $$clocks -- $(PNR_SYNTH_LIBS) > $$dir/equiv.log 2>&1 || true; \
 	fi; \
-	$(PYTHON) $(PNR_CHECK) --sdc $(PNR_SDC) $(addprefix --period ,$(PNR_PERIODS)) \
+	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) \
 	  $(if $(filter $*,$(PNR_ABSTRACTS)),--abstract $*) $$dir | tee $$dir/check.txt
 
 # Write the abstract and timing models of a routed block

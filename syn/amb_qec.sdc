@@ -34,6 +34,18 @@ set memory_read_input_share  0.70
 set memory_read_outputs {o_acc_rdata}
 set memory_read_inputs  {i_acc_rdata}
 
+# Refuse budgets that do not compose
+# Each pair is the output share of a driving unit and the input share of the
+# unit that receives it. Synthesis and every layout step read this file, so a
+# pair under one period stops them.
+foreach {pair output_share input_share} [list \
+    default $unit_max_share $unit_max_share \
+    node_store_read $memory_read_output_share $memory_read_input_share] {
+  if {$output_share + $input_share < 0.999} {
+    error "port budgets of $pair add up to [format %.2f [expr {$output_share + $input_share}]] of a period, under one"
+  }
+}
+
 set reset_ports {i_rst_n i_presetn}
 set apb_ports {
   i_presetn i_psel i_penable i_pwrite i_paddr i_pwdata i_pstrb i_pprot

@@ -12,64 +12,6 @@ SHOWN_FAILING = 20
 STEPS = ("synth", "layout", "abstract", "equiv")
 MODEL_TOLERANCE = 0.01
 
-# Connected ports of two units, driver first, whose budgets must compose. The
-# first three take the default budgets, and the last its own.
-CONNECTED_PORTS = (
-    ("o_load_valid_x", "i_load_valid"),
-    ("o_load_ready", "i_load_ready_x"),
-    ("o_cluster_cap", "i_cluster_cap"),
-    ("o_acc_rdata", "i_acc_rdata"),
-)
-
-# Stand-ins for the timer's commands, so that the constraints run on a unit of
-# listed ports and leave the delays they set in budget_delays
-BUDGET_STUBS = r"""
-set budget_ports {}
-array set budget_periods {}
-array set budget_delays {}
-proc unknown {args} { return "" }
-proc budget_select {pattern} {
-  set found {}
-  foreach {name direction} $::budget_ports {
-    if {[string match $pattern $name]} { lappend found $name }
-  }
-  return $found
-}
-proc get_ports {args} { return [budget_select [lindex $args end]] }
-proc all_inputs {} {
-  set found {}
-  foreach {name direction} $::budget_ports {
-    if {$direction eq "input"} { lappend found $name }
-  }
-  return $found
-}
-proc all_outputs {} {
-  set found {}
-  foreach {name direction} $::budget_ports {
-    if {$direction eq "output"} { lappend found $name }
-  }
-  return $found
-}
-proc get_full_name {object} { return $object }
-proc get_clocks {args} { return [lindex $args end] }
-proc all_clocks {} { return [array names ::budget_periods] }
-proc create_clock {args} {
-  set ::budget_periods([lindex $args [expr {[lsearch $args -name] + 1}]]) \
-    [lindex $args [expr {[lsearch $args -period] + 1}]]
-}
-proc budget_delay {kind args} {
-  if {[lsearch $args -max] < 0} { return }
-  set clock [lindex $args [expr {[lsearch $args -clock] + 1}]]
-  set delay [lindex $args end-1]
-  foreach port [lindex $args end] {
-    set ::budget_delays($port) [list $kind $clock $delay]
-  }
-}
-proc set_input_delay {args} { budget_delay input {*}$args }
-proc set_output_delay {args} { budget_delay output {*}$args }
-"""
-
-
 class Unit:
     def __init__(self, folder, platform):
         self.folder = Path(folder)
@@ -536,47 +478,6 @@ def show_paths(unit):
         print(f"layout:   {unit.name}: {len(unit.failing) - SHOWN_FAILING} more failing ends in the sign-off report")
 
 
-def check_budgets(sdc_path):
-    # Run the constraints on one unit that holds both ends of every connected pair
-    try:
-        import tkinter
-
-        interpreter = tkinter.Tcl()
-        interpreter.eval(BUDGET_STUBS)
-        ports = ["i_clk", "input", "i_rst_n", "input"]
-        for output, input_port in CONNECTED_PORTS:
-            ports += [output, "output", input_port, "input"]
-        interpreter.eval("set budget_ports {" + " ".join(ports) + "}")
-        interpreter.eval("source {" + str(Path(sdc_path).resolve()) + "}")
-        periods = {}
-        for clock in interpreter.eval("array names budget_periods").split():
-            periods[clock] = float(interpreter.eval(f"set budget_periods({clock})"))
-        delays = {}
-        for port in interpreter.eval("array names budget_delays").split():
-            kind, clock, delay = interpreter.eval(f"set budget_delays({port})").split()
-            delays[port] = (kind, float(delay) / periods[clock])
-    except Exception as error:
-        return [], [f"the port budgets of {sdc_path} could not be read: {error}"]
-
-    # An output delay is the share left to the receiver and an input delay the share the driver used
-    lines = []
-    problems = []
-    for output, input_port in CONNECTED_PORTS:
-        if delays.get(output, ("",))[0] != "output" or delays.get(input_port, ("",))[0] != "input":
-            problems.append(f"no maximum delay on {output} or {input_port} in {sdc_path}")
-            continue
-        total = delays[output][1] + delays[input_port][1]
-        text = (
-            f"{output} -> {input_port}: output share {delays[output][1]:.2f} + input share "
-            f"{delays[input_port][1]:.2f} = {total:.2f} of the period"
-        )
-        if total < 1 - 1e-9:
-            problems.append(f"{text}, under one period, so the two sides do not compose")
-        else:
-            lines.append(f"{text}, composes")
-    return lines, problems
-
-
 def number(value, form):
     if isinstance(value, (int, float)):
         return form.format(value)
@@ -591,7 +492,6 @@ def main():
     parser.add_argument(
         "--abstract", action="append", default=[], metavar="NAME", help="unit that must have an abstract"
     )
-    parser.add_argument("--sdc", required=True, help="constraints whose unit port budgets must compose")
     parser.add_argument("units", nargs="+", help="layout folder of each unit")
     args = parser.parse_args()
     periods = {}
@@ -604,12 +504,6 @@ def main():
         f"{'setup slow':>10} {'hold slow':>9} {'setup fast':>10} {'hold fast':>9} "
         f"{'drc':>4} {'unrouted':>8} {'equiv':>5} {'min':>5} {'GB':>5}  result"
     )
-    budget_lines, budget_problems = check_budgets(args.sdc)
-    for line in budget_lines:
-        print(f"layout: budgets: {line}")
-    for problem in budget_problems:
-        print(f"layout: budgets: {problem}")
-
     print(f"layout: {header}")
     failed = 0
     for folder in args.units:
@@ -657,9 +551,6 @@ def main():
             print(f"layout:   {unit.name}: {problem}")
         failed += bool(unit.problems)
 
-    if budget_problems:
-        print("layout: FAIL, the unit port budgets are not shown to compose")
-        return 1
     if failed:
         print(f"layout: FAIL, {failed} of {len(args.units)} layouts fail")
         return 1
