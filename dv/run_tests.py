@@ -29,6 +29,10 @@ CPU_RECORD_NAME = "cpu.json"
 MODEL_TEST_GLOB = "test_*.py"
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
 VERDICT_PATTERN = re.compile(r"^\s*(PASS|FAIL)\b", re.MULTILINE)
+FAIL_VERDICT = re.compile(r"^\s*FAIL\b")
+ERROR_COUNT = re.compile(r"\b(\d+) errors?\b")
+FIGURE_LINE = re.compile(r"^FIGURE (\S+)((?: \S+=\S+)*)\s*$")
+FIGURE_MISS = re.compile(r"^(\w+)(>=|>)(\w+)$")
 PYTEST_PASSED = re.compile(r"\b(\d+) passed\b")
 LOG_TAIL_LINES = 20
 DEFAULT_TIMEOUT = 600
@@ -116,6 +120,8 @@ class Result:
     elapsed: float
     log: str
     cpu: float = 0.0
+    known: bool = False
+    seen: str = ""
 
 
 # Tool command templates
@@ -251,20 +257,138 @@ def find_model_tests(folder, root):
     return tests
 
 
+@dataclasses.dataclass
+class KnownFailure:
+    """One line of the known failures: the failure that it excuses and why."""
+
+    test: str
+    figure: str
+    message: str
+    reason: str
+    where: str
+    name: str = ""
+    selectors: dict = dataclasses.field(default_factory=dict)
+    measured: str = ""
+    operator: str = ""
+    limit: str = ""
+
+    def __str__(self):
+        if self.figure:
+            return f"FIGURE {self.figure}, message '{self.message}'"
+        return f"message '{self.message}'"
+
+    def excuses(self, line):
+        return fnmatch.fnmatchcase(line.strip(), "*: " + self.message)
+
+
+def parse_figure(entry):
+    """Split the figure field into its FIGURE name, the fields that pick its line, and
+    the comparison that states the missed limit."""
+    words = entry.figure.split()
+    if len(words) < 2:
+        raise SetupError(f"{entry.where}: figure '{entry.figure}' needs a name and a "
+                         "comparison such as mean>target_mean")
+    match = FIGURE_MISS.match(words[-1])
+    if not match:
+        raise SetupError(f"{entry.where}: '{words[-1]}' is no comparison such as mean>target_mean")
+    entry.name = words[0]
+    entry.measured, entry.operator, entry.limit = match.groups()
+    for word in words[1:-1]:
+        key, separator, value = word.partition("=")
+        if not separator or not key or not value:
+            raise SetupError(f"{entry.where}: '{word}' is no field=value")
+        entry.selectors[key] = value
+
+
 def load_known_failures(path):
+    """Known failures by test name, a list for each test."""
     known = {}
     if not path or not os.path.exists(path):
         return known
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
-            text = line.split("#", 1)[0].strip()
-            if not text:
+            text = line.strip()
+            if not text or text.startswith("#"):
                 continue
-            parts = text.split(None, 1)
-            if len(parts) < 2:
-                raise SetupError(f"{path}:{number}: {parts[0]} has no reason")
-            known[parts[0]] = parts[1].strip()
+            where = f"{path}:{number}"
+            fields = [field.strip() for field in text.split("|", 3)]
+            if len(fields) != 4 or not all(fields):
+                raise SetupError(f"{where}: expected test | figure | message | reason, "
+                                 "with - for no figure")
+            test, figure, message, reason = fields
+            if not NAME_PATTERN.match(test):
+                raise SetupError(f"{where}: test name {test!r} is malformed")
+            entry = KnownFailure(test, "" if figure == "-" else figure, message, reason, where)
+            if entry.figure:
+                parse_figure(entry)
+            known.setdefault(test, []).append(entry)
     return known
+
+
+def number_of(text):
+    try:
+        return float(text)
+    except ValueError:
+        return None
+
+
+def figure_lines(text):
+    """FIGURE lines of a log as (name, fields)."""
+    found = []
+    for line in text.splitlines():
+        match = FIGURE_LINE.match(line.rstrip())
+        if match:
+            fields = dict(item.split("=", 1) for item in match.group(2).split())
+            found.append((match.group(1), fields))
+    return found
+
+
+def unexcused(entries, text, code, fail_regex):
+    """What the failed simulation of a listed test shows beyond its listed failures, or ''
+    when every failure it reported is one of them and the run reached its verdict."""
+    if code is None:
+        return "no simulation exit status"
+    if code < 0 or code >= 128:
+        return f"simulation exit {code}, a crash"
+    lines = text.splitlines()
+    errors = [line.strip() for line in lines if fail_regex.search(line)]
+    others = [line for line in errors if not any(entry.excuses(line) for entry in entries)]
+    if others:
+        return f"{len(others)} other error messages, the first: {others[0][:200]}"
+    if not errors:
+        return "no error message of a listed failure"
+
+    # Take the verdict's count of errors, so that an error that printed no message shows
+    verdicts = [line.strip() for line in lines if FAIL_VERDICT.match(line)]
+    if not verdicts:
+        return "no FAIL line, so the run did not reach its verdict"
+    for line in verdicts:
+        count = ERROR_COUNT.search(line)
+        if not count:
+            return f"'{line[:200]}', which gives no error count"
+        if int(count.group(1)) != len(errors):
+            return f"'{line[:200]}' against {len(errors)} error messages of listed failures"
+
+    # Check that each listed failure was seen, and its FIGURE line misses the limit
+    figures = figure_lines(text)
+    for entry in entries:
+        if not any(entry.excuses(line) for line in errors):
+            return f"no message '{entry.message}' (the listed failure was not seen)"
+        if not entry.figure:
+            continue
+        matches = [fields for name, fields in figures if name == entry.name
+                   and all(fields.get(key) == value for key, value in entry.selectors.items())]
+        if len(matches) != 1:
+            return f"{len(matches)} FIGURE lines match '{entry.figure}', one expected"
+        measured = number_of(matches[0].get(entry.measured, ""))
+        limit = number_of(matches[0].get(entry.limit, ""))
+        if measured is None or limit is None:
+            return f"the FIGURE line of '{entry.figure}' lacks {entry.measured} or {entry.limit}"
+        missed = measured > limit if entry.operator == ">" else measured >= limit
+        if not missed:
+            return (f"FIGURE {entry.name} meets its limit ({entry.measured} {measured:g}, "
+                    f"{entry.limit} {limit:g})")
+    return ""
 
 
 # Process control
@@ -641,8 +765,9 @@ def run_ordered(slots, items):
 
 
 class Runner:
-    def __init__(self, options):
+    def __init__(self, options, known=None):
         self.options = options
+        self.known = known or {}
         self.root = options.root
         self.build = options.build
         self.lock = threading.Lock()
@@ -711,9 +836,10 @@ class Runner:
         os.makedirs(test_dir)
         log_path = os.path.join(test_dir, "run.log")
         meter = []
+        outcome = {}
         with open(log_path, "w", encoding="utf-8") as log:
             try:
-                passed, reason = self.run_steps(test, test_dir, log, start, binary, meter)
+                passed, reason = self.run_steps(test, test_dir, log, start, binary, meter, outcome)
             except SetupError as error:
                 passed, reason = False, str(error)
             except Exception:
@@ -721,7 +847,12 @@ class Runner:
                 passed, reason = False, "runner error, see log"
         with self.lock:
             del self.running[test.name]
-        return Result(test, passed, reason, time.monotonic() - start, log_path, sum(meter))
+        known = not passed and outcome.get("known", False)
+        seen = ""
+        if not passed and not known and test.name in self.known:
+            seen = outcome.get("seen") or reason
+        return Result(test, passed, reason, time.monotonic() - start, log_path, sum(meter),
+                      known, seen)
 
     def heartbeat(self, mode, stop):
         while not stop.wait(HEARTBEAT):
@@ -732,7 +863,7 @@ class Runner:
                 more = f" and {len(running) - 6} more" if len(running) > 6 else ""
                 print(f"{mode}: {self.done}/{self.total} done, running {names}{more}", flush=True)
 
-    def run_steps(self, test, test_dir, log, start, binary, meter):
+    def run_steps(self, test, test_dir, log, start, binary, meter, outcome):
         if test.error:
             return False, test.error
         if test.kind == "model":
@@ -781,15 +912,26 @@ class Runner:
         log.flush()
         if problem:
             return False, problem
-        if code != 0:
-            return False, f"simulation exit {code}"
-        if self.fail_regex.search(text):
-            return False, "error message in simulation log"
         verdicts = VERDICT_PATTERN.findall(text)
-        if "FAIL" in verdicts:
-            return False, "testbench printed FAIL"
-        if not verdicts:
-            return False, "no PASS line"
+        failure = ""
+        if code != 0:
+            failure = f"simulation exit {code}"
+        elif self.fail_regex.search(text):
+            failure = "error message in simulation log"
+        elif "FAIL" in verdicts:
+            failure = "testbench printed FAIL"
+        elif not verdicts:
+            failure = "no PASS line"
+
+        # Excuse a listed test only for its listed failures, and still run its checker
+        entries = self.known.get(test.name)
+        if failure and not entries:
+            return False, failure
+        if failure:
+            seen = unexcused(entries, text, code, self.fail_regex)
+            if seen:
+                outcome["seen"] = seen
+                return False, failure
 
         # Check results
         if test.checker:
@@ -807,6 +949,9 @@ class Runner:
                 return False, problem
             if code != 0:
                 return False, f"checker exit {code}"
+        if failure:
+            outcome["known"] = True
+            return False, failure
         return True, ""
 
     def run_model_test(self, test, test_dir, log, meter):
@@ -873,11 +1018,13 @@ class Runner:
                 label = "FIXED"
             elif result.passed:
                 label = "PASS"
-            elif name in known:
+            elif result.known:
                 label = "KNOWN FAILURE"
             else:
                 label = "FAIL"
             detail = f": {result.reason}" if result.reason else ""
+            if result.seen:
+                detail += f"; listed as a known failure, but it shows {result.seen}"
             width = len(str(self.total))
             print(
                 f"[{self.done:>{width}}/{self.total}] {label:<13} {name} "
@@ -1052,7 +1199,7 @@ def main():
         return 1
 
     try:
-        runner = Runner(options)
+        runner = Runner(options, known)
     except SetupError as error:
         print(f"{mode}: {error}")
         print("0 passed, 1 failed")
@@ -1159,8 +1306,8 @@ def main():
 
     # Summary
     results.sort(key=lambda result: result.test.name)
-    failures = [r for r in results if not r.passed and r.test.name not in known]
-    known_failures = [r for r in results if not r.passed and r.test.name in known]
+    failures = [r for r in results if not r.passed and not r.known]
+    known_failures = [r for r in results if r.known]
     fixed = [r for r in results if r.passed and r.test.name in known]
     passed = [r for r in results if r.passed]
     if failures:
@@ -1168,10 +1315,15 @@ def main():
         for result in failures:
             print(f"  {result.test.name}: {result.reason} "
                   f"({os.path.relpath(result.log, options.root)})")
+            if result.test.name in known:
+                print(f"    seen: {result.seen}")
+                for entry in known[result.test.name]:
+                    print(f"    listed in {options.known_failures}: {entry}")
     if known_failures:
         print(f"\n{mode}: known failures, listed in {options.known_failures}")
         for result in known_failures:
-            print(f"  {result.test.name}: {result.reason} (known: {known[result.test.name]})")
+            for entry in known[result.test.name]:
+                print(f"  {result.test.name}: {result.reason}, {entry} (known: {entry.reason})")
     if fixed:
         print("\n" + "!" * 72)
         print(f"{mode}: these known failures now PASS; remove them from {options.known_failures}")
