@@ -249,36 +249,40 @@ formal:
 	  open=$$(awk -v n=$$name '$$1 == n { $$1 = ""; sub(/^ +/, ""); print }' $(FORMAL_OPEN) 2>/dev/null); \
 	  echo "formal: $$name"; \
 	  rm -rf $(BUILD)/formal/$$name $(BUILD)/formal/$${name}_*; \
-	  if (cd $$(dirname $$job) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby) \
-	    > $$log 2>&1; then \
-	    tasks=0; failed=0; \
-	    for config in $(BUILD)/formal/$$name/config.sby $(BUILD)/formal/$${name}_*/config.sby; do \
-	      [ -f $$config ] || continue; task=$$(basename $$(dirname $$config)); tasks=$$((tasks + 1)); \
-	      result=$$(cut -d ' ' -f 1 $$(dirname $$config)/status 2>/dev/null); \
-	      mode=$$(awk '$$1 == "mode" { print $$2 }' $$config); \
-	      depth=$$(awk '$$1 == "depth" { print $$2 }' $$config); \
-	      case $$mode in \
-	        prove) scope="unbounded proof" ;; \
-	        bmc) scope="bounded proof to depth $${depth:-20}" ;; \
-	        cover) scope="cover reached within depth $${depth:-20}" ;; \
-	        *) scope="mode $$mode" ;; \
-	      esac; \
-	      echo "formal:   $$task: $$scope, $${result:-no status}" | tee -a $$log; \
-	      [ "$$result" = PASS ] || failed=1; \
-	    done; \
-	    if [ $$tasks -eq 0 ]; then echo "formal: $$name left no task result"; status=1; \
-	    elif [ $$failed -ne 0 ] && [ -n "$$open" ]; then echo "formal: $$name NOT PROVED, listed as open: $$open"; \
-	    elif [ $$failed -ne 0 ]; then echo "formal: $$name FAIL, see $$log"; status=1; \
-	    elif [ -n "$$open" ]; then echo "formal: $$name PASS, remove it from $(FORMAL_OPEN)"; \
-	    else echo "formal: $$name PASS"; fi; \
-	  elif [ -n "$$open" ]; then \
-	    for status_file in $(BUILD)/formal/$$name/status $(BUILD)/formal/$${name}_*/status; do \
-	      [ -f $$status_file ] && echo "formal:   $$(basename $$(dirname $$status_file)): $$(cut -d ' ' -f 1 $$status_file)" | tee -a $$log; \
-	    done; \
-	    echo "formal: $$name NOT PROVED, listed as open: $$open"; \
-	  else \
-	    echo "formal: $$name FAIL, see $$log"; tail -n 20 $$log; status=1; \
-	  fi; \
+	  code=0; (cd $$(dirname $$job) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby) \
+	    > $$log 2>&1 || code=$$?; \
+	  tasks=0; undecided=0; bad=""; \
+	  for config in $(BUILD)/formal/$$name/config.sby $(BUILD)/formal/$${name}_*/config.sby; do \
+	    [ -f $$config ] || continue; task=$$(basename $$(dirname $$config)); tasks=$$((tasks + 1)); \
+	    result=$$(cut -d ' ' -f 1 $$(dirname $$config)/status 2>/dev/null); \
+	    if [ "$$result" != FAIL ] && awk '/summary: counterexample trace|Assert failed in/ && !/induction/ \
+	      { found = 1 } END { exit !found }' $$(dirname $$config)/logfile.txt 2>/dev/null; then \
+	      result="$${result:-no status} after a counterexample"; fi; \
+	    mode=$$(awk '$$1 == "mode" { print $$2 }' $$config); \
+	    depth=$$(awk '$$1 == "depth" { print $$2 }' $$config); \
+	    case $$mode in \
+	      prove) scope="unbounded proof" ;; \
+	      bmc) scope="bounded proof to depth $${depth:-20}" ;; \
+	      cover) scope="cover reached within depth $${depth:-20}" ;; \
+	      *) scope="mode $$mode" ;; \
+	    esac; \
+	    echo "formal:   $$task: $$scope, $${result:-no status}" | tee -a $$log; \
+	    case $$result in \
+	      PASS) ;; \
+	      UNKNOWN|TIMEOUT) undecided=$$((undecided + 1)) ;; \
+	      *) bad="$${bad:+$$bad, }$$task $${result:-without status}" ;; \
+	    esac; \
+	  done; \
+	  if [ $$tasks -eq 0 ]; then bad="no task result"; fi; \
+	  if [ -z "$$bad" ] && [ $$((code & ~12)) -ne 0 ]; then bad="exit code $$code"; fi; \
+	  if [ -z "$$bad" ] && [ $$undecided -eq 0 ] && [ $$code -ne 0 ]; then bad="exit code $$code"; fi; \
+	  if [ -n "$$bad" ]; then \
+	    echo "formal: $$name FAIL ($$bad), see $$log"; tail -n 20 $$log; status=1; \
+	    if [ -n "$$open" ]; then echo "formal: $$name is listed as open, which excuses only UNKNOWN or TIMEOUT"; fi; \
+	  elif [ $$undecided -ne 0 ] && [ -n "$$open" ]; then echo "formal: $$name NOT PROVED, listed as open: $$open"; \
+	  elif [ $$undecided -ne 0 ]; then echo "formal: $$name FAIL, undecided, see $$log"; status=1; \
+	  elif [ -n "$$open" ]; then echo "formal: $$name PASS, remove it from $(FORMAL_OPEN)"; \
+	  else echo "formal: $$name PASS"; fi; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "formal: FAIL"; exit 1; fi; \
 	echo "formal: PASS"
