@@ -2473,8 +2473,8 @@ guide in ``syn/`` gives the figures.
 
 The root table has four proof jobs in ``formal/root`` (``make formal``), each
 with two lanes and 16 nodes. Two are unbounded, one is bounded, and the
-touched-roots job is not closed, so ``make formal`` reports it as failed.
-``make formal`` prints each job's mode and depth.
+touched-roots job is not closed. ``make formal`` prints each job's mode and
+depth.
 
 .. list-table::
    :header-rows: 1
@@ -2490,8 +2490,8 @@ touched-roots job is not closed, so ``make formal`` reports it as failed.
      - unbounded (induction, depth 2)
    * - Touched roots (``flight.sby``)
      - amb_root, two find slots
-     - induction at depth 2 in two tasks, not closed: each task stops at its
-       60-second limit undecided
+     - induction at depth 2 in two tasks, not closed: only the order task's
+       base case passes
    * - Whole table (``root.sby``)
      - amb_root, four find slots
      - bounded at depth 7
@@ -2624,9 +2624,12 @@ The harness assumes these conditions:
      - activity-only groups in the whole-table proof and in
        ``root_harness_flight``, which sends them
 
-Neither task is decided. The solver did not finish either induction step, or
-the table task's base case, within 5 minutes, so the job runs with a limit of
-60 seconds a task and fails. Closing it needs more of the invariants that an
+Neither task is decided. Each task runs with a limit of 60 seconds, within
+which the order task's base case passes, while the table task's base case and
+both induction steps are left undecided. Given 17 minutes of solver time, the
+table task's base case still did not finish. The job is listed as an open
+proof, so ``make formal`` reports it as not proved, and fails only on a
+counterexample or an error. Closing it needs more of the invariants that an
 induction step needs (or a cheaper form of them), and is open. A progress
 bound is not among the invariants either, because a walk's length and the port
 grants are not. The same properties are concurrent assertions in

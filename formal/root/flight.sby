@@ -2,9 +2,10 @@
 # Each task proves some of the harness's invariant groups by induction and takes the others as
 # held in the cycle before, so the two tasks together would prove every group. A fire that finds
 # no free row of touched roots is assumed away (a_touched_no_overflow checks it in simulation).
-# Not closed: neither task's induction step, nor the table task's base case, finished within
-# 5 minutes of solver time, so each task stops at 60 seconds of wall clock (the model's preparation
-# included) undecided, and the job fails.
+# Not closed. Within the limit of 60 seconds of wall clock a task (the model's preparation
+# included), the order task's base case passes, and the table task's base case and both induction
+# steps end undecided (TIMEOUT). Without the limit the table task's base case did not finish in
+# 17 minutes of solver time.
 [tasks]
 table
 order
