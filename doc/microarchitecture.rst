@@ -2787,10 +2787,20 @@ Backlog monitor
      - out
      - LOST_CAUSES
      - sticky causes
-   * - ``o_avg_decode``, ``o_max_decode``, ``o_peak_depth``
+   * - ``o_avg_decode``, ``o_max_decode``
      - out
-     - 
-     - status registers
+     - CYCLE_W
+     - DECODE_TIME fields, registered
+   * - ``o_peak_depth``
+     - out
+     - DEPTH_W
+     - peak depth since start, including this cycle's depth
+
+A window runs from ``i_window_launch`` to ``i_window_commit``, and its elapsed
+time is zero outside that span. The peak depth register takes the larger of
+the depth and itself every cycle, and the depth at start. ``o_peak_depth``
+drives the value that the register takes in that cycle, because QUEUE_DEPTH
+returns the live depth beside it and must never show a lower peak.
 
 Storage
 -------
@@ -2861,6 +2871,16 @@ amb_regs decodes every access and refuses what the register map forbids. The
 timing, limit and threshold registers sit in amb_regs_thresholds, which
 returns the addressed read value and takes the write with its bytes already
 merged.
+
+A read takes every field in the cycle of the access. QUEUE_DEPTH returns the
+depth of amb_synq beside ``o_peak_depth`` of amb_monitor, which already
+includes that depth. The fields of DECODE_TIME, COMMIT_ROUND, FINAL_OUTCOME
+and TABLE_STATUS each come from registers that change on the same edge, and so
+do PATCH_LOST, STALL and STALL_REASON in STATUS. The stall and its reason
+follow ENABLED and INITIALIZING one cycle later, which no read can see.
+ENABLED changes only with a CTRL write, and the next access is performed
+several cycles after it. INITIALIZING changes only while the instance is
+disabled, and the reason is DISABLED in both cycles.
 
 amb_regs also holds the shadow table (``o_shadow``) and PENDING
 (``o_table_pending``), and pulses ``o_config_write`` in the cycle a CONFIG

@@ -146,7 +146,9 @@ module amb_monitor
     end
   end
 
-  // Track the peak depth
+  // Track the peak depth.
+  // The output takes this cycle's value instead of the register, because QUEUE_DEPTH reads the
+  // live depth beside it and must never show a lower peak.
   always_comb begin
     peak_nxt = (i_depth > peak_r) ? i_depth : peak_r;
     if (i_start) begin
@@ -292,7 +294,7 @@ module amb_monitor
   assign o_lost_cause     = lost_cause_r;
   assign o_avg_decode     = avg_r;
   assign o_max_decode     = max_r;
-  assign o_peak_depth     = peak_r;
+  assign o_peak_depth     = peak_nxt;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -331,6 +333,10 @@ module amb_monitor
   a_reason_matches_stall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stall == (o_stall_reason != STALL_NONE))
   else $error("stall %b with reason %0d", o_stall, o_stall_reason);
+
+  a_peak_not_below_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_peak_depth >= i_depth)
+  else $error("peak depth %0d below depth %0d", o_peak_depth, i_depth);
 
   a_level_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_throttle_level <= THROTTLE_W'(THROTTLE_LEVELS))

@@ -167,6 +167,7 @@ module tb_monitor;
     bit               linked_next;
     bit               running_next;
     bit               abandon;
+    int               peak_now;
 
     // Stop a hung run
     cycle++;
@@ -184,7 +185,13 @@ module tb_monitor;
       expect_equal("lost cause", lost_cause, model_cause);
       expect_equal("average decode", avg_decode, model_avg);
       expect_equal("maximum decode", max_decode, model_max);
-      expect_equal("peak depth", peak_depth, model_peak);
+      // The peak since enable includes this cycle's depth, which a read returns beside it
+      peak_now = start ? int'(depth) : ((int'(depth) > model_peak) ? int'(depth) : model_peak);
+      expect_equal("peak depth", peak_depth, peak_now);
+      if (peak_depth < depth) begin
+        errors++;
+        $error("cycle %0d: peak depth %0d below depth %0d", cycle, peak_depth, depth);
+      end
       if (tinj_grant && stall) begin
         errors++;
         $error("cycle %0d: grant while stall is high", cycle);
@@ -671,6 +678,11 @@ module tb_monitor;
     depth = 9'd12;
     step(3);
     expect_now("peak depth", peak_depth == 9'd77);
+    depth = 9'd78;
+    #1ns;
+    expect_now("new peak beside its depth", peak_depth == 9'd78);
+    step(2);
+    expect_now("peak depth held", peak_depth == 9'd78);
     enable = 1'b0;
     step(3);
     enable_instance();
