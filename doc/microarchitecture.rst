@@ -456,13 +456,27 @@ Window manager and decoders
 amb_window tracks the round at the head of the queue (the first round of the
 next window). It reads records in order, turns each into one
 ``layer_load_t`` per type and hands them to both decoders as soon as the
-previous window has committed. When the launch or final rule holds and the
-window's layers are loaded, it pulses ``launch`` with each type's
-``window_shape_t``. The decoders run, stream every corrected tree edge as a
-``correction_t`` (kind SPACE or TIME and layer, order free), and pulse
+previous window has committed. The window launches when the queue holds its
+last record, which is a depth of at least 2d or a FINAL record at the end of
+the queue, and ``o_window_launch`` pulses in the next cycle. Once every layer
+is loaded, amb_window pulses ``launch`` with each type's ``window_shape_t``,
+which starts the decoders. The decoders run, stream every corrected tree edge
+as a ``correction_t`` (kind SPACE or TIME and layer, order free), and pulse
 ``done`` with a status. The window manager filters the commit region,
 updates the carried defects, drives the trace ports and the frame tracker,
 and releases the queue.
+
+The budget timer and the backlog monitor time a window from
+``o_window_launch`` to ``o_window_commit``, so WINDOW_BUDGET, DECODE_TIME, the
+elapsed input of the throttle and STALL_TIME include the load. The launch rule
+is checked in the load state, whose first cycle comes two cycles after the
+commit, when the queue has already released the committed rounds. In a
+backlog, ``o_window_launch`` therefore pulses two cycles after
+``o_window_commit`` of the previous window, and all 2d layers load inside the
+window's time. Without a backlog, the earlier layers load as their frames
+arrive, and only the last layer loads between the launch and ``launch``. A
+window whose budget runs out during its load raises patch lost and never
+starts the decoders.
 
 Each type's committed corrections wait in a ring (amb_window_ring) until they
 leave on the trace port, one a cycle, followed by the marker. The frame
@@ -509,8 +523,8 @@ Each type has an amb_window_marks that takes that type's pass-1 corrections
 Each decoder starts its own pass 2, so the window manager only collects
 pass-2 corrections and waits for both ``o_done`` pulses, as with correlation
 off. A pass-1 status of CAPPED raises patch lost as a final status does, and
-the window does not commit. The budget timer runs from the launch to the
-commit, so it covers both passes and the marks.
+the window does not commit. The budget timer therefore covers both passes and
+the marks.
 
 At the commit, amb_window latches each decoder's ``o_mark_status`` for the
 marker, because the next window may launch before the marker leaves. The
@@ -524,9 +538,8 @@ A disable, patch lost or core reset flushes the marks and a pending end of
 marks together with the rest of the window, in either pass. The decoders
 abandon both passes on the same ``i_run``.
 
-The backlog monitor measures a window from ``o_window_launch`` to
-``o_window_commit``, so DECODE_TIME and the window-time threshold include
-both passes, the marks and the wait for the slower type.
+DECODE_TIME and the window-time threshold of the backlog monitor likewise
+include both passes, the marks and the wait for the slower type.
 
 ``layer_load_t`` carries the layer number, the events after the carry XOR,
 every ancilla's time flag code (the edge to the next layer) and every data
@@ -822,8 +835,7 @@ The window manager sends each pass-1 SPACE correction of type s as a mark to
 the decoder of the other type and pulses that decoder's ``i_marks_end`` when
 it has sent the mark of the last correction before ``o_first_done`` of type
 s, or at launch when type s has no graph. A pass-1 status of capped raises
-patch lost as a final status does. The window budget runs from launch to the
-later ``o_done``.
+patch lost as a final status does.
 
 Two passes
 ^^^^^^^^^^

@@ -126,6 +126,11 @@ module amb_window
 
   logic                          launch_r;
   logic                          launch_nxt;
+  logic                          queued;
+  logic                          timing_r;
+  logic                          timing_nxt;
+  logic                          window_launch_r;
+  logic                          window_launch_nxt;
   window_shape_t                 shape_x_r;
   window_shape_t                 shape_x_nxt;
   window_shape_t                 shape_z_r;
@@ -343,10 +348,15 @@ module amb_window
       .o_trace            (o_trace_z)
   );
 
+  // Launch once the queue holds the window's last record, which is round kd+2d-1 or a FINAL
+  // record. The queue releases the previous window by the first load cycle, so the depth then
+  // counts from the window's first round.
+  assign queued = (i_depth >= DEPTH_W'(window_layers)) || i_newest_final;
+
   // Commit once both types are done, within budget and after the previous window's trace.
-  // Elapsed starts at 1 with the launch pulse, so it equals the launch-to-commit time of a
+  // Elapsed starts at 1 with the window launch pulse, so it equals the launch-to-commit time of a
   // commit decided in this cycle.
-  assign over_budget = (elapsed_r > ELAPSED_W'(i_window_budget));
+  assign over_budget = timing_r && (elapsed_r > ELAPSED_W'(i_window_budget));
   assign commit = (state_r == WIN_DECODE) && done_x_r && done_z_r && !capped_r && !over_budget
       && (send_r == SEND_IDLE) && !clear;
   assign commit_count = final_window ? final_layer + 1'b1 : commit_layers;
@@ -426,6 +436,8 @@ module amb_window
     carry_x_nxt         = carry_x_r;
     carry_z_nxt         = carry_z_r;
     launch_nxt          = 1'b0;
+    timing_nxt          = timing_r;
+    window_launch_nxt   = 1'b0;
     shape_x_nxt         = shape_x_r;
     shape_z_nxt         = shape_z_r;
     elapsed_nxt         = elapsed_r;
@@ -449,7 +461,22 @@ module amb_window
         state_nxt = WIN_LOAD;
       end
       WIN_LOAD: begin
-        if (loaded) begin
+        // Time the window from its launch, while its layers still load
+        if (!timing_r && queued) begin
+          timing_nxt        = 1'b1;
+          window_launch_nxt = 1'b1;
+          elapsed_nxt       = ELAPSED_W'(1);
+          budget_lost_nxt   = 1'b0;
+        end else if (timing_r && elapsed_r != '1) begin
+          elapsed_nxt = elapsed_r + 1'b1;
+        end
+        if (over_budget && !budget_lost_r) begin
+          budget_lost_nxt = 1'b1;
+          lost_budget_nxt = 1'b1;
+        end
+
+        // Start the decoders once every layer is loaded, unless the budget has run out
+        if (loaded && !over_budget) begin
           state_nxt = WIN_DECODE;
           launch_nxt = 1'b1;
           shape_x_nxt = shape_of(
@@ -471,11 +498,9 @@ module amb_window
             window_layers
           );
           correlate_nxt = i_correlate;
-          elapsed_nxt = ELAPSED_W'(1);
           done_x_nxt = 1'b0;
           done_z_nxt = 1'b0;
           capped_nxt = 1'b0;
-          budget_lost_nxt = 1'b0;
         end
       end
       WIN_DECODE: begin
@@ -507,6 +532,7 @@ module amb_window
           commit_any_nxt      = 1'b1;
           head_round_nxt      = head_plus(head_round_r, head_high_plus_r, commit_layers);
           first_window_nxt    = 1'b0;
+          timing_nxt          = 1'b0;
           carry_x_nxt         = toggles_x;
           carry_z_nxt         = toggles_z;
           state_nxt           = final_window ? WIN_DONE : WIN_OPEN;
@@ -519,6 +545,7 @@ module amb_window
     // Start an experiment, or drop everything when the run ends
     if (i_start) begin
       state_nxt        = WIN_OPEN;
+      timing_nxt       = 1'b0;
       head_round_nxt   = '0;
       first_window_nxt = 1'b1;
       carry_x_nxt      = '0;
@@ -529,6 +556,8 @@ module amb_window
     if (!i_run) begin
       state_nxt           = WIN_IDLE;
       launch_nxt          = 1'b0;
+      timing_nxt          = 1'b0;
+      window_launch_nxt   = 1'b0;
       lost_budget_nxt     = 1'b0;
       lost_capped_nxt     = 1'b0;
       release_nxt         = 1'b0;
@@ -548,6 +577,8 @@ module amb_window
       carry_x_r         <= '0;
       carry_z_r         <= '0;
       launch_r          <= 1'b0;
+      timing_r          <= 1'b0;
+      window_launch_r   <= 1'b0;
       shape_x_r         <= '0;
       shape_z_r         <= '0;
       elapsed_r         <= '0;
@@ -572,6 +603,8 @@ module amb_window
       carry_x_r         <= carry_x_nxt;
       carry_z_r         <= carry_z_nxt;
       launch_r          <= launch_nxt;
+      timing_r          <= timing_nxt;
+      window_launch_r   <= window_launch_nxt;
       shape_x_r         <= shape_x_nxt;
       shape_z_r         <= shape_z_nxt;
       elapsed_r         <= elapsed_nxt;
@@ -672,7 +705,7 @@ module amb_window
   assign o_correlate       = correlate_r;
   assign o_release         = release_r;
   assign o_release_count   = release_count_r;
-  assign o_window_launch   = launch_r;
+  assign o_window_launch   = window_launch_r;
   assign o_window_commit   = window_commit_r;
   assign o_mark_overflow_x = mark_overflow_x_r;
   assign o_mark_overflow_z = mark_overflow_z_r;
@@ -734,6 +767,15 @@ module amb_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     final_window |-> final_layer < window_layers)
   else $error("final window deeper than 2d layers");
+
+  a_launch_before_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == WIN_LOAD && loaded |-> timing_r)
+  else $error("window loaded before its launch");
+
+  a_timed_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == WIN_DECODE |-> timing_r)
+  else $error("window decoded without its launch");
 
   a_final_newest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,6 +13,7 @@ module tb_window;
   localparam int unsigned MAX_EXPERIMENTS = 256;
   localparam int unsigned DRAIN_MARGIN = 16;
   localparam int unsigned MARKS_END_LATENCY = 3;
+  localparam int unsigned LAUNCH_ALLOWANCE = 3;
 
   localparam int END_FINAL = 0;
   localparam int END_BUDGET = 1;
@@ -130,6 +131,10 @@ module tb_window;
   // Progress of the current experiment, cleared by the start pulse
   int                                launches = 0;
   int                                launch_cycle = 0;
+  int                                ready_cycle = -1;
+  int                                released_rounds = 0;
+  int                                launch_delay_max = 0;
+  int                                launches_timed = 0;
   int                                commit_cycle = 0;
   int                                commits = 0;
   int                                releases = 0;
@@ -670,6 +675,7 @@ module tb_window;
     int             loaded = 0;
     int             window = 0;
     int             elapsed = 0;
+    int             since_window_launch = 0;
     int             sent = 0;
     bit             ended = 1'b0;
     window_vec      w;
@@ -693,6 +699,9 @@ module tb_window;
         first_done[t] <= 1'b0;
         load_ready[t] <= ($urandom_range(3) != 0);
         if (marks_end[t]) ended = 1'b1;
+
+        // Planned decode times count from the window's launch, as the budget does
+        since_window_launch = window_launch ? 0 : since_window_launch + 1;
 
         if (open_pulse) begin
           if (state != DEC_IDLE) fail($sformatf("type %0d: open while decoding", t));
@@ -753,7 +762,7 @@ module tb_window;
           if (state != DEC_IDLE) fail($sformatf("type %0d: launch while decoding", t));
           state   = exp.correlate ? DEC_FIRST : DEC_RUN;
           opened  = 1'b0;
-          elapsed = 0;
+          elapsed = since_window_launch;
           sent    = 0;
           ended   = 1'b0;
           mark_status[t] <= mark_status_t'($urandom_range(3));
@@ -1011,15 +1020,36 @@ module tb_window;
   // Window events, budget and FINAL record. A commit in the cycle the run ends still counts.
   always @(posedge clk) begin
     if (!rst_n || start) begin
-      launches   = 0;
-      commits    = 0;
-      finals     = 0;
-      final_seen = 1'b0;
-      lost_seen  = 1'b0;
-      exp_cycle  = 0;
+      launches        = 0;
+      commits         = 0;
+      finals          = 0;
+      final_seen      = 1'b0;
+      lost_seen       = 1'b0;
+      exp_cycle       = 0;
+      ready_cycle     = -1;
+      released_rounds = 0;
     end else begin
       exp_cycle++;
+
+      // Window k launches once window k-1 has committed and the queue holds round kd+2d-1 or the
+      // FINAL record
       if (window_launch) begin
+        checks++;
+        if (ready_cycle < 0) begin
+          fail($sformatf("window %0d launched before its last record was queued", launches));
+        end else if (exp_cycle - ready_cycle > LAUNCH_ALLOWANCE) begin
+          fail($sformatf(
+               "window %0d launched %0d cycles after its last record and the previous commit",
+               launches,
+               exp_cycle - ready_cycle
+               ));
+        end else begin
+          launches_timed++;
+          if (exp_cycle - ready_cycle > launch_delay_max) begin
+            launch_delay_max = exp_cycle - ready_cycle;
+          end
+        end
+        ready_cycle = -1;
         launches++;
         launch_cycle = exp_cycle;
       end
@@ -1051,6 +1081,11 @@ module tb_window;
         commit_cycle = exp_cycle;
         total_windows++;
       end
+      if (ready_cycle < 0 && run && commits >= launches && (newest_final
+          || released_rounds + int'(depth) >= (launches + 2) * exp.distance)) begin
+        ready_cycle = exp_cycle;
+      end
+      if (release_pulse) released_rounds += int'(release_count);
       if (lost_budget || lost_capped) begin
         window_vec w;
         w = current_window(launches - 1);
@@ -1323,6 +1358,10 @@ module tb_window;
     end
     $display("window: %0d table holds, %0d cycles with rounds queued and the table not ready",
              table_holds, table_waits);
+    $display("window: %0d launches timed, at most %0d cycles after the launch rule held",
+             launches_timed, launch_delay_max);
+    checks++;
+    if (launches_timed == 0) fail("no window launch was timed");
     checks++;
     if (table_holds != 0 && table_waits == 0) fail("no table hold met a queued round");
 
