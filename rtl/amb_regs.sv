@@ -251,9 +251,10 @@ module amb_regs
   assign count_slots = (COUNT_SLOTS * COUNTER_W)'(count);
 
   // Decode the address
-  // Address, data and strobes are read straight from the bridge registers without a
-  // synchronizer. The bridge loads them before it raises the request and holds them until the
-  // acknowledge has fallen, so they are stable whenever an access is taken.
+  // Address, data, strobes and the write flag are read straight from the bridge registers without
+  // a synchronizer. The bridge loads them on the i_pclk edge that raises the request and holds
+  // them until the acknowledge has fallen. The access is taken once the request has passed its
+  // two-stage synchronizer, so these paths must settle within two i_clk cycles.
   assign offset = {i_addr, WORD_ADDR_LSB'(0)};
   assign counter_hit = offset >= ADDR_COUNTERS &&
       offset < ADDR_COUNTERS + APB_ADDR_W'(COUNTERS * REG_STRIDE);
