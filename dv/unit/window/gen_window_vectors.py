@@ -28,6 +28,7 @@ END_CAPPED = 2
 END_ABANDON = 3
 END_RESET = 4
 END_CUT = 5
+END_BUDGET_LOAD = 6
 
 DEFAULT_BUDGET = 12000
 GENERATIONS = 16
@@ -376,6 +377,12 @@ def scenario(name, seed):
         exps.append(Experiment(3, BASIS_X, 11, BASIS_Z, base + 3, end=END_BUDGET, end_window=0,
                                budget=300, density=0.0, flag_density=0.0, erase_rate=0.0))
         exps[-1].windows[0].delay = [299, 10]
+        # A backlog window whose budget runs out while its 2d layers load, before the decoders
+        # start. Window 0 loads as its frames arrive, so its decoders start about 19 cycles after
+        # its launch and it commits at about 23, while window 1 loads for about 37.
+        exps.append(Experiment(11, BASIS_Z, 60, BASIS_X, base + 5, end=END_BUDGET_LOAD,
+                               end_window=1, budget=30, pace=(0, 0), delay=(0, 0), density=0.0,
+                               flag_density=0.0, erase_rate=0.0, copy_rate=0.0, hold=(0, 0)))
         exps.append(Experiment(5, BASIS_Z, 17, BASIS_X, base + 4))
     elif name == "capped":
         exps.append(Experiment(5, BASIS_Z, 30, BASIS_Z, base + 1, end=END_CAPPED, end_window=1,

@@ -21,6 +21,7 @@ module tb_window;
   localparam int END_ABANDON = 3;
   localparam int END_RESET = 4;
   localparam int END_CUT = 5;
+  localparam int END_BUDGET_LOAD = 6;
 
   // Vectors of one window
   class window_vec;
@@ -135,6 +136,8 @@ module tb_window;
   int                                released_rounds = 0;
   int                                launch_delay_max = 0;
   int                                launches_timed = 0;
+  int                                decoder_launches = 0;
+  int                                losses_in_load = 0;
   int                                commit_cycle = 0;
   int                                commits = 0;
   int                                releases = 0;
@@ -1020,14 +1023,15 @@ module tb_window;
   // Window events, budget and FINAL record. A commit in the cycle the run ends still counts.
   always @(posedge clk) begin
     if (!rst_n || start) begin
-      launches        = 0;
-      commits         = 0;
-      finals          = 0;
-      final_seen      = 1'b0;
-      lost_seen       = 1'b0;
-      exp_cycle       = 0;
-      ready_cycle     = -1;
-      released_rounds = 0;
+      launches         = 0;
+      commits          = 0;
+      finals           = 0;
+      final_seen       = 1'b0;
+      lost_seen        = 1'b0;
+      exp_cycle        = 0;
+      ready_cycle      = -1;
+      released_rounds  = 0;
+      decoder_launches = 0;
     end else begin
       exp_cycle++;
 
@@ -1052,6 +1056,11 @@ module tb_window;
         ready_cycle = -1;
         launches++;
         launch_cycle = exp_cycle;
+      end
+      if (launch) begin
+        decoder_launches++;
+        checks++;
+        if (lost_seen) fail("decoders started after the patch-lost event");
       end
       if (window_commit) begin
         window_vec w;
@@ -1090,7 +1099,13 @@ module tb_window;
         window_vec w;
         w = current_window(launches - 1);
         checks++;
-        if (w != null) begin
+        if (w != null && w.outcome == END_BUDGET_LOAD) begin
+          // The budget runs out while the layers load, so the decoders never start
+          expect_equal("budget lost during the load", lost_budget, 1);
+          expect_equal("decoder starts of the window lost in its load", decoder_launches,
+                       launches - 1);
+          losses_in_load++;
+        end else if (w != null) begin
           expect_equal("outcome of the lost window", w.outcome,
                        lost_budget ? END_BUDGET : END_CAPPED);
         end
@@ -1285,7 +1300,7 @@ module tb_window;
         expect_equal("queue depth after the final window", depth, 0);
         expect_equal("FINAL records sent", finals, 1);
       end
-      END_BUDGET, END_CAPPED: begin
+      END_BUDGET, END_CAPPED, END_BUDGET_LOAD: begin
         while (!lost_seen) @(posedge clk);
         wait_cycles(SETTLE_CYCLES);
       end
@@ -1360,6 +1375,7 @@ module tb_window;
              table_holds, table_waits);
     $display("window: %0d launches timed, at most %0d cycles after the launch rule held",
              launches_timed, launch_delay_max);
+    $display("window: %0d windows lost on their budget while loading", losses_in_load);
     checks++;
     if (launches_timed == 0) fail("no window launch was timed");
     checks++;
