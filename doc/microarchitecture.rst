@@ -499,7 +499,7 @@ Two passes
 
 With correlation on, amb_window runs each window as load, pass 1, marks,
 pass 2 and commit. It copies ``i_correlate`` (CONFIG.CORRELATE) when it
-decides the launch, and drives the copy to both decoders as ``o_correlate``,
+pulses ``launch``, and drives the copy to both decoders as ``o_correlate``,
 so the window manager and the decoders always agree on a window's mode. The
 register can change only while the instance is disabled, so a copy per
 window gives the same result as a copy per run.
@@ -516,7 +516,7 @@ Each type has an amb_window_marks that takes that type's pass-1 corrections
 * ``i_marks_end`` of the other decoder is pulsed two cycles after
   ``o_first_done``, which puts it at least one cycle after the last mark.
   When the type has no graph (no layer, or one layer with ``bottom_open``
-  set), the pulse comes two cycles after the launch instead, and a later
+  set), the pulse comes two cycles after ``launch`` instead, and a later
   ``o_first_done`` of that type is ignored. The pulse is sent once per
   window.
 
@@ -662,7 +662,7 @@ next stage, where a stale word reads as the default entry.
    * - ``i_correlate``
      - in
      - 1
-     - CONFIG.CORRELATE, copied at each launch
+     - CONFIG.CORRELATE, copied at each ``launch``
    * - queue read and release, ``i_depth``, ``i_newest_final``
      - 
      - 
