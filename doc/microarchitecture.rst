@@ -456,13 +456,27 @@ Window manager and decoders
 amb_window tracks the round at the head of the queue (the first round of the
 next window). It reads records in order, turns each into one
 ``layer_load_t`` per type and hands them to both decoders as soon as the
-previous window has committed. When the launch or final rule holds and the
-window's layers are loaded, it pulses ``launch`` with each type's
-``window_shape_t``. The decoders run, stream every corrected tree edge as a
-``correction_t`` (kind SPACE or TIME and layer, order free), and pulse
+previous window has committed. The window launches when the queue holds its
+last record, which is a depth of at least 2d or a FINAL record at the end of
+the queue, and ``o_window_launch`` pulses in the next cycle. Once every layer
+is loaded, amb_window pulses ``launch`` with each type's ``window_shape_t``,
+which starts the decoders. The decoders run, stream every corrected tree edge
+as a ``correction_t`` (kind SPACE or TIME and layer, order free), and pulse
 ``done`` with a status. The window manager filters the commit region,
 updates the carried defects, drives the trace ports and the frame tracker,
 and releases the queue.
+
+The budget timer and the backlog monitor time a window from
+``o_window_launch`` to ``o_window_commit``, so WINDOW_BUDGET, DECODE_TIME, the
+elapsed input of the throttle and STALL_TIME include the load. The launch rule
+is checked in the load state, whose first cycle comes two cycles after the
+commit, when the queue has already released the committed rounds. In a
+backlog, ``o_window_launch`` therefore pulses two cycles after
+``o_window_commit`` of the previous window, and all 2d layers load inside the
+window's time. Without a backlog, the earlier layers load as their frames
+arrive, and only the last layer loads between the launch and ``launch``. A
+window whose budget runs out during its load raises patch lost and never
+starts the decoders.
 
 Each type's committed corrections wait in a ring (amb_window_ring) until they
 leave on the trace port, one a cycle, followed by the marker. The frame
@@ -485,7 +499,7 @@ Two passes
 
 With correlation on, amb_window runs each window as load, pass 1, marks,
 pass 2 and commit. It copies ``i_correlate`` (CONFIG.CORRELATE) when it
-decides the launch, and drives the copy to both decoders as ``o_correlate``,
+pulses ``launch``, and drives the copy to both decoders as ``o_correlate``,
 so the window manager and the decoders always agree on a window's mode. The
 register can change only while the instance is disabled, so a copy per
 window gives the same result as a copy per run.
@@ -502,15 +516,15 @@ Each type has an amb_window_marks that takes that type's pass-1 corrections
 * ``i_marks_end`` of the other decoder is pulsed two cycles after
   ``o_first_done``, which puts it at least one cycle after the last mark.
   When the type has no graph (no layer, or one layer with ``bottom_open``
-  set), the pulse comes two cycles after the launch instead, and a later
+  set), the pulse comes two cycles after ``launch`` instead, and a later
   ``o_first_done`` of that type is ignored. The pulse is sent once per
   window.
 
 Each decoder starts its own pass 2, so the window manager only collects
 pass-2 corrections and waits for both ``o_done`` pulses, as with correlation
 off. A pass-1 status of CAPPED raises patch lost as a final status does, and
-the window does not commit. The budget timer runs from the launch to the
-commit, so it covers both passes and the marks.
+the window does not commit. The budget timer therefore covers both passes and
+the marks.
 
 At the commit, amb_window latches each decoder's ``o_mark_status`` for the
 marker, because the next window may launch before the marker leaves. The
@@ -524,9 +538,8 @@ A disable, patch lost or core reset flushes the marks and a pending end of
 marks together with the rest of the window, in either pass. The decoders
 abandon both passes on the same ``i_run``.
 
-The backlog monitor measures a window from ``o_window_launch`` to
-``o_window_commit``, so DECODE_TIME and the window-time threshold include
-both passes, the marks and the wait for the slower type.
+DECODE_TIME and the window-time threshold of the backlog monitor likewise
+include both passes, the marks and the wait for the slower type.
 
 ``layer_load_t`` carries the layer number, the events after the carry XOR,
 every ancilla's time flag code (the edge to the next layer) and every data
@@ -649,7 +662,7 @@ next stage, where a stale word reads as the default entry.
    * - ``i_correlate``
      - in
      - 1
-     - CONFIG.CORRELATE, copied at each launch
+     - CONFIG.CORRELATE, copied at each ``launch``
    * - queue read and release, ``i_depth``, ``i_newest_final``
      - 
      - 
@@ -822,8 +835,7 @@ The window manager sends each pass-1 SPACE correction of type s as a mark to
 the decoder of the other type and pulses that decoder's ``i_marks_end`` when
 it has sent the mark of the last correction before ``o_first_done`` of type
 s, or at launch when type s has no graph. A pass-1 status of capped raises
-patch lost as a final status does. The window budget runs from launch to the
-later ``o_done``.
+patch lost as a final status does.
 
 Two passes
 ^^^^^^^^^^
@@ -2790,10 +2802,20 @@ Backlog monitor
      - out
      - LOST_CAUSES
      - sticky causes
-   * - ``o_avg_decode``, ``o_max_decode``, ``o_peak_depth``
+   * - ``o_avg_decode``, ``o_max_decode``
      - out
-     - 
-     - status registers
+     - CYCLE_W
+     - DECODE_TIME fields, registered
+   * - ``o_peak_depth``
+     - out
+     - DEPTH_W
+     - peak depth since start, including this cycle's depth
+
+A window runs from ``i_window_launch`` to ``i_window_commit``, and its elapsed
+time is zero outside that span. The peak depth register takes the larger of
+the depth and itself every cycle, and the depth at start. ``o_peak_depth``
+drives the value that the register takes in that cycle, because QUEUE_DEPTH
+returns the live depth beside it and must never show a lower peak.
 
 Storage
 -------
@@ -2864,6 +2886,16 @@ amb_regs decodes every access and refuses what the register map forbids. The
 timing, limit and threshold registers sit in amb_regs_thresholds, which
 returns the addressed read value and takes the write with its bytes already
 merged.
+
+A read takes every field in the cycle of the access. QUEUE_DEPTH returns the
+depth of amb_synq beside ``o_peak_depth`` of amb_monitor, which already
+includes that depth. The fields of DECODE_TIME, COMMIT_ROUND, FINAL_OUTCOME
+and TABLE_STATUS each come from registers that change on the same edge, and so
+do PATCH_LOST, STALL and STALL_REASON in STATUS. The stall and its reason
+follow ENABLED and INITIALIZING one cycle later, which no read can see.
+ENABLED changes only with a CTRL write, and the next access is performed
+several cycles after it. INITIALIZING changes only while the instance is
+disabled, and the reason is DISABLED in both cycles.
 
 amb_regs also holds the shadow table (``o_shadow``) and PENDING
 (``o_table_pending``), and pulses ``o_config_write`` in the cycle a CONFIG

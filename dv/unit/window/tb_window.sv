@@ -13,6 +13,7 @@ module tb_window;
   localparam int unsigned MAX_EXPERIMENTS = 256;
   localparam int unsigned DRAIN_MARGIN = 16;
   localparam int unsigned MARKS_END_LATENCY = 3;
+  localparam int unsigned LAUNCH_ALLOWANCE = 3;
 
   localparam int END_FINAL = 0;
   localparam int END_BUDGET = 1;
@@ -20,6 +21,7 @@ module tb_window;
   localparam int END_ABANDON = 3;
   localparam int END_RESET = 4;
   localparam int END_CUT = 5;
+  localparam int END_BUDGET_LOAD = 6;
 
   // Vectors of one window
   class window_vec;
@@ -130,6 +132,12 @@ module tb_window;
   // Progress of the current experiment, cleared by the start pulse
   int                                launches = 0;
   int                                launch_cycle = 0;
+  int                                ready_cycle = -1;
+  int                                released_rounds = 0;
+  int                                launch_delay_max = 0;
+  int                                launches_timed = 0;
+  int                                decoder_launches = 0;
+  int                                losses_in_load = 0;
   int                                commit_cycle = 0;
   int                                commits = 0;
   int                                releases = 0;
@@ -670,6 +678,7 @@ module tb_window;
     int             loaded = 0;
     int             window = 0;
     int             elapsed = 0;
+    int             since_window_launch = 0;
     int             sent = 0;
     bit             ended = 1'b0;
     window_vec      w;
@@ -693,6 +702,9 @@ module tb_window;
         first_done[t] <= 1'b0;
         load_ready[t] <= ($urandom_range(3) != 0);
         if (marks_end[t]) ended = 1'b1;
+
+        // Planned decode times count from the window's launch, as the budget does
+        since_window_launch = window_launch ? 0 : since_window_launch + 1;
 
         if (open_pulse) begin
           if (state != DEC_IDLE) fail($sformatf("type %0d: open while decoding", t));
@@ -753,7 +765,7 @@ module tb_window;
           if (state != DEC_IDLE) fail($sformatf("type %0d: launch while decoding", t));
           state   = exp.correlate ? DEC_FIRST : DEC_RUN;
           opened  = 1'b0;
-          elapsed = 0;
+          elapsed = since_window_launch;
           sent    = 0;
           ended   = 1'b0;
           mark_status[t] <= mark_status_t'($urandom_range(3));
@@ -1011,17 +1023,44 @@ module tb_window;
   // Window events, budget and FINAL record. A commit in the cycle the run ends still counts.
   always @(posedge clk) begin
     if (!rst_n || start) begin
-      launches   = 0;
-      commits    = 0;
-      finals     = 0;
-      final_seen = 1'b0;
-      lost_seen  = 1'b0;
-      exp_cycle  = 0;
+      launches         = 0;
+      commits          = 0;
+      finals           = 0;
+      final_seen       = 1'b0;
+      lost_seen        = 1'b0;
+      exp_cycle        = 0;
+      ready_cycle      = -1;
+      released_rounds  = 0;
+      decoder_launches = 0;
     end else begin
       exp_cycle++;
+
+      // Window k launches once window k-1 has committed and the queue holds round kd+2d-1 or the
+      // FINAL record
       if (window_launch) begin
+        checks++;
+        if (ready_cycle < 0) begin
+          fail($sformatf("window %0d launched before its last record was queued", launches));
+        end else if (exp_cycle - ready_cycle > LAUNCH_ALLOWANCE) begin
+          fail($sformatf(
+               "window %0d launched %0d cycles after its last record and the previous commit",
+               launches,
+               exp_cycle - ready_cycle
+               ));
+        end else begin
+          launches_timed++;
+          if (exp_cycle - ready_cycle > launch_delay_max) begin
+            launch_delay_max = exp_cycle - ready_cycle;
+          end
+        end
+        ready_cycle = -1;
         launches++;
         launch_cycle = exp_cycle;
+      end
+      if (launch) begin
+        decoder_launches++;
+        checks++;
+        if (lost_seen) fail("decoders started after the patch-lost event");
       end
       if (window_commit) begin
         window_vec w;
@@ -1051,11 +1090,22 @@ module tb_window;
         commit_cycle = exp_cycle;
         total_windows++;
       end
+      if (ready_cycle < 0 && run && commits >= launches && (newest_final
+          || released_rounds + int'(depth) >= (launches + 2) * exp.distance)) begin
+        ready_cycle = exp_cycle;
+      end
+      if (release_pulse) released_rounds += int'(release_count);
       if (lost_budget || lost_capped) begin
         window_vec w;
         w = current_window(launches - 1);
         checks++;
-        if (w != null) begin
+        if (w != null && w.outcome == END_BUDGET_LOAD) begin
+          // The budget runs out while the layers load, so the decoders never start
+          expect_equal("budget lost during the load", lost_budget, 1);
+          expect_equal("decoder starts of the window lost in its load", decoder_launches,
+                       launches - 1);
+          losses_in_load++;
+        end else if (w != null) begin
           expect_equal("outcome of the lost window", w.outcome,
                        lost_budget ? END_BUDGET : END_CAPPED);
         end
@@ -1250,7 +1300,7 @@ module tb_window;
         expect_equal("queue depth after the final window", depth, 0);
         expect_equal("FINAL records sent", finals, 1);
       end
-      END_BUDGET, END_CAPPED: begin
+      END_BUDGET, END_CAPPED, END_BUDGET_LOAD: begin
         while (!lost_seen) @(posedge clk);
         wait_cycles(SETTLE_CYCLES);
       end
@@ -1323,6 +1373,11 @@ module tb_window;
     end
     $display("window: %0d table holds, %0d cycles with rounds queued and the table not ready",
              table_holds, table_waits);
+    $display("window: %0d launches timed, at most %0d cycles after the launch rule held",
+             launches_timed, launch_delay_max);
+    $display("window: %0d windows lost on their budget while loading", losses_in_load);
+    checks++;
+    if (launches_timed == 0) fail("no window launch was timed");
     checks++;
     if (table_holds != 0 && table_waits == 0) fail("no table hold met a queued round");
 
