@@ -101,6 +101,14 @@ ifeq ($(TOP),amb_calib)
 export CORE_UTILIZATION = 20
 endif
 
+# Size the graph store's die for the node store's read data
+# At 35% the global router found a spot beside the read-data pins on the core
+# edge with over twice the tracks that detailed routing can fill, once the half
+# period budgets had drawn the bank multiplexers towards those pins.
+ifeq ($(TOP),amb_graph)
+export CORE_UTILIZATION = 30
+endif
+
 # Widen the margin between die and core
 # The macro placer puts macros against the core edge, and the pins on that edge
 # then have only the margin to reach around them. The kit's 17.5 um margin
