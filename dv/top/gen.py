@@ -2165,6 +2165,60 @@ def scenario_corr_budget_phase(args):
     return "plain", experiments
 
 
+def scenario_pairs(args):
+    d = 3
+    rng = np.random.default_rng(args.seed + 3000)
+    experiments = []
+
+    # QUEUE_DEPTH alone, DECODE_TIME alone, STATUS alone, then all three in turn. With
+    # AVG_SHIFT = 0 the average of DECODE_TIME is the last window's decode time.
+    for index, registers in enumerate((1, 1, 2, 4, 7)):
+        regs = {"RATE": 80} if registers & 2 else None
+        exp = Experiment(d, args.rounds, args.seed + index, init_basis=index % 2, density=0.03,
+                         regs=regs)
+
+        # Send a frame every 14 to 34 cycles, so that records are queued while windows decode
+        send = 0
+        for frame in exp.frames:
+            frame.send_cycle = send
+            send += int(rng.integers(14, 35))
+        spread_requests(exp)
+        exp.settings.update(pair_registers=registers, min_pair_reads=args.min_reads // bin(registers).count("1"),
+                            gap_percent=0)
+        experiments.append(exp)
+    return "plain", experiments
+
+
+def scenario_backlog(args):
+    d = args.distance
+    windows = {3: 40, 5: 24, 7: 14, 9: 10, 11: 6}[d]
+    budget_at = {3: 4, 5: 3, 7: 3, 9: 2, 11: 2}[d]
+
+    # Frames back to back at 10% events queue each window's records long before the window
+    # before it commits. AVG_SHIFT = 0 makes the average of DECODE_TIME the last decode time.
+    exp = Experiment(d, windows * d + 2 * d - 1, args.seed, init_basis=0, density=0.10,
+                     regs={"RATE": 80})
+    exp.frames = exp.experiment.frames(period=0)
+    spread_requests(exp)
+    exp.settings.update(launch_checks=1, launch_slack=args.slack, ingest_allowance=32,
+                        min_checked=windows // 2, gap_percent=0, rsp_stall_percent=0)
+
+    # The same load with WINDOW_BUDGET = 1 written once a window's markers have left. The
+    # window in progress was launched at that commit, so it is over budget at once. The
+    # frames come a little slower, so that they go on after the loss, and hold fewer than
+    # 256 rounds in all.
+    period = {3: 15, 5: 20, 7: 16, 9: 28, 11: 40}[d]
+    budget = Experiment(d, 230, args.seed + 1, init_basis=1, density=0.10, regs={"RATE": 80})
+    budget.frames = budget.experiment.frames(period=period)
+    budget.request((budget_at + 2) * d, 2)
+    budget.request(budget_at * d + 1, len(budget.frames))
+    budget.action("window", budget_at, "budget", 1)
+    budget.lost_by_timing(LOST_BUDGET, windows=True)
+    budget.settings.update(windows_prefix=1, min_windows=budget_at, budget_slack=args.budget_slack,
+                           ingest_allowance=32, gap_percent=0, rsp_stall_percent=0)
+    return "plain", [exp, budget]
+
+
 SCENARIOS = {
     "clean": scenario_clean,
     "faults": scenario_faults,
@@ -2210,6 +2264,8 @@ SCENARIOS = {
     "corr_overflow_dropped": scenario_corr_overflow_dropped,
     "corr_phase_reset": scenario_corr_phase_reset,
     "corr_budget_phase": scenario_corr_budget_phase,
+    "pairs": scenario_pairs,
+    "backlog": scenario_backlog,
 }
 
 
@@ -2250,6 +2306,10 @@ def main():
     parser.add_argument("--correlate", action="store_true",
                         help="correlation on, with the data faults depolarizing")
     parser.add_argument("--step", type=int, default=1)
+    parser.add_argument("--rounds", type=int, default=150)
+    parser.add_argument("--min-reads", type=int, default=400)
+    parser.add_argument("--slack", type=int, default=4)
+    parser.add_argument("--budget-slack", type=int, default=8)
     parser.add_argument("--margin", type=int, default=16)
     parser.add_argument("--margins", type=lambda text: [int(v) for v in text.split(",")],
                         default=[-16, 0, 32])

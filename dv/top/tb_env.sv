@@ -117,6 +117,21 @@ module tb_env
   logic          polling = 1'b0;
   int            stall_reasons             [          8];
 
+  // Register pairs read back to back, DECODE_TIME read after every commit, and the budget
+  // written in mid-run
+  logic          pair_busy = 1'b0;
+  int            pair_reads                [string];
+  int            pair_depth_max = 0;
+  int            pair_peak_last = 0;
+  logic          commit_busy = 1'b0;
+  int            commit_read_window        [          $];
+  longint        commit_read_start         [          $];
+  longint        commit_read_end           [          $];
+  logic   [31:0] commit_read_value         [          $];
+  longint        budget_write_start = -1;
+  longint        budget_write_end = -1;
+  int            budget_window = -1;
+
   // Patch lost and link start
   logic          lost_watch = 1'b0;
   logic          link_watch = 1'b0;
@@ -243,10 +258,15 @@ module tb_env
 
   // Register access
 
+  // Take turns on the port, because a poll can run beside the other accesses of an experiment
+  logic apb_busy = 1'b0;
+
   task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] data,
                             input logic [3:0] strobes, input logic [1:0] start,
                             output logic [31:0] read_data, output logic slverr,
                             output logic aborted);
+    while (apb_busy) wait (!apb_busy);
+    apb_busy  = 1'b1;
     apb_write = write;
     apb_addr  = address;
     apb_wdata = data;
@@ -259,6 +279,7 @@ module tb_env
     aborted   = apb_aborted;
     apb_req   = 1'b0;
     wait (apb_done === 1'b0);
+    apb_busy = 1'b0;
   endtask
 
   task automatic write_reg(logic [11:0] address, logic [31:0] data, logic [3:0] strobes = 4'hF,
@@ -530,6 +551,15 @@ module tb_env
                   "table word after a write to its reserved bits");
       end
       "wait":    repeat (a[0]) @(posedge clk);
+      "budget": begin
+        budget_window      = scoreboard.windows_seen[0] < scoreboard.windows_seen[1]
+            ? scoreboard.windows_seen[0] : scoreboard.windows_seen[1];
+        budget_write_start = cycle;
+        write_reg(REG_WINDOW_BUDGET, 32'(a[0]));
+        budget_write_end = cycle;
+        $display("[%s] cycle %0d: WINDOW_BUDGET %0d written from cycle %0d, window %0d in progress",
+                 name, cycle, a[0], budget_write_start, budget_window);
+      end
       "reset": begin
         pulse_core_reset(a[0]);
         table_reset();
@@ -1316,6 +1346,364 @@ module tb_env
     end
   endtask
 
+  // Register pairs and window timing
+
+  function automatic int windows_both();
+    return scoreboard.windows_seen[0] < scoreboard.windows_seen[1] ? scoreboard.windows_seen[0]
+        : scoreboard.windows_seen[1];
+  endfunction
+
+  // Read registers back to back and check the fields of each read against each other. A field
+  // that follows a live value and a field registered from it must come from one cycle.
+  task automatic poll_pairs(int registers);
+    logic   [11:0] addresses      [$];
+    logic   [11:0] address;
+    logic   [31:0] data;
+    logic          slverr;
+    logic          aborted;
+    longint        start_cycle;
+    int            commits_before;
+    int            peak_before;
+    int            maximum_before;
+    logic          done_before;
+    logic          running_before;
+    int            index;
+    string         text;
+    pair_busy = 1'b1;
+    if (registers[0]) addresses.push_back(REG_QUEUE_DEPTH);
+    if (registers[1]) addresses.push_back(REG_DECODE_TIME);
+    if (registers[2]) addresses.push_back(REG_STATUS);
+    pair_reads.delete();
+    pair_depth_max = 0;
+    pair_peak_last = 0;
+    peak_before    = 0;
+    maximum_before = 0;
+    done_before    = 1'b0;
+    running_before = 1'b1;
+    index          = 0;
+    while (polling && addresses.size() > 0) begin
+      address = addresses[index%addresses.size()];
+      index++;
+      start_cycle    = cycle;
+      commits_before = windows_both();
+      apb_access(1'b0, address, 32'd0, 4'h0, START_NOW, data, slverr, aborted);
+      if (aborted || slverr) begin
+        error(name, $sformatf(
+              "poll of 0x%03h at cycle %0d: PSLVERR %0b aborted %0b",
+              address,
+              start_cycle,
+              slverr,
+              aborted
+              ));
+        continue;
+      end
+      text = "";
+      case (address)
+        REG_QUEUE_DEPTH: begin
+          pair_reads["QUEUE_DEPTH"]++;
+          if (data[24:16] < data[8:0]) text = {text, " peak below depth"};
+          if (data[24:16] < peak_before)
+            text = {text, $sformatf(" peak fell from %0d since the enable", peak_before)};
+          if (data[8:0] > 9'd256) text = {text, " depth above 256"};
+          if ((data & ~32'h01FF_01FF) != 0) text = {text, " reserved bits set"};
+          if (data[24:16] > peak_before) peak_before = data[24:16];
+          if (data[8:0] > pair_depth_max) pair_depth_max = data[8:0];
+          pair_peak_last = data[24:16];
+        end
+        REG_DECODE_TIME: begin
+          pair_reads["DECODE_TIME"]++;
+
+          // The average holds the last window's time only once this experiment has committed
+          if (commits_before > 0 && data[31:16] < data[15:0]) begin
+            text = {text, " maximum below the last decode time"};
+          end
+          if (data[31:16] < maximum_before)
+            text = {text, $sformatf(" maximum fell from %0d since the enable", maximum_before)};
+          if (data[31:16] > maximum_before) maximum_before = data[31:16];
+        end
+        REG_STATUS: begin
+          pair_reads["STATUS"]++;
+          if (data[5] !== (data[8:6] != REASON_NONE))
+            text = {text, " STALL disagrees with the reason"};
+          if (data[4] !== (data[8:6] == REASON_LOST)) begin
+            text = {text, " PATCH_LOST disagrees with the reason"};
+          end
+          if (data[2] && data[3]) text = {text, " RUNNING and DONE both set"};
+          if (!data[4] && !data[2] && !data[3]) text = {text, " neither RUNNING nor DONE"};
+          if (!data[0] || data[1]) text = {text, " not ENABLED or INITIALIZING"};
+          if (data[8:6] == REASON_DISABLED || data[8:6] == 3'd3 || data[8:6] == 3'd7) begin
+            text = {text, " reason impossible while enabled"};
+          end
+          if (data[11:9] > 3'd4) text = {text, " throttle level above 4"};
+          if (data[31:12] != 0) text = {text, " reserved bits set"};
+          if (done_before && !data[3]) text = {text, " DONE fell"};
+          if (!running_before && data[2]) text = {text, " RUNNING rose again"};
+          done_before    = done_before || data[3];
+          running_before = data[2];
+        end
+        default: ;
+      endcase
+      if (text != "") begin
+        error(name, $sformatf(
+              "read of 0x%03h from cycle %0d returned 0x%08h:%s", address, start_cycle, data, text
+              ));
+      end
+    end
+    pair_busy = 1'b0;
+  endtask
+
+  // Every register polled must have been read often enough to test its pairs
+  task automatic report_pairs(int registers);
+    logic  [31:0] data;
+    string        names[$];
+    if (registers[0]) names.push_back("QUEUE_DEPTH");
+    if (registers[1]) names.push_back("DECODE_TIME");
+    if (registers[2]) names.push_back("STATUS");
+    foreach (names[k]) begin
+      int reads;
+      reads = pair_reads.exists(names[k]) ? pair_reads[names[k]] : 0;
+      $display("[%s] %0d reads of %s back to back", name, reads, names[k]);
+      if (reads < setting("min_pair_reads", 1)) begin
+        error(name, $sformatf(
+              "only %0d reads of %s, at least %0d needed",
+              reads,
+              names[k],
+              setting(
+                  "min_pair_reads", 1
+              )
+              ));
+      end
+    end
+
+    // The final commit releases every round, and the peak holds the deepest read
+    if (registers[0]) begin
+      read_reg(REG_QUEUE_DEPTH, data);
+      $display("[%s] QUEUE_DEPTH 0x%08h at the end, deepest read %0d", name, data, pair_depth_max);
+      if (data[8:0] != 0) error(name, $sformatf("depth %0d after the final commit", data[8:0]));
+      if (data[24:16] < pair_depth_max || data[24:16] < pair_peak_last) begin
+        error(name, $sformatf(
+              "peak %0d at the end, below a depth of %0d or a peak of %0d read before",
+              data[24:16],
+              pair_depth_max,
+              pair_peak_last
+              ));
+      end
+    end
+  endtask
+
+  // Read DECODE_TIME as soon as both markers of a window have left
+  task automatic watch_commits();
+    logic   [31:0] data;
+    logic          slverr;
+    logic          aborted;
+    longint        start_cycle;
+    int            window;
+    int            last_read;
+    commit_busy = 1'b1;
+    commit_read_window.delete();
+    commit_read_start.delete();
+    commit_read_end.delete();
+    commit_read_value.delete();
+    last_read = -1;
+    forever begin
+      while (polling && windows_both() - 1 <= last_read) @(posedge clk);
+      if (!polling) break;
+      window      = windows_both() - 1;
+      start_cycle = cycle;
+      apb_access(1'b0, REG_DECODE_TIME, 32'd0, 4'h0, START_NOW, data, slverr, aborted);
+      if (aborted || slverr) begin
+        error(name, $sformatf(
+              "DECODE_TIME read at cycle %0d: PSLVERR %0b aborted %0b", start_cycle, slverr, aborted
+              ));
+        continue;
+      end
+      commit_read_window.push_back(window);
+      commit_read_start.push_back(start_cycle);
+      commit_read_end.push_back(cycle);
+      commit_read_value.push_back(data);
+      last_read = window;
+    end
+    commit_busy = 1'b0;
+  endtask
+
+  // First trace entry of a window on either port, which leaves a fixed time after its commit
+  // when both ports are idle
+  function automatic longint window_entry(int w);
+    longint x;
+    longint z;
+    x = scoreboard.window_start[0][w];
+    z = scoreboard.window_start[1][w];
+    return x < z ? x : z;
+  endfunction
+
+  function automatic longint window_markers(int w);
+    longint x;
+    longint z;
+    x = scoreboard.marker_cycle[0][w];
+    z = scoreboard.marker_cycle[1][w];
+    return x > z ? x : z;
+  endfunction
+
+  // A window whose records are all queued before the previous window commits launches at that
+  // commit, so the spacing of the two commits is its decode time plus at most launch_slack
+  // cycles, and never less than its decode time minus one
+  task automatic check_launch_spacing(int d, longint final_round);
+    longint slack;
+    longint allowance;
+    longint excess     [$];
+    longint maximum;
+    int     windows;
+    int     checked;
+    int     no_backlog;
+    int     no_read;
+    int     busy_port;
+    slack      = setting("launch_slack", 4);
+    allowance  = setting("ingest_allowance", 32);
+    windows    = windows_both();
+    checked    = 0;
+    no_backlog = 0;
+    no_read    = 0;
+    busy_port  = 0;
+    maximum    = 0;
+    for (int k = 0; k < commit_read_window.size(); k++) begin
+      int     w;
+      longint t;
+      longint spacing;
+      longint marker_spacing;
+      longint last_round;
+      longint queued;
+      longint ahead;
+      logic   attributed;
+      w          = commit_read_window[k];
+      t          = longint'(commit_read_value[k][15:0]);
+
+      // The read must fall between this window's markers and the next window's first entry
+      attributed = w + 1 >= windows || commit_read_end[k] < window_entry(w + 1);
+      if (attributed && t > maximum) maximum = t;
+      if (commit_read_value[k][31:16] < commit_read_value[k][15:0]) begin
+        error(name, $sformatf(
+              "window %0d: DECODE_TIME 0x%08h, maximum below the last decode time",
+              w,
+              commit_read_value[k]
+              ));
+      end
+      if (attributed && longint'(commit_read_value[k][31:16]) < maximum) begin
+        error(name, $sformatf(
+              "window %0d: DECODE_TIME maximum %0d below a decode time of %0d read since the enable",
+              w,
+              commit_read_value[k][31:16],
+              maximum
+              ));
+      end
+      if (w == 0) continue;
+      if (!attributed) begin
+        no_read++;
+        continue;
+      end
+
+      // Backlog: the window's last record was queued before the previous window committed
+      last_round = window_last_round(d, final_round, 0, w);
+      queued = readout.round_accept.exists(int'(last_round)) ?
+          readout.round_accept[int'(last_round)] + allowance : window_entry(w - 1) + 1;
+      if (queued > window_entry(w - 1)) begin
+        no_backlog++;
+        continue;
+      end
+
+      // The previous window's trace must have left before this one's first entry
+      if (window_markers(w - 1) >= window_entry(w)) begin
+        busy_port++;
+        continue;
+      end
+      spacing        = window_entry(w) - window_entry(w - 1);
+      marker_spacing = window_markers(w) - window_markers(w - 1);
+      ahead          = window_entry(w - 1) - queued + allowance;
+      excess.push_back(spacing - t);
+      checked++;
+      $display(
+          "[%s] window %0d: decode time %0d, commits %0d apart (t + %0d), markers %0d apart, round %0d queued %0d cycles ahead",
+          name, w, t, spacing, spacing - t, marker_spacing, last_round, ahead);
+      if (spacing - t > slack || spacing - t < -1) begin
+        error(name, $sformatf(
+              "window %0d in a backlog: commits %0d cycles apart with a decode time of %0d, expected %0d to %0d",
+              w,
+              spacing,
+              t,
+              t - 1,
+              t + slack
+              ));
+      end
+    end
+    $display(
+        "[%s] %0d windows checked, %0d without a backlog, %0d without a read, %0d behind a trace",
+        name, checked, no_backlog, no_read, busy_port);
+    if (checked < setting("min_checked", 1)) begin
+      error(name, $sformatf(
+            "only %0d backlogged windows could be checked, at least %0d needed",
+            checked,
+            setting(
+                "min_checked", 1
+            )
+            ));
+    end else begin
+      figure("commit_spacing_excess", excess, "windows", $sformatf(" target_max=%0d", slack));
+    end
+  endtask
+
+  // WINDOW_BUDGET = 1 written in a backlog blows the window in progress, which launched at the
+  // previous commit, as soon as the monitor sees the new value
+  task automatic check_budget(int d, longint final_round);
+    longint slack;
+    longint allowance;
+    longint last_round;
+    longint queued;
+    slack     = setting("budget_slack", 4);
+    allowance = setting("ingest_allowance", 32);
+    if (budget_write_end < 0 || budget_window < 1) begin
+      error(name, "the budget was never written after a commit");
+      return;
+    end
+    last_round = longint'(budget_window) * d + 2 * d - 1;
+    queued     = -1;
+    if (readout.round_accept.exists(int'(last_round))) begin
+      queued = readout.round_accept[int'(last_round)] + allowance;
+    end
+    if (queued < 0 || queued > window_entry(budget_window - 1)) begin
+      error(name, $sformatf(
+            "window %0d was not backlogged: its round %0d was not queued by the previous commit",
+            budget_window,
+            last_round
+            ));
+    end
+    if (lost_cycle < 0) begin
+      error(name, "patch lost never rose after the budget was written");
+      return;
+    end
+    $display(
+        "[%s] patch lost at cycle %0d, %0d cycles after the previous commit's first entry and %0d after the budget write ended",
+        name, lost_cycle, lost_cycle - window_entry(budget_window - 1),
+        lost_cycle - budget_write_end);
+    $display("FIGURE %sbudget_loss cycles_after_write=%0d target_max=%0d", PREFIX,
+             lost_cycle - budget_write_end, slack);
+    if (lost_cycle < budget_write_start) begin
+      error(name, $sformatf("patch lost at cycle %0d, before the budget write", lost_cycle));
+    end
+    if (lost_cycle > budget_write_end + slack) begin
+      error(name, $sformatf(
+            "patch lost %0d cycles after the write of WINDOW_BUDGET = 1 ended, expected at most %0d",
+            lost_cycle - budget_write_end,
+            slack
+            ));
+    end
+    if (windows_both() != budget_window) begin
+      error(name, $sformatf(
+            "%0d windows committed, the window in progress at the budget write was %0d",
+            windows_both(),
+            budget_window
+            ));
+    end
+  endtask
+
   // Window and loss checks
 
   // Every expected window, or with windows_prefix the windows committed before a loss
@@ -1900,6 +2288,9 @@ module tb_env
     enable_cycle           = -1;
     enable_watch           = 1'b1;
     sequencer.lost_allowed = setting("lost_allowed", 0) != 0;
+    budget_write_start     = -1;
+    budget_write_end       = -1;
+    budget_window          = -1;
     write_ctrl(32'(setting("enable_ctrl", 1)));
     if (dump_fd != 0) $fdisplay(dump_fd, "N %0d %0d", cycle, generation);
     origin            = cycle;
@@ -1911,6 +2302,18 @@ module tb_env
       polling = 1'b1;
       fork
         poll_depth({base, ".depth"});
+      join_none
+    end
+    if (setting("pair_registers", 0) != 0) begin
+      polling = 1'b1;
+      fork
+        poll_pairs(int'(setting("pair_registers", 0)));
+      join_none
+    end
+    if (setting("launch_checks", 0) != 0) begin
+      polling = 1'b1;
+      fork
+        watch_commits();
       join_none
     end
     if (lost_watch) begin
@@ -1973,6 +2376,7 @@ module tb_env
     polling = 1'b0;
     for (int k = 0; k < 4000 && tinj_req; k++) @(posedge clk);
     if (tinj_req) sequencer.withdraw_injection();
+    wait (!pair_busy && !commit_busy);
     repeat (100) @(posedge clk);
     measuring = 1'b0;
     $display("[%s] experiment %0d ended at cycle %0d after %0d cycles: %s", name, experiment,
@@ -2064,6 +2468,9 @@ module tb_env
     end
 
     if (setting("measure", 0) == 5) check_link_start();
+    if (setting("pair_registers", 0) != 0) report_pairs(int'(setting("pair_registers", 0)));
+    if (setting("launch_checks", 0) != 0) check_launch_spacing(d, final_round);
+    if (setting("budget_slack", -1) >= 0) check_budget(d, final_round);
 
     // Disable, which takes a pending table copy
     write_ctrl(32'h0);

@@ -11,6 +11,7 @@ module tb_top;
 
   logic        clk = 1'b0;
   logic        pclk = 1'b0;
+  real         pclk_period = PCLK_PERIOD;
   logic        rst_n;
   logic        presetn_pulse = 1'b0;
   logic        apb_reset_req;
@@ -80,7 +81,17 @@ module tb_top;
   always #(CLK_PERIOD / 2) clk = ~clk;
   initial begin
     #(PCLK_OFFSET);
-    forever #(PCLK_PERIOD / 2) pclk = ~pclk;
+    forever #(pclk_period / 2) pclk = ~pclk;
+  end
+
+  // Draw the APB clock period from a range, in picoseconds, when the test gives one
+  initial begin
+    int low;
+    int high;
+    if ($value$plusargs("pclk_min_ps=%d", low) && $value$plusargs("pclk_max_ps=%d", high)) begin
+      pclk_period = real'($urandom_range(high, low)) / 1000.0;
+      $display("[tb_top] APB clock period %0.3f ns", pclk_period);
+    end
   end
 
   // Hold the APB reset for six pclk cycles at the start
@@ -140,6 +151,16 @@ module tb_top;
       .o_trace_z_marks (trace_z_marks),
       .o_irq           (irq)
   );
+
+  // Build the instance with fewer decoder lanes when the test asks. A synthesized netlist has
+  // no parameter, so the default build leaves it alone.
+`ifdef TB_DECODER_LANES
+  defparam dut.DECODER_LANES = `TB_DECODER_LANES;
+  initial begin
+    $display("[tb_top] instance built with %0d decoder lanes", dut.DECODER_LANES);
+    if (dut.DECODER_LANES != `TB_DECODER_LANES) error("tb_top", "decoder lanes not overridden");
+  end
+`endif
 
   tb_apb_master #(
       .PORTS (1),
