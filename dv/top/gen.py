@@ -2170,9 +2170,10 @@ def scenario_pairs(args):
     rng = np.random.default_rng(args.seed + 3000)
     experiments = []
 
-    # QUEUE_DEPTH alone, DECODE_TIME alone, STATUS alone, then all three in turn. With
-    # AVG_SHIFT = 0 the average of DECODE_TIME is the last window's decode time.
-    for index, registers in enumerate((1, 1, 2, 4, 7)):
+    # QUEUE_DEPTH, DECODE_TIME, STATUS and TABLE_STATUS alone, then all of them and
+    # FINAL_OUTCOME in turn. With AVG_SHIFT = 0 the average of DECODE_TIME is the last
+    # window's decode time.
+    for index, registers in enumerate((1, 1, 2, 4, 8, 31)):
         regs = {"RATE": 80} if registers & 2 else None
         exp = Experiment(d, args.rounds, args.seed + index, init_basis=index % 2, density=0.03,
                          regs=regs)
@@ -2183,7 +2184,16 @@ def scenario_pairs(args):
             frame.send_cycle = send
             send += int(rng.integers(14, 35))
         spread_requests(exp)
-        exp.settings.update(pair_registers=registers, min_pair_reads=args.min_reads // bin(registers).count("1"),
+
+        # APPLY the unchanged table again and again, so that TABLE_STATUS steps under traffic
+        # while every window still decodes as the model's
+        if registers & 8:
+            for frame in range(4, args.rounds - 20, 6):
+                exp.action("frame", frame, "apply")
+                exp.action("frame", frame, "idle")
+            exp.settings["free_generation"] = 1
+        exp.settings.update(pair_registers=registers,
+                            min_pair_reads=args.min_reads // bin(registers).count("1"),
                             gap_percent=0)
         experiments.append(exp)
     return "plain", experiments

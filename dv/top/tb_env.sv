@@ -258,15 +258,18 @@ module tb_env
 
   // Register access
 
-  // Take turns on the port, because a poll can run beside the other accesses of an experiment
-  logic apb_busy = 1'b0;
+  // Take turns on the port in the order of arrival, because a poll can run back to back beside
+  // the other accesses of an experiment
+  int apb_ticket = 0;
+  int apb_serving = 0;
 
   task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] data,
                             input logic [3:0] strobes, input logic [1:0] start,
                             output logic [31:0] read_data, output logic slverr,
                             output logic aborted);
-    while (apb_busy) wait (!apb_busy);
-    apb_busy  = 1'b1;
+    int turn;
+    turn = apb_ticket++;
+    wait (apb_serving == turn);
     apb_write = write;
     apb_addr  = address;
     apb_wdata = data;
@@ -279,7 +282,7 @@ module tb_env
     aborted   = apb_aborted;
     apb_req   = 1'b0;
     wait (apb_done === 1'b0);
-    apb_busy = 1'b0;
+    apb_serving++;
   endtask
 
   task automatic write_reg(logic [11:0] address, logic [31:0] data, logic [3:0] strobes = 4'hF,
@@ -1367,12 +1370,18 @@ module tb_env
     int            maximum_before;
     logic          done_before;
     logic          running_before;
+    int            applied;
+    int            copied_before;
+    logic          valid_before;
+    logic   [ 3:0] final_value;
     int            index;
     string         text;
     pair_busy = 1'b1;
     if (registers[0]) addresses.push_back(REG_QUEUE_DEPTH);
     if (registers[1]) addresses.push_back(REG_DECODE_TIME);
     if (registers[2]) addresses.push_back(REG_STATUS);
+    if (registers[3]) addresses.push_back(REG_TABLE_STATUS);
+    if (registers[4]) addresses.push_back(REG_FINAL_OUTCOME);
     pair_reads.delete();
     pair_depth_max = 0;
     pair_peak_last = 0;
@@ -1380,6 +1389,8 @@ module tb_env
     maximum_before = 0;
     done_before    = 1'b0;
     running_before = 1'b1;
+    copied_before  = -1;
+    valid_before   = 1'b0;
     index          = 0;
     while (polling && addresses.size() > 0) begin
       address = addresses[index%addresses.size()];
@@ -1387,6 +1398,10 @@ module tb_env
       start_cycle    = cycle;
       commits_before = windows_both();
       apb_access(1'b0, address, 32'd0, 4'h0, START_NOW, data, slverr, aborted);
+
+      // No APPLY write can complete while the poll has the port, so the count taken here
+      // is the one the read saw
+      applied = generation;
       if (aborted || slverr) begin
         error(name, $sformatf(
               "poll of 0x%03h at cycle %0d: PSLVERR %0b aborted %0b",
@@ -1441,6 +1456,33 @@ module tb_env
           done_before    = done_before || data[3];
           running_before = data[2];
         end
+        REG_TABLE_STATUS: begin
+          pair_reads["TABLE_STATUS"]++;
+
+          // After the APPLY writes so far, the last copy is pending with the old generation or
+          // taken with the new one
+          if (data[TABLE_PENDING] ? data[3:0] != 4'(applied - 1) : data[3:0] != 4'(applied)) begin
+            text = {text, $sformatf(" PENDING and GENERATION disagree after %0d copies", applied)};
+          end
+          if (data[TABLE_PENDING] && copied_before == applied) text = {text, " PENDING rose again"};
+          if ((data & ~32'h0000_010F) != 0) text = {text, " reserved bits set"};
+          if (!data[TABLE_PENDING]) copied_before = applied;
+        end
+        REG_FINAL_OUTCOME: begin
+          pair_reads["FINAL_OUTCOME"]++;
+          final_value = {
+            1'(setting("final_raw", 0)),
+            1'(setting("final_outcome", 0)),
+            1'(setting("final_basis_out", 0)),
+            1'b1
+          };
+          if (data[0] && data[3:0] !== final_value) begin
+            text = {text, $sformatf(" VALID with fields other than 0x%0h", final_value)};
+          end
+          if (valid_before && !data[0]) text = {text, " VALID fell"};
+          if ((data & ~32'h0000_000F) != 0) text = {text, " reserved bits set"};
+          valid_before = valid_before || data[0];
+        end
         default: ;
       endcase
       if (text != "") begin
@@ -1459,6 +1501,8 @@ module tb_env
     if (registers[0]) names.push_back("QUEUE_DEPTH");
     if (registers[1]) names.push_back("DECODE_TIME");
     if (registers[2]) names.push_back("STATUS");
+    if (registers[3]) names.push_back("TABLE_STATUS");
+    if (registers[4]) names.push_back("FINAL_OUTCOME");
     foreach (names[k]) begin
       int reads;
       reads = pair_reads.exists(names[k]) ? pair_reads[names[k]] : 0;
@@ -1545,8 +1589,10 @@ module tb_env
   endfunction
 
   // A window whose records are all queued before the previous window commits launches at that
-  // commit, so the spacing of the two commits is its decode time plus at most launch_slack
-  // cycles, and never less than its decode time minus one
+  // commit, so the two commits are its decode time t apart, give or take the cycle in which the
+  // commit is seen, a registered launch and the count of t. The first entry, which marks the
+  // commit, may move by one cycle more, so the spacing of first entries must lie in t - 2 to
+  // t + launch_slack.
   task automatic check_launch_spacing(int d, longint final_round);
     longint slack;
     longint allowance;
@@ -1621,15 +1667,15 @@ module tb_env
       excess.push_back(spacing - t);
       checked++;
       $display(
-          "[%s] window %0d: decode time %0d, commits %0d apart (t + %0d), markers %0d apart, round %0d queued %0d cycles ahead",
-          name, w, t, spacing, spacing - t, marker_spacing, last_round, ahead);
-      if (spacing - t > slack || spacing - t < -1) begin
+          "[%s] window %0d: first entry at cycle %0d, decode time %0d, commits %0d apart (t + %0d), markers %0d apart, round %0d queued %0d cycles ahead",
+          name, w, window_entry(w), t, spacing, spacing - t, marker_spacing, last_round, ahead);
+      if (spacing - t > slack || spacing - t < -2) begin
         error(name, $sformatf(
               "window %0d in a backlog: commits %0d cycles apart with a decode time of %0d, expected %0d to %0d",
               w,
               spacing,
               t,
-              t - 1,
+              t - 2,
               t + slack
               ));
       end
@@ -2227,6 +2273,7 @@ module tb_env
 
     // Leave corrections and outcomes to the checker when the copy point is decided at run time
     scoreboard.compare_entries = setting("deferred", 0) == 0;
+    scoreboard.check_gen       = setting("free_generation", 0) == 0;
     sequencer.check_outcome    = setting("deferred", 0) == 0;
     if (dump_fd != 0) $fdisplay(dump_fd, "X %0d %0d %0d", experiment, d, cycle);
 

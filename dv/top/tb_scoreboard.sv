@@ -65,6 +65,10 @@ module tb_scoreboard
   // With the copy point decided at run time, the windows and their generations
   // are left to the post-simulation checker
   logic              compare_entries = 1'b1;
+
+  // APPLY writes of an unchanged table leave the decode alone, but their copy point is decided
+  // at run time, so only the steps of the marker generation are checked
+  logic              check_gen = 1'b1;
   int                expect_gen             [2] [          $];
   int                expect_marks           [2] [          $];
   int                dump_fd = 0;
@@ -437,7 +441,8 @@ module tb_scoreboard
         next_first[t] = longint'(round) + index;
 
         // Check the table generation of the window
-        if (compare_entries && w < expect_gen[t].size() && generation !== 4'(expect_gen[t][w])) begin
+        if (compare_entries && check_gen && w < expect_gen[t].size()
+            && generation !== 4'(expect_gen[t][w])) begin
           error(NAME, $sformatf(
                 "type %0d window %0d: marker generation %0d, expected %0d",
                 t,

@@ -79,9 +79,12 @@ module tb_top;
 
   // Clocks
   always #(CLK_PERIOD / 2) clk = ~clk;
+  // The period is a variable, which Verilator cannot prove nonzero
   initial begin
     #(PCLK_OFFSET);
+    /* verilator lint_off ZERODLY */
     forever #(pclk_period / 2) pclk = ~pclk;
+    /* verilator lint_on ZERODLY */
   end
 
   // Draw the APB clock period from a range, in picoseconds, when the test gives one
