@@ -2319,7 +2319,7 @@ def main():
     parser.add_argument("--rounds", type=int, default=150)
     parser.add_argument("--min-reads", type=int, default=400)
     parser.add_argument("--slack", type=int, default=4)
-    parser.add_argument("--budget-slack", type=int, default=8)
+    parser.add_argument("--budget-slack", type=int, default=4)
     parser.add_argument("--margin", type=int, default=16)
     parser.add_argument("--margins", type=lambda text: [int(v) for v in text.split(",")],
                         default=[-16, 0, 32])

@@ -555,8 +555,7 @@ module tb_env
       end
       "wait":    repeat (a[0]) @(posedge clk);
       "budget": begin
-        budget_window      = scoreboard.windows_seen[0] < scoreboard.windows_seen[1]
-            ? scoreboard.windows_seen[0] : scoreboard.windows_seen[1];
+        budget_window      = windows_both();
         budget_write_start = cycle;
         write_reg(REG_WINDOW_BUDGET, 32'(a[0]));
         budget_write_end = cycle;
