@@ -24,6 +24,10 @@ FIGURES = {
                        ("burst_window", "x"), ("burst_window", "z")] + PASSES,
     "top.burst_cal_corr": [("queue_peak", ""), ("release", ""), ("throttle_reaction", ""),
                            ("burst_window", "x"), ("burst_window", "z")] + PASSES,
+    "top.burst_cal_corr_draws": [("burst_draws", "")],
+    "top.burst_cal_corr_draws_meas": [("burst_draws", "")],
+    "top.rate_cal_corr_draws": [("decode", "x"), ("decode", "z"), ("ff_latency", "")],
+    "top.rate_cal_corr_draws_meas": [("decode", "x"), ("decode", "z"), ("ff_latency", "")],
     "decoder_budget_1pct": [("decode", "x"), ("growth", "x")],
     "decoder_budget_10pct": [("window", "x"), ("decode", "x"), ("growth", "x")],
     "decoder_budget_10pct_worst": [("window", "x")],
@@ -44,7 +48,11 @@ def number(text):
 
 
 def read_figures(path):
-    """FIGURE lines of one log as {(name, type): fields}, and the lines that did not parse."""
+    """FIGURE lines of one log as {(name, type): fields}, and the lines that did not parse.
+
+    A line of one draw of a test that pools several is keyed (name, type, draw), so that
+    only the pooled line answers (name, type).
+    """
     figures = {}
     problems = []
     with open(path, encoding="utf-8", errors="replace") as handle:
@@ -57,6 +65,8 @@ def read_figures(path):
                 continue
             fields = dict(item.split("=", 1) for item in match.group(2).split())
             key = (match.group(1), fields.pop("type", ""))
+            if "draw" in fields:
+                key += (fields.pop("draw"),)
             if key in figures:
                 problems.append(f"{key[0]} {key[1]} printed twice")
             figures[key] = fields
@@ -87,6 +97,14 @@ def describe(name, fields):
         rounds = number(fields["rounds"])
         target = number(fields["target"])
         return f"{rounds:.1f} rounds", f"{target} rounds", rounds <= target
+    if name == "burst_draws":
+        draws = number(fields["draws"])
+        met = number(fields["met"])
+        measured = (f"{met} of {draws} draws met, {fields['lost']} lost, peak up to "
+                    f"{fields['peak_max']} rounds, release up to {fields['release_max']} rounds")
+        target = (f"every draw below {fields['target_peak_below']} rounds and released within "
+                  f"{fields['target_release']}")
+        return measured, target, met == draws
     if name == "throttle_reaction":
         cycles = number(fields["cycles"])
         target = number(fields["target"])

@@ -117,6 +117,17 @@ module tb_env
   logic          polling = 1'b0;
   int            stall_reasons             [          8];
 
+  // Figures pooled over the draws of a test
+  longint        pooled_decode             [          2] [          $];
+  longint        pooled_latency            [          $];
+  int            draws_measured = 0;
+  int            draws_met = 0;
+  int            draws_lost = 0;
+  int            draws_peak_missed = 0;
+  int            draws_release_missed = 0;
+  int            draws_peak_max = 0;
+  real           draws_release_max = 0.0;
+
   // Patch lost and link start
   logic          lost_watch = 1'b0;
   logic          link_watch = 1'b0;
@@ -659,6 +670,11 @@ module tb_env
     return cfg.exists(key) ? cfg[key] : fallback;
   endfunction
 
+  // Draw of the experiment on its FIGURE lines, in the tests that pool several draws
+  function automatic string draw_field();
+    return cfg.exists("draw") ? $sformatf(" draw=%0d", cfg["draw"]) : "";
+  endfunction
+
   task automatic read_test(string path);
     int    fd;
     int    code;
@@ -1098,37 +1114,30 @@ module tb_env
 
   task automatic report_rate(int d, longint final_round);
     longint latency     [$];
-    longint sum;
-    real    mean;
-    longint target;
     longint final_first;
+    logic   pool;
+    pool = setting("pool", 0) != 0;
 
     // Window latency from its last frame to its marker
     for (int t = 0; t < 2; t++) begin
-      sum = 0;
       latency.delete();
       for (int w = 0; w < scoreboard.marker_cycle[t].size(); w++) begin
         longint last_round;
         last_round = window_last_round(d, final_round, t, w);
         if (readout.round_accept.exists(int'(last_round))) begin
           latency.push_back(scoreboard.marker_cycle[t][w] - readout.round_accept[int'(last_round)]);
-          sum += latency[$];
         end
       end
       if (latency.size() == 0) begin
         error(name, $sformatf("no window of type %0d could be timed", t));
         continue;
       end
-      mean   = real'(sum) / latency.size();
-      target = setting("target_decode", 0);
-      metric(t == 0 ? "window_cycles_x_mean" : "window_cycles_z_mean", mean, "cycles", $sformatf(
-             " over %0d windows, last frame to marker (target %0d)", latency.size(), target));
-      figure($sformatf("decode type=%s", t == 0 ? "x" : "z"), latency, "windows",
-             target > 0 ? $sformatf(" from=last_frame target_mean=%0d", target
-             ) : " from=last_frame");
-      if (target > 0 && mean > target) begin
-        error(name, $sformatf("mean window cycles of type %0d is %0.1f, target %0d", t, mean, target
-              ));
+      if (pool) begin
+        foreach (latency[k]) pooled_decode[t].push_back(latency[k]);
+        figure($sformatf("decode type=%s", t == 0 ? "x" : "z"), latency, "windows", {
+               " from=last_frame", draw_field()});
+      end else begin
+        check_decode(t, latency, "");
       end
     end
 
@@ -1147,21 +1156,72 @@ module tb_env
       if (sequencer.request_accept[j] > begin_cycle) begin_cycle = sequencer.request_accept[j];
       latency.push_back(sequencer.response_first_valid[j] - begin_cycle);
     end
+    if (pool) draws_measured++;
     if (latency.size() == 0) begin
       error(name, "no feed-forward response could be timed");
+    end else if (pool) begin
+      foreach (latency[k]) pooled_latency.push_back(latency[k]);
+      figure("ff_latency", latency, "responses", draw_field());
     end else begin
-      int index;
-      latency.sort();
-      index  = (latency.size() * 99 + 99) / 100 - 1;
-      target = setting("target_ff_p99", 0);
-      metric("ff_latency_p99", real'(latency[index]), "cycles", $sformatf(
-             " over %0d responses, max %0d (target %0d)", latency.size(), latency[$], target));
-      figure("ff_latency", latency, "responses", target > 0 ? $sformatf(" target_p99=%0d", target
-             ) : "");
-      if (target > 0 && latency[index] > target) begin
-        error(name, $sformatf(
-              "99th-percentile feed-forward latency %0d, target %0d", latency[index], target));
+      check_latency(latency, "");
+    end
+
+    // Pooled figures once the last draw has run
+    if (pool && setting("draws_summary", 0) != 0) begin
+      for (int t = 0; t < 2; t++) begin
+        if (pooled_decode[t].size() == 0) error(name, $sformatf("no pooled window of type %0d", t));
+        else check_decode(t, pooled_decode[t], " pooled");
       end
+      if (pooled_latency.size() == 0) error(name, "no pooled feed-forward response");
+      else check_latency(pooled_latency, " pooled");
+    end
+  endtask
+
+  // Mean decode time of one type against its target
+  task automatic check_decode(int t, longint latency[$], string label);
+    longint sum;
+    real    mean;
+    longint target;
+    sum = 0;
+    foreach (latency[k]) sum += latency[k];
+    mean   = real'(sum) / latency.size();
+    target = setting("target_decode", 0);
+    metric(t == 0 ? "window_cycles_x_mean" : "window_cycles_z_mean", mean, "cycles", $sformatf(
+           "%s over %0d windows, last frame to marker (target %0d)", label, latency.size(), target
+           ));
+    figure($sformatf("decode type=%s", t == 0 ? "x" : "z"), latency, "windows", {
+           " from=last_frame",
+           label != "" ? $sformatf(" draws=%0d", draws_measured) : "",
+           target > 0 ? $sformatf(" target_mean=%0d", target) : ""
+           });
+    if (target > 0 && mean > target) begin
+      error(name, $sformatf(
+            "mean window cycles of type %0d is %0.1f%s, target %0d", t, mean, label, target));
+    end
+  endtask
+
+  // 99th-percentile feed-forward latency against its target
+  task automatic check_latency(longint latency[$], string label);
+    longint sorted [$];
+    int     index;
+    int     above;
+    longint target;
+    sorted = latency;
+    sorted.sort();
+    index  = (sorted.size() * 99 + 99) / 100 - 1;
+    target = setting("target_ff_p99", 0);
+    above  = 0;
+    foreach (sorted[k]) if (target > 0 && sorted[k] > target) above++;
+    metric("ff_latency_p99", real'(sorted[index]), "cycles", $sformatf(
+           "%s over %0d responses, max %0d (target %0d)", label, sorted.size(), sorted[$], target));
+    figure("ff_latency", sorted, "responses", {
+           label != "" ? $sformatf(" draws=%0d above_target=%0d", draws_measured, above) : "",
+           target > 0 ? $sformatf(" target_p99=%0d", target) : ""
+           });
+    if (target > 0 && sorted[index] > target) begin
+      error(name, $sformatf(
+            "99th-percentile feed-forward latency %0d%s, target %0d", sorted[index], label, target
+            ));
     end
   endtask
 
@@ -1169,7 +1229,16 @@ module tb_env
     longint target;
     real    rounds;
     int     round_period;
+    logic   draws;
+    logic   lost;
+    logic   missed;
+    longint peak_target;
+    longint release_target;
+    longint release_level;
     round_period = 80;
+    draws        = cfg.exists("draw");
+    lost         = lost_cycle >= 0;
+    rounds       = -1.0;
     metric("queue_peak", real'(depth_register[24:16]), "rounds", $sformatf(
            " from QUEUE_DEPTH, polled peak %0d (target below %0d)",
            poll_peak,
@@ -1177,9 +1246,10 @@ module tb_env
                "target_peak", 192
            )
            ));
-    $display("FIGURE %squeue_peak rounds=%0d polled=%0d target_below=%0d", PREFIX,
-             depth_register[24:16], poll_peak, setting("target_peak", 192));
-    if (depth_register[24:16] >= setting("target_peak", 192)) begin
+    $display("FIGURE %squeue_peak rounds=%0d polled=%0d target_below=%0d%s%s", PREFIX,
+             depth_register[24:16], poll_peak, setting("target_peak", 192), draw_field(),
+             draws ? $sformatf(" lost=%0d", lost) : "");
+    if (!draws && depth_register[24:16] >= setting("target_peak", 192)) begin
       error(name, $sformatf(
             "queue peak %0d, target below %0d", depth_register[24:16], setting("target_peak", 192)
             ));
@@ -1203,8 +1273,8 @@ module tb_env
              target,
              allowance
              ));
-      $display("FIGURE %sthrottle_reaction cycles=%0d target=%0d allowance=%0d", PREFIX, reaction,
-               target, allowance);
+      $display("FIGURE %sthrottle_reaction cycles=%0d target=%0d allowance=%0d%s", PREFIX,
+               reaction, target, allowance, draw_field());
       if (early_level_cycle >= 0) begin
         error(name, $sformatf(
               "throttle level was already up when depth reached RISE, cycle %0d", early_level_cycle
@@ -1233,8 +1303,10 @@ module tb_env
       end
     end
     if (burst_end_cycle < 0 || release_cycle < 0) begin
-      error(name, $sformatf(
-            "release not measured: burst end %0d, release %0d", burst_end_cycle, release_cycle));
+      if (!draws || !lost) begin
+        error(name, $sformatf(
+              "release not measured: burst end %0d, release %0d", burst_end_cycle, release_cycle));
+      end
     end else begin
       rounds = real'(release_cycle - burst_end_cycle) / round_period;
       target = setting("target_release", 400);
@@ -1243,13 +1315,63 @@ module tb_env
              real'(level_zero_cycle - burst_end_cycle) / round_period,
              target
              ));
-      $display("FIGURE %srelease rounds=%0.1f level_zero=%0.1f target=%0d", PREFIX, rounds,
-               real'(level_zero_cycle - burst_end_cycle) / round_period, target);
-      if (rounds > target) begin
+      $display("FIGURE %srelease rounds=%0.1f level_zero=%0.1f target=%0d%s", PREFIX, rounds,
+               real'(level_zero_cycle - burst_end_cycle) / round_period, target, draw_field());
+      if (!draws && rounds > target) begin
         error(name, $sformatf("depth released after %0.1f rounds, target %0d", rounds, target));
       end
     end
     report_burst_windows(d, final_round);
+    if (!draws) return;
+
+    // Tally the draw. A lost patch empties the queue, so its release does not count.
+    missed = lost;
+    draws_measured++;
+    if (lost) draws_lost++;
+    if (depth_register[24:16] > draws_peak_max) draws_peak_max = depth_register[24:16];
+    if (depth_register[24:16] >= setting("target_peak", 192)) begin
+      draws_peak_missed++;
+      missed = 1'b1;
+    end
+    if (!lost && rounds > draws_release_max) draws_release_max = rounds;
+    if (lost || rounds < 0.0 || rounds > setting("target_release", 400)) begin
+      draws_release_missed++;
+      missed = 1'b1;
+    end
+    if (!missed) draws_met++;
+    $display("[%s] draw %0d: queue peak %0d, released after %0.1f rounds%s", name, setting(
+             "draw", 0), depth_register[24:16], rounds, lost ? ", patch lost" : "");
+
+    // Figures over every draw once the last has run
+    if (setting("draws_summary", 0) == 0) return;
+    peak_target    = setting("target_peak", 192);
+    release_target = setting("target_release", 400);
+    release_level  = setting("throttle_release", 48);
+    $display("FIGURE burst_draws draws=%0d met=%0d lost=%0d peak_missed=%0d release_missed=%0d %s",
+             draws_measured, draws_met, draws_lost, draws_peak_missed, draws_release_missed,
+             $sformatf("peak_max=%0d release_max=%0.1f target_peak_below=%0d target_release=%0d",
+                       draws_peak_max, draws_release_max, peak_target, release_target));
+    if (draws_lost != 0) begin
+      error(name, $sformatf("patch lost in %0d of %0d draws", draws_lost, draws_measured));
+    end
+    if (draws_peak_missed != 0) begin
+      error(name, $sformatf(
+            "queue peak at or above %0d in %0d of %0d draws, highest %0d",
+            peak_target,
+            draws_peak_missed,
+            draws_measured,
+            draws_peak_max
+            ));
+    end
+    if (draws_release_missed != 0) begin
+      error(name, $sformatf(
+            "depth not below %0d within %0d rounds in %0d of %0d draws",
+            release_level,
+            release_target,
+            draws_release_missed,
+            draws_measured
+            ));
+    end
   endtask
 
   // Time the windows that hold burst rounds. A window's load is not visible at the ports, so it
@@ -1309,9 +1431,12 @@ module tb_env
       if (times.size() == 0) begin
         error(name, $sformatf("no window of type %0d holds burst rounds", t));
       end else begin
-        figure($sformatf("burst_window type=%s", t == 0 ? "x" : "z"), times, "windows",
-               ceiling > 0 ? $sformatf(" from=last_frame_or_marker target_max=%0d", ceiling
-               ) : " from=last_frame_or_marker");
+        figure($sformatf("burst_window type=%s", t == 0 ? "x" : "z"), times, "windows", {
+               ceiling > 0 ? $sformatf(
+                   " from=last_frame_or_marker target_max=%0d", ceiling
+               ) : " from=last_frame_or_marker",
+               draw_field()
+               });
       end
     end
   endtask
