@@ -11,8 +11,9 @@ import numpy as np
 from ambmodel import TYPE_X, TYPE_Z
 from ambmodel import correlate as correlation
 from ambmodel.correlate import MARK_LIST_SIZE
-from ambmodel.calib import calibrated_table, random_table, reset_table, with_correlated
-from ambmodel.generator import generate, rates_for_density
+from ambmodel.calib import (calibrated_table, random_table, reset_table, spread_rates,
+                            table_from_rates, with_correlated)
+from ambmodel.generator import event_probability, generate, rates_for_density
 from ambmodel.geometry import geometry
 from ambmodel.instance import DEFAULT_REGS, IRQ_DONE, IRQ_FRAME_ERROR, IRQ_HOT, IRQ_LOST
 from ambmodel.instance import LOST_BUDGET, LOST_CAPPED, LOST_OVERFLOW, InstanceModel
@@ -370,12 +371,26 @@ def spread_requests(exp, per_window=1, old=False):
     exp.request(final + 5, len(exp.frames))
 
 
-def burst_faults(d, first, rounds, density, base_density, seed):
+def rates_at_ratio(d, density, meas_ratio):
+    """Data and measurement rates for a density of events, measurement at meas_ratio of data."""
+    if meas_ratio == 0.5:
+        return rates_for_density(d, density)
+    low, high = 0.0, 0.5
+    for _ in range(60):
+        mid = (low + high) / 2
+        if event_probability(d, mid, meas_ratio * mid) < density:
+            low = mid
+        else:
+            high = mid
+    return low, meas_ratio * low
+
+
+def burst_faults(d, first, rounds, density, base_density, seed, meas_ratio=0.5):
     """Extra faults that raise the event density inside a burst."""
     rng = np.random.default_rng(seed + 2000)
     geom = geometry(d)
-    p_data, p_meas = rates_for_density(d, density)
-    base_data, base_meas = rates_for_density(d, base_density)
+    p_data, p_meas = rates_at_ratio(d, density, meas_ratio)
+    base_data, base_meas = rates_at_ratio(d, base_density, meas_ratio)
     extra_data = max(p_data - base_data, 0.0)
     extra_meas = max(p_meas - base_meas, 0.0)
     faults = []
@@ -506,7 +521,7 @@ def scenario_apb_reset(args):
     return "plain", [exp]
 
 
-def burst_experiment(d, start, burst, rounds, density, seed, **options):
+def burst_experiment(d, start, burst, rounds, density, seed, meas_ratio=0.5, **options):
     """Experiment whose burst rounds reach the density of detection events asked for.
 
     Extra faults do not add events linearly, so the burst's rate is raised
@@ -514,7 +529,7 @@ def burst_experiment(d, start, burst, rounds, density, seed, **options):
     """
     target = density
     for _ in range(6):
-        extra = burst_faults(d, start, burst, target, 0.01, seed)
+        extra = burst_faults(d, start, burst, target, 0.01, seed, meas_ratio)
         base = None if "p_data" in options else 0.01
         exp = Experiment(d, rounds, seed, density=base, extra_faults=extra, **options)
         events = sum(int(exp.experiment.detection_events(t)[start:start + burst].sum())
@@ -1421,6 +1436,97 @@ def scenario_burst_cal(args):
     return "calibration", [exp]
 
 
+def draw_table(exp, book, table):
+    """Write a draw's table before the enable and APPLY it with the enable, in one CTRL write.
+
+    Every APPLY of the test steps the generation, which wraps from 15 to 0.
+    """
+    number = book.add(table)
+    exp.action("start", 0, "table", number)
+    exp.settings["enable_ctrl"] = 5
+    static_table(exp, book, number, number & 0xF)
+
+
+def draw_rates(d, seed, data_mean, meas_mean):
+    """Per-qubit rates of one draw and their table (S = 2).
+
+    The data rates have mean data_mean, or the 1% load's rate if 0, and the measurement
+    rates mean meas_mean, or half the data rate if 0, both spread log-uniformly over a decade.
+    """
+    geom = geometry(d)
+    rng = np.random.default_rng(seed + 3000)
+    rate = data_mean if data_mean > 0 else rates_for_density(d, 0.01)[0]
+    data_rates, meas_rates = spread_rates(geom, rate, rng)
+    if meas_mean > 0:
+        meas_rates = meas_rates * (2.0 * meas_mean / rate)
+    table = table_from_rates(geom, data_rates, meas_rates, 2.0)
+    weights = np.concatenate([table.x_data[:geom.n_data], table.time[:2 * geom.n_anc]])
+    print(f"gen: per-qubit rates, data mean {data_rates.mean():.4f} ({data_rates.min():.4f} to "
+          f"{data_rates.max():.4f}), measurement mean {meas_rates.mean():.4f} "
+          f"({meas_rates.min():.4f} to {meas_rates.max():.4f}), weights {weights.min()} to "
+          f"{weights.max()}")
+    return data_rates, meas_rates, table
+
+
+def event_density(exp, first, last):
+    """Share of stabilizers of both types that flip per round, over rounds first to last."""
+    events = sum(int(exp.experiment.detection_events(t)[first:last + 1].sum())
+                 for t in (TYPE_X, TYPE_Z))
+    return events / ((last - first + 1) * 2 * geometry(exp.d).n_anc)
+
+
+def scenario_burst_cal_draws(args):
+    d = 11
+    rounds = args.start + args.burst + args.after
+    book = TableBook()
+    experiments = []
+    for draw in range(args.first_draw, args.first_draw + args.draws):
+        seed = args.seed + draw
+        print(f"gen: draw {draw}, seed {seed}")
+        data_rates, meas_rates, table = draw_rates(d, seed, args.data_mean, args.meas_mean)
+        noise = mission_noise(d, True, data_rates, meas_rates)
+        noise.pop("density")
+        exp = burst_experiment(d, args.start, args.burst, rounds, args.density, seed,
+                               meas_ratio=args.burst_meas_ratio, init_basis=draw % 2,
+                               tag_base=64 * (draw % 4),
+                               regs={"ROUND_PERIOD": 4000, "THROTTLE_1": (24 << 16) | 32},
+                               **noise)
+        print(f"gen: {100 * event_density(exp, 1, args.start - 1):.2f}% events before the burst, "
+              f"{100 * event_density(exp, args.start + args.burst, rounds - 1):.2f}% after it")
+        spread_requests(exp)
+        exp.settings.update(measure=2, draw=draw, burst_start_round=args.start,
+                            burst_end_round=args.start + args.burst - 1, throttle_rise=32,
+                            throttle_release=24, target_peak=192, target_reaction=8,
+                            ingest_allowance=15, target_release=400, gap_percent=5,
+                            rsp_stall_percent=0)
+        draw_table(exp, book, table)
+        experiments.append(exp)
+    experiments[-1].settings["draws_summary"] = 1
+    return "calibration", experiments
+
+
+def scenario_rate_cal_draws(args):
+    d = 11
+    book = TableBook()
+    experiments = []
+    for draw in range(args.first_draw, args.first_draw + args.draws):
+        seed = args.seed + draw
+        print(f"gen: draw {draw}, seed {seed}")
+        data_rates, meas_rates, table = draw_rates(d, seed, args.data_mean, args.meas_mean)
+        exp = Experiment(d, args.windows * d, seed, init_basis=draw % 2,
+                         tag_base=64 * (draw % 4),
+                         **mission_noise(d, True, data_rates, meas_rates))
+        print(f"gen: {100 * event_density(exp, 1, exp.experiment.final_round - 1):.2f}% events a round")
+        spread_requests(exp)
+        exp.settings.update(measure=1, draw=draw, pool=1, target_decode=600, target_ff_p99=800,
+                            rsp_stall_percent=0, gap_percent=5)
+        draw_table(exp, book, table)
+        exp.passes_report = True
+        experiments.append(exp)
+    experiments[-1].settings["draws_summary"] = 1
+    return "calibration", experiments
+
+
 # Correlated decoding
 
 def corr_table(book, table, weights):
@@ -2195,6 +2301,8 @@ SCENARIOS = {
     "cal_modes": scenario_cal_modes,
     "rate_cal": scenario_rate_cal,
     "burst_cal": scenario_burst_cal,
+    "burst_cal_draws": scenario_burst_cal_draws,
+    "rate_cal_draws": scenario_rate_cal_draws,
     "corr_random": scenario_corr_random,
     "corr_boundary": scenario_corr_boundary,
     "corr_same_node": scenario_corr_same_node,
@@ -2246,6 +2354,15 @@ def main():
     parser.add_argument("--burst", type=int, default=40)
     parser.add_argument("--after", type=int, default=460)
     parser.add_argument("--density", type=float, default=0.10)
+    parser.add_argument("--start", type=int, default=12, help="first burst round")
+    parser.add_argument("--draws", type=int, default=1)
+    parser.add_argument("--burst-meas-ratio", type=float, default=0.5,
+                        help="measurement error rate of the burst over its data error rate")
+    parser.add_argument("--first-draw", type=int, default=0)
+    parser.add_argument("--data-mean", type=float, default=0.0,
+                        help="mean data error rate of the draws, the 1%% load's rate if 0")
+    parser.add_argument("--meas-mean", type=float, default=0.0,
+                        help="mean measurement error rate of the draws, half the data rate if 0")
     parser.add_argument("--window", type=int, default=1)
     parser.add_argument("--correlate", action="store_true",
                         help="correlation on, with the data faults depolarizing")
