@@ -377,7 +377,8 @@ def unexcused(entries, text, code, fail_regex):
         if not entry.figure:
             continue
         matches = [fields for name, fields in figures if name == entry.name
-                   and all(fields.get(key) == value for key, value in entry.selectors.items())]
+                   and all(key in fields and fnmatch.fnmatchcase(fields[key], value)
+                           for key, value in entry.selectors.items())]
         if len(matches) != 1:
             return f"{len(matches)} FIGURE lines match '{entry.figure}', one expected"
         measured = number_of(matches[0].get(entry.measured, ""))
