@@ -179,6 +179,21 @@ foreach domain $clocks {
   }
 }
 
+# Leave the paths through a unit to the blocks that hold it
+# A path from an input port to an output port without a register has no share
+# of its own when each side of every port takes half the period. The instance
+# run times such paths whole, from register to register, and a decoder's timing
+# models keep their arcs, so a unit or decoder run leaves them out.
+if {!($has_core && $has_apb)} {
+  foreach domain $clocks {
+    set through_inputs [domain_ports [all_inputs] $apb_ports $has_core $has_apb $domain]
+    set through_outputs [domain_ports [all_outputs] $apb_ports $has_core $has_apb $domain]
+    if {[llength $through_inputs] > 0 && [llength $through_outputs] > 0} {
+      set_false_path -from $through_inputs -to $through_outputs
+    }
+  }
+}
+
 # Leave the reset ports untimed until they are buffered
 # Each reset port fans out to thousands of data pins through one unbuffered net
 # until the resizer runs after global placement, and its estimate there would

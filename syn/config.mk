@@ -102,9 +102,9 @@ export CORE_UTILIZATION = 20
 endif
 
 # Size the graph store's die for the node store's read data
-# At 35% the global router found a spot beside the read-data pins on the core
-# edge with over twice the tracks that detailed routing can fill, once the half
-# period budgets had drawn the bank multiplexers towards those pins.
+# With the half-period budgets at 35%, the global router found a spot beside the
+# pins on the core edge with over twice the tracks that detailed routing can
+# fill, and the run stopped there.
 ifeq ($(TOP),amb_graph)
 export CORE_UTILIZATION = 30
 endif
