@@ -394,8 +394,8 @@ way before its design.
      - A harness with two find slots proves the table's invariant by
        induction. A proof that stays bounded states its depth and reach.
      - ``flight.sby`` (``make formal``) holds the harness, and its induction
-       does not close after two attempts (only its base cases pass), so it
-       is listed as an open proof.
+       does not close after two attempts (only the base case of the order
+       task passes), so it is listed as an open proof.
        Its properties run as concurrent assertions in
        ``root_harness_flight``, where about 3,800 requests leave the find
        stage with a root that missed a union. ``handoff.sby`` passes by
