@@ -146,7 +146,7 @@ module amb_monitor
     end
   end
 
-  // Track the peak depth.
+  // Track the peak depth
   // The output takes this cycle's value instead of the register, because QUEUE_DEPTH reads the
   // live depth beside it and must never show a lower peak.
   always_comb begin
