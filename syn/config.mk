@@ -109,6 +109,14 @@ ifeq ($(TOP),amb_graph)
 export CORE_UTILIZATION = 30
 endif
 
+# Place the decoder's SRAM macros by script
+# The flow's macro placer ran for over 40 minutes without a placement on
+# either decoder, so the 20 macros are placed at fixed spots along the core
+# edges instead.
+ifneq ($(filter $(TOP),amb_decoder amb_decoder_z),)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)place_decoder.tcl
+endif
+
 # Widen the margin between die and core
 # The macro placer puts macros against the core edge, and the pins on that edge
 # then have only the margin to reach around them. The kit's 17.5 um margin
