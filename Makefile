@@ -128,6 +128,7 @@ help:
 	@echo "                 then of the decoder and the instance (PNR_BLOCKS=...)"
 	@echo "make pnr-check   the layout figures again from the reports"
 	@echo "make pnr-abstract-NAME  abstract and timing models of a routed block (PNR_ABSTRACTS get them in make pnr)"
+	@echo "make pnr-equiv-NAME     the equivalence check of a routed unit or block again"
 	@echo "make format      Verible format check (format-fix rewrites the files)"
 	@echo "make versions    versions of the tools"
 	@echo "make clean       remove $(BUILD)/"
@@ -462,16 +463,32 @@ pnr-%: check-kit
 	    || echo "pnr: $$unit: layout failed"; \
 	fi; \
 	$(if $(filter $*,$(PNR_ABSTRACTS)),$(MAKE) --no-print-directory pnr-abstract-$$unit || true;) \
-	routed=$$(find $$dir/results -name 6_final.v 2>/dev/null | head -n 1); \
-	if [ -n "$$routed" ]; then \
-	  clocks=; for clock in $(EQUIV_CLOCKS); do \
-	    grep -qE "^\s*input\s+$$clock\s*;" $$netlist && clocks="$$clocks $$clock"; done; \
-	  echo "pnr: $$unit: equivalence of the routed netlist, clocks$$clocks, log in $$dir/equiv.log"; \
-	  $(PNR_TIME) -o $$dir/time_equiv.txt $(EQUIV_HOOK) $(PNR_MODULE) $$filelist $$routed $$dir/synth/stages \
-	    $$dir/equiv $$clocks -- $(PNR_SYNTH_LIBS) > $$dir/equiv.log 2>&1 || true; \
-	fi; \
+	$(MAKE) --no-print-directory pnr-equiv-$$unit || true; \
 	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) \
 	  $(if $(filter $*,$(PNR_ABSTRACTS)),--abstract $*) $$dir | tee $$dir/check.txt
+
+# Prove a routed netlist equal to its RTL
+# The more specific pattern sets the variables that pnr-% would take from the
+# longer stem.
+pnr-equiv-%: export EQUIV_RESET = $(or $(PNR_EQUIV_RESET_$*),$(EQUIV_RESET_GIVEN))
+pnr-equiv-%: export EQUIV_MACRO_CELLS = $(PNR_MACROS_$*)
+pnr-equiv-%: PNR_SYNTH_LIBS = $(SYNTH_LIBS) $(join $(addsuffix /,$(call pnr_macro_results,$*)),$(addsuffix _slow.lib,$(call pnr_macro_cells,$*)))
+pnr-equiv-%: export EQUIV_WALL_S = $(PNR_EQUIV_WALL)
+pnr-equiv-%: export EQUIV_THREADS = $(PNR_CORES)
+pnr-equiv-%: PNR_MODULE = $(or $(PNR_MODULE_$*),$*)
+pnr-equiv-%: export EQUIV_NETLIST_TOP = $*
+pnr-equiv-%: export EQUIV_PARAMETERS = $(PNR_PARAMETERS_$*)
+
+pnr-equiv-%: check-kit
+	@unit=$*; dir=$(abspath $(PNR_DIR)/$*); netlist=$$dir/synth/$$unit.v; \
+	filelist=$(abspath $(TOP_FILELIST)); \
+	routed=$$(find $$dir/results -name 6_final.v 2>/dev/null | head -n 1); \
+	if [ -z "$$routed" ]; then echo "pnr: $$unit: no routed netlist in $$dir"; exit 1; fi; \
+	clocks=; for clock in $(EQUIV_CLOCKS); do \
+	  grep -qE "^\s*input\s+$$clock\s*;" $$netlist && clocks="$$clocks $$clock"; done; \
+	echo "pnr: $$unit: equivalence of the routed netlist, clocks$$clocks, log in $$dir/equiv.log"; \
+	$(PNR_TIME) -o $$dir/time_equiv.txt $(EQUIV_HOOK) $(PNR_MODULE) $$filelist $$routed $$dir/synth/stages \
+	  $$dir/equiv $$clocks -- $(PNR_SYNTH_LIBS) > $$dir/equiv.log 2>&1
 
 # Write the abstract and timing models of a routed block
 # The flow's own abstract step reads the final layout and its parasitics. The
