@@ -57,10 +57,10 @@ endif
 #
 # With the decoders as macros, the die is sized from their abstracts. The two
 # decoders sit side by side along the bottom, with a channel of
-# MACRO_BLOCK_CHANNEL around them and MACRO_BLOCK_GAP between them, because
-# a few of their pins lie on the sides and the bottom. Nearly all of their
-# pins are on the top edge, so the front end, with its 16 SRAM macros, fills a
-# strip of FRONT_END_HEIGHT above them. Its cells need about 2.2 mm2 and its
+# MACRO_BLOCK_CHANNEL around them and MACRO_BLOCK_GAP between them for the
+# power grid and the clock and reset routes. All of their pins are on the top
+# edge, so the front end, with its 16 SRAM macros, fills a strip of
+# FRONT_END_HEIGHT above them. Its cells need about 2.2 mm2 and its
 # macros 1.7 mm2, so at a width of two decoders a strip of 1 mm leaves them at
 # under half density.
 export MACRO_BLOCK_CHANNEL = 100
@@ -109,12 +109,16 @@ ifeq ($(TOP),amb_graph)
 export CORE_UTILIZATION = 30
 endif
 
-# Place the decoder's SRAM macros by script
+# Place the decoder's SRAM macros by script and its ports on its top edge
 # The flow's macro placer ran for over 40 minutes without a placement on
-# either decoder, so the 20 macros are placed at fixed spots along the core
-# edges instead.
+# either decoder, so the 20 macros are placed at fixed spots along the bottom
+# edge of the core instead. The instance meets the decoder's ports with the
+# front end above it, so the pin placer keeps them all on the top edge; left
+# to itself it had put most of them on the bottom and right edges, beside
+# the macros, and the instance's global route overflowed there.
 ifneq ($(filter $(TOP),amb_decoder amb_decoder_z),)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)place_decoder.tcl
+export PLACE_PINS_ARGS     = -exclude bottom:* -exclude left:* -exclude right:*
 endif
 
 # Widen the margin between die and core

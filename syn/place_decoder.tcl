@@ -58,43 +58,38 @@ proc plain_name {name} {
   return [string map {\\ ""} $name]
 }
 
-# List the macros of each unit
-# A group is a block of columns along one edge. Each column is a list of
-# instances, the first one nearest the core edge.
+# List the macros in columns along the bottom edge
+# The decoder's ports all lie on its top edge (PLACE_PINS_ARGS in the layout
+# settings), where the instance's front end meets them, so every macro keeps
+# to the bottom edge and leaves the top to the cells that the ports reach.
+# Each column is a unit, a master and its instances, the first one nearest
+# the core edge. The graph store's banks stand in the middle with the root
+# table's bank of the same number on top, nearest the cells of the find
+# stage, and the peeling banks stand two on each side.
 set wide RM_IHPSG13_2P_512x32_c2_bm_bist
 set narrow RM_IHPSG13_2P_512x16_c2_bm_bist
 set macro_path g_macro.g_row\[0\]
-set groups {}
-set columns {}
-foreach bank {0 1 2 3} {
-  set column {}
-  foreach half {0 1} {
-    lappend column "u_graph.g_bank\[$bank\].u_ram.$macro_path.g_column\[$half\].g_512x32.u_sram"
-  }
-  lappend columns $column
-}
-lappend groups [list graph $wide bottom centre $columns]
-set columns {}
-foreach bank {0 1 2 3} {
-  lappend columns [list "u_root.u_banks.g_bank\[$bank\].u_ram.$macro_path.g_column\[0\].g_512x32.u_sram"]
-}
-lappend groups [list root $wide top left $columns]
-set columns {}
-foreach bank {0 1 2 3} {
-  lappend columns [list \
+proc peel_column {bank} {
+  global narrow macro_path
+  return [list peel $narrow [list \
     "u_peel.g_bank\[$bank\].u_ram.$macro_path.g_column\[0\].g_512x16.u_sram" \
-    "u_peel.g_bank\[$bank\].u_lane.u_queue.$macro_path.g_column\[0\].g_512x16.u_sram"]
+    "u_peel.g_bank\[$bank\].u_lane.u_queue.$macro_path.g_column\[0\].g_512x16.u_sram"]]
 }
-lappend groups [list peel $narrow top right $columns]
+set columns [list [peel_column 0] [peel_column 1]]
+foreach bank {0 1 2 3} {
+  lappend columns [list graph $wide [list \
+    "u_graph.g_bank\[$bank\].u_ram.$macro_path.g_column\[0\].g_512x32.u_sram" \
+    "u_graph.g_bank\[$bank\].u_ram.$macro_path.g_column\[1\].g_512x32.u_sram" \
+    "u_root.u_banks.g_bank\[$bank\].u_ram.$macro_path.g_column\[0\].g_512x32.u_sram"]]
+}
+lappend columns [peel_column 2] [peel_column 3]
 
 # Match the netlist's macros to the list
 set expected {}
-foreach group $groups {
-  lassign $group unit master edge side columns
-  foreach column $columns {
-    foreach name $column {
-      dict set expected $name $master
-    }
+foreach column $columns {
+  lassign $column unit master names
+  foreach name $names {
+    dict set expected $name $master
   }
 }
 set macros {}
@@ -119,56 +114,26 @@ foreach name [dict keys $expected] {
 }
 puts "place_decoder: found [dict size $macros] macros"
 
-# Place each group along its edge with the pins towards the core
-# Every pin of these macros lies on the bottom edge of the master. A group on
-# the bottom edge is mirrored (MX) so its pins face up, and one on the top
-# edge keeps R0. The row nearest the edge faces the channel between the rows,
-# which holds cells and routes out at the ends and through the gaps between
-# the columns.
-foreach group $groups {
-  lassign $group unit master edge side columns
-  set master_width [[[dict get $macros [lindex $columns 0 0]] getMaster] getWidth]
-  set master_height [[[dict get $macros [lindex $columns 0 0]] getMaster] getHeight]
-  set columns_width [expr {[llength $columns] * $master_width + ([llength $columns] - 1) * $spacing}]
-
-  # Fill a right-hand group from the right, so it keeps to the core edge
-  if {$side eq "right"} {
-    set direction down
-    set columns [lreverse $columns]
-    set x [snap [expr {[$core xMax] - $halo - $master_width}] $row_x $site_width down]
-  } elseif {$side eq "left"} {
-    set direction up
-    set x [snap [expr {[$core xMin] + $halo}] $row_x $site_width up]
-  } else {
-    set direction up
-    set x [snap [expr {([$core xMin] + [$core xMax] - $columns_width) / 2}] $row_x $site_width up]
+# Place the columns from the left, the pins of every macro towards the core
+# Every pin of these macros lies on the bottom edge of the master, so each
+# macro is mirrored (MX) and its pins face up. The macros of a column face
+# the back of the one above them across a channel of the spacing, which
+# holds cells and routes out through the gaps between the columns.
+set x [snap [expr {[$core xMin] + $halo}] $row_x $site_width up]
+foreach column $columns {
+  lassign $column unit master names
+  set master_width [[[dict get $macros [lindex $names 0]] getMaster] getWidth]
+  set master_height [[[dict get $macros [lindex $names 0]] getMaster] getHeight]
+  set x [clear_spot $x $master_width up]
+  set y [snap [expr {[$core yMin] + $halo}] $row_y $row_height up]
+  foreach name $names {
+    set inst [dict get $macros $name]
+    $inst setOrient MX
+    $inst setLocation $x $y
+    $inst setPlacementStatus FIRM
+    set y [snap [expr {$y + $master_height + $spacing}] $row_y $row_height up]
   }
-  foreach column $columns {
-    set x [clear_spot $x $master_width $direction]
-    if {$edge eq "bottom"} {
-      set y [snap [expr {[$core yMin] + $halo}] $row_y $row_height up]
-      set orient MX
-    } else {
-      set y [snap [expr {[$core yMax] - $halo - $master_height}] $row_y $row_height down]
-      set orient R0
-    }
-    foreach name $column {
-      set inst [dict get $macros $name]
-      $inst setOrient $orient
-      $inst setLocation $x $y
-      $inst setPlacementStatus FIRM
-      if {$edge eq "bottom"} {
-        set y [snap [expr {$y + $master_height + $spacing}] $row_y $row_height up]
-      } else {
-        set y [snap [expr {$y - $spacing - $master_height}] $row_y $row_height down]
-      }
-    }
-    if {$direction eq "up"} {
-      set x [snap [expr {$x + $master_width + $spacing}] $row_x $site_width up]
-    } else {
-      set x [snap [expr {$x - $spacing - $master_width}] $row_x $site_width down]
-    }
-  }
+  set x [snap [expr {$x + $master_width + $spacing}] $row_x $site_width up]
 }
 
 # Check the placement
@@ -201,15 +166,13 @@ for {set i 0} {$i < [llength $placed]} {incr i} {
 }
 
 # Report the placement
-foreach group $groups {
-  lassign $group unit master edge side columns
-  foreach column $columns {
-    foreach name $column {
-      set inst [dict get $macros $name]
-      set box [$inst getBBox]
-      puts [format "place_decoder: %-5s %-80s %8.2f %8.2f %8.2f %8.2f %s" $unit $name \
-        [expr {double([$box xMin]) / $dbu}] [expr {double([$box yMin]) / $dbu}] \
-        [expr {double([$box xMax]) / $dbu}] [expr {double([$box yMax]) / $dbu}] [$inst getOrient]]
-    }
+foreach column $columns {
+  lassign $column unit master names
+  foreach name $names {
+    set inst [dict get $macros $name]
+    set box [$inst getBBox]
+    puts [format "place_decoder: %-5s %-80s %8.2f %8.2f %8.2f %8.2f %s" $unit $name \
+      [expr {double([$box xMin]) / $dbu}] [expr {double([$box yMin]) / $dbu}] \
+      [expr {double([$box xMax]) / $dbu}] [expr {double([$box yMax]) / $dbu}] [$inst getOrient]]
   }
 }
