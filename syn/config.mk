@@ -110,12 +110,11 @@ export CORE_UTILIZATION = 30
 endif
 
 # Place the decoder's SRAM macros by script and its ports on its top edge
-# The flow's macro placer ran for over 40 minutes without a placement on
-# either decoder, so the 20 macros are placed at fixed spots along the bottom
-# edge of the core instead. The instance meets the decoder's ports with the
-# front end above it, so the pin placer keeps them all on the top edge; left
-# to itself it had put most of them on the bottom and right edges, beside
-# the macros, and the instance's global route overflowed there.
+# The flow's macro placer found no placement for either decoder within 40
+# minutes, so the 20 macros are placed at fixed spots along the bottom and
+# side edges of the core instead. The instance meets the decoder's ports from the front
+# end above it, so the pin placer keeps them on the top edge. Left free, it
+# puts most of them beside the macros, where the instance cannot reach them.
 ifneq ($(filter $(TOP),amb_decoder amb_decoder_z),)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)place_decoder.tcl
 export PLACE_PINS_ARGS     = -exclude bottom:* -exclude left:* -exclude right:*

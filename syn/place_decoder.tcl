@@ -58,38 +58,52 @@ proc plain_name {name} {
   return [string map {\\ ""} $name]
 }
 
-# List the macros in columns along the bottom edge
+# List the macros of each unit
 # The decoder's ports all lie on its top edge (PLACE_PINS_ARGS in the layout
-# settings), where the instance's front end meets them, so every macro keeps
-# to the bottom edge and leaves the top to the cells that the ports reach.
-# Each column is a unit, a master and its instances, the first one nearest
-# the core edge. The graph store's banks stand in the middle with the root
-# table's bank of the same number on top, nearest the cells of the find
-# stage, and the peeling banks stand two on each side.
+# settings), where the instance's front end meets them, so no macro stands
+# there. The graph store keeps two rows of four along the bottom edge, and
+# the root table and the peeling engine stand in stacks halfway up the left
+# and the right edge, each with its cells around it. A group is a block of
+# columns along one edge, and each column lists its instances from the
+# bottom up.
 set wide RM_IHPSG13_2P_512x32_c2_bm_bist
 set narrow RM_IHPSG13_2P_512x16_c2_bm_bist
 set macro_path g_macro.g_row\[0\]
-proc peel_column {bank} {
-  global narrow macro_path
-  return [list peel $narrow [list \
-    "u_peel.g_bank\[$bank\].u_ram.$macro_path.g_column\[0\].g_512x16.u_sram" \
-    "u_peel.g_bank\[$bank\].u_lane.u_queue.$macro_path.g_column\[0\].g_512x16.u_sram"]]
-}
-set columns [list [peel_column 0] [peel_column 1]]
+set groups {}
+set columns {}
 foreach bank {0 1 2 3} {
-  lappend columns [list graph $wide [list \
-    "u_graph.g_bank\[$bank\].u_ram.$macro_path.g_column\[0\].g_512x32.u_sram" \
-    "u_graph.g_bank\[$bank\].u_ram.$macro_path.g_column\[1\].g_512x32.u_sram" \
-    "u_root.u_banks.g_bank\[$bank\].u_ram.$macro_path.g_column\[0\].g_512x32.u_sram"]]
+  set column {}
+  foreach half {0 1} {
+    lappend column "u_graph.g_bank\[$bank\].u_ram.$macro_path.g_column\[$half\].g_512x32.u_sram"
+  }
+  lappend columns $column
 }
-lappend columns [peel_column 2] [peel_column 3]
+lappend groups [list graph $wide bottom $columns]
+set column {}
+foreach bank {0 1 2 3} {
+  lappend column "u_root.u_banks.g_bank\[$bank\].u_ram.$macro_path.g_column\[0\].g_512x32.u_sram"
+}
+lappend groups [list root $wide left [list $column]]
+set columns {}
+foreach pair {{0 1} {2 3}} {
+  set column {}
+  foreach bank $pair {
+    lappend column \
+      "u_peel.g_bank\[$bank\].u_ram.$macro_path.g_column\[0\].g_512x16.u_sram" \
+      "u_peel.g_bank\[$bank\].u_lane.u_queue.$macro_path.g_column\[0\].g_512x16.u_sram"
+  }
+  lappend columns $column
+}
+lappend groups [list peel $narrow right $columns]
 
 # Match the netlist's macros to the list
 set expected {}
-foreach column $columns {
-  lassign $column unit master names
-  foreach name $names {
-    dict set expected $name $master
+foreach group $groups {
+  lassign $group unit master edge columns
+  foreach column $columns {
+    foreach name $column {
+      dict set expected $name $master
+    }
   }
 }
 set macros {}
@@ -114,26 +128,53 @@ foreach name [dict keys $expected] {
 }
 puts "place_decoder: found [dict size $macros] macros"
 
-# Place the columns from the left, the pins of every macro towards the core
+# Place each group along its edge
 # Every pin of these macros lies on the bottom edge of the master, so each
-# macro is mirrored (MX) and its pins face up. The macros of a column face
-# the back of the one above them across a channel of the spacing, which
-# holds cells and routes out through the gaps between the columns.
-set x [snap [expr {[$core xMin] + $halo}] $row_x $site_width up]
-foreach column $columns {
-  lassign $column unit master names
-  set master_width [[[dict get $macros [lindex $names 0]] getMaster] getWidth]
-  set master_height [[[dict get $macros [lindex $names 0]] getMaster] getHeight]
-  set x [clear_spot $x $master_width up]
-  set y [snap [expr {[$core yMin] + $halo}] $row_y $row_height up]
-  foreach name $names {
-    set inst [dict get $macros $name]
-    $inst setOrient MX
-    $inst setLocation $x $y
-    $inst setPlacementStatus FIRM
-    set y [snap [expr {$y + $master_height + $spacing}] $row_y $row_height up]
+# macro is mirrored (MX) and its pins face up. A macro faces the back of the
+# one above it across a channel of the spacing, which holds cells and routes
+# out at the ends and through the gaps between the columns. The bottom group
+# is centred along its edge, and the side groups are centred on the height
+# of the core.
+foreach group $groups {
+  lassign $group unit master edge columns
+  set master_width [[[dict get $macros [lindex $columns 0 0]] getMaster] getWidth]
+  set master_height [[[dict get $macros [lindex $columns 0 0]] getMaster] getHeight]
+  set columns_width [expr {[llength $columns] * $master_width + ([llength $columns] - 1) * $spacing}]
+  set stack_height [expr {[llength [lindex $columns 0]] * ($master_height + $spacing) - $spacing}]
+  switch $edge {
+    bottom {
+      set direction up
+      set x [snap [expr {([$core xMin] + [$core xMax] - $columns_width) / 2}] $row_x $site_width up]
+      set bottom [snap [expr {[$core yMin] + $halo}] $row_y $row_height up]
+    }
+    left {
+      set direction up
+      set x [snap [expr {[$core xMin] + $halo}] $row_x $site_width up]
+      set bottom [snap [expr {([$core yMin] + [$core yMax] - $stack_height) / 2}] $row_y $row_height up]
+    }
+    right {
+      set direction down
+      set columns [lreverse $columns]
+      set x [snap [expr {[$core xMax] - $halo - $master_width}] $row_x $site_width down]
+      set bottom [snap [expr {([$core yMin] + [$core yMax] - $stack_height) / 2}] $row_y $row_height up]
+    }
   }
-  set x [snap [expr {$x + $master_width + $spacing}] $row_x $site_width up]
+  foreach column $columns {
+    set x [clear_spot $x $master_width $direction]
+    set y $bottom
+    foreach name $column {
+      set inst [dict get $macros $name]
+      $inst setOrient MX
+      $inst setLocation $x $y
+      $inst setPlacementStatus FIRM
+      set y [snap [expr {$y + $master_height + $spacing}] $row_y $row_height up]
+    }
+    if {$direction eq "up"} {
+      set x [snap [expr {$x + $master_width + $spacing}] $row_x $site_width up]
+    } else {
+      set x [snap [expr {$x - $spacing - $master_width}] $row_x $site_width down]
+    }
+  }
 }
 
 # Check the placement
@@ -166,13 +207,15 @@ for {set i 0} {$i < [llength $placed]} {incr i} {
 }
 
 # Report the placement
-foreach column $columns {
-  lassign $column unit master names
-  foreach name $names {
-    set inst [dict get $macros $name]
-    set box [$inst getBBox]
-    puts [format "place_decoder: %-5s %-80s %8.2f %8.2f %8.2f %8.2f %s" $unit $name \
-      [expr {double([$box xMin]) / $dbu}] [expr {double([$box yMin]) / $dbu}] \
-      [expr {double([$box xMax]) / $dbu}] [expr {double([$box yMax]) / $dbu}] [$inst getOrient]]
+foreach group $groups {
+  lassign $group unit master edge columns
+  foreach column $columns {
+    foreach name $column {
+      set inst [dict get $macros $name]
+      set box [$inst getBBox]
+      puts [format "place_decoder: %-5s %-80s %8.2f %8.2f %8.2f %8.2f %s" $unit $name \
+        [expr {double([$box xMin]) / $dbu}] [expr {double([$box yMin]) / $dbu}] \
+        [expr {double([$box xMax]) / $dbu}] [expr {double([$box yMax]) / $dbu}] [$inst getOrient]]
+    }
   }
 }
