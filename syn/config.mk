@@ -112,9 +112,10 @@ endif
 # Place the decoder's SRAM macros by script and its ports on its top edge
 # The flow's macro placer found no placement for either decoder within 40
 # minutes, so the 20 macros are placed at fixed spots along the bottom and
-# side edges of the core instead. The instance meets the decoder's ports from the front
-# end above it, so the pin placer keeps them on the top edge. Left free, it
-# puts most of them beside the macros, where the instance cannot reach them.
+# side edges of the core instead. The instance meets the decoder's ports
+# from the front end above it, so the pin placer keeps them on the top edge.
+# Left free, it puts most of them beside the macros, out of the instance's
+# reach.
 ifneq ($(filter $(TOP),amb_decoder amb_decoder_z),)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)place_decoder.tcl
 export PLACE_PINS_ARGS     = -exclude bottom:* -exclude left:* -exclude right:*
