@@ -84,16 +84,15 @@ Architecture review
      - Growth is planned at about one node a cycle in the fuse phase, the
        forest is banked four ways, and a 10% window is budgeted at 1,500
        cycles by phase.
-     - ``decoder_budget_1pct`` (303 cycles of decode) and
-       ``decoder_budget_10pct`` (2,090 cycles with reload); the lanes grow
-       0.26 and 0.29 nodes a cycle there
+     - ``decoder_budget_1pct`` and ``decoder_budget_10pct`` (figures in the
+       README)
    * - R8
      - Six back-to-back windows of 3,000 cycles from a depth of 2d peak at
        exactly 192 rounds, not about 150 as planned.
      - medium
      - A 10% window must take at most 2,700 cycles including reload, and is
        planned at 1,500.
-     - ``top.burst`` (peak 53 rounds)
+     - ``top.burst`` (figures in the README)
 
 Second review
 -------------
@@ -229,10 +228,9 @@ microarchitecture.
      - The exact per-edge step of C1, nodes that join in a pass counted in
        the next step instead of a forced unit pass, and growth budgets
        derived again from the model's pass counts with a calibrated table.
-     - ``top.rate_cal`` and ``top.burst_cal`` (figures in the README), the
-       decoder's pass count of every window against the model's, and
-       ``decoder_budget_calibrated_1pct``, which misses and is a known
-       issue
+     - ``top.rate_cal``, ``top.burst_cal`` and
+       ``decoder_budget_calibrated_1pct`` (figures in the README), and the
+       decoder's pass count of every window against the model's
    * - C6
      - Shadow writes made after APPLY and before the copy go into that copy,
        so a window runs on a mix of two tables that its generation cannot
@@ -372,11 +370,10 @@ way before its design.
      - A correct stage looks the found roots up and registers them. The
        resolve corrects only for the previous request, and the table applies
        each union record from its register.
-     - The root table laid out alone at both corners (``make pnr
-       PNR_UNITS=amb_root PNR_BLOCKS=``): setup slack 0.234 ns at the slow
-       corner and 1.478 ns at the fast one, with the request, the write
-       ports and the tag compare registered. The figures are in the guide in
-       ``syn/``.
+     - The root table laid out alone meets the clock at both corners
+       (``make pnr PNR_UNITS=amb_root PNR_BLOCKS=``), with the request, the
+       write ports and the tag compare registered. The figures are in the
+       guide in ``syn/``.
    * - T4
      - One request every two cycles is the resolve's ceiling, and six
        distinct ends need about 18 bank accesses against 16.
