@@ -2315,8 +2315,8 @@ architecture asks for. The dense passes still wait for the resolve, which
 takes one request every two cycles, and the extra cycles of the correct stage
 lengthen the drain at the end of a pass from 4.0 to 6.8 cycles at 1%.
 
-The registers that cut the failing paths of the first layout (`Timing and
-proofs`_) cost cycles. The table gives the same runs before and after them.
+The registers that cut the long paths (`Timing and proofs`_) cost cycles.
+The table gives the same runs before and after them.
 
 .. list-table:: Rates before and after the timing registers (``make test TESTS='decoder_budget_1pct,decoder_budget_10pct,root_stream_1pct,root_stream_10pct_rate'``)
    :header-rows: 1
@@ -2355,22 +2355,19 @@ The lookup compares registered roots with registered keys and ends in
 resolve's writes go into one buffer row as before. Its synthesis at the
 slow corner (the first step of ``make pnr-amb_root``) gives about 229,000
 cells against 50,000, and an estimate before repair of -1.1 to -2.0 ns of
-setup slack on the resolve's own paths. Laid out alone, the unit (274,961
-cells) misses setup at the slow corner by 0.706 ns from the request port
-``i_req_u`` into ``u_find.end_root_r``, where a new request's nodes are
-compared with the ends in flight, and by 0.40 ns from a registered
-compression address into a bank. In the decoder's layout the failing paths
-inside the root table run from the write buffer's registered writes and the
-registered window tag into the bank ports (-0.598 and -0.428 ns) and from the
-find stage's roots into the correct stage (-0.326 ns).
-
-Each of these paths is now cut by a register, without a change of any result
-or of the clock constraints:
+setup slack on the resolve's own paths. Without registers of their own, five
+paths would be too long for the clock in the unit's layout and in the
+decoder's. They run from the request port ``i_req_u`` into
+``u_find.end_root_r``, where a new request's nodes are compared with the ends
+in flight, from the write buffer's writes, the window tag and the compression
+addresses into the bank ports, and from the find stage's roots into the
+correct stage. Each is cut by a register, without a change of any result or
+of the clock constraints:
 
 .. list-table::
    :header-rows: 1
 
-   * - Path of the first layout
+   * - Path
      - Register that cuts it
    * - request port to the share compare
      - the entry stage (``u_find.enter_*_r``)
@@ -2388,15 +2385,14 @@ or of the clock constraints:
      - the key hits of the oldest request (``u_touched.hit_r``, with
        ``lookup_ready_r``)
 
-The decoder's three smaller misses outside the root table are cut the same
-way. The growth engine settles its unions in the cycle after the last union
-result, so the query scan's first row and the classes joined come from
-registers and not from the root table's result port. It also marks the
-window's rows at the launch (``window_rows_r``), so the scans no longer
-compare layer numbers with the window's shape. The graph store tells whether
-the layer in progress has at most one group left (``pending_last_r``) from a
-tree of pair checks, so its load port's ready no longer waits for the group
-pick.
+Three paths of the decoder outside the root table are cut the same way. The
+growth engine settles its unions in the cycle after the last union result, so
+the query scan's first row and the classes joined come from registers and not
+from the root table's result port. It also marks the window's rows at the
+launch (``window_rows_r``), so the scans do not compare layer numbers with the
+window's shape. The graph store tells whether the layer in progress has at
+most one group left (``pending_last_r``) from a tree of pair checks, so its
+load port's ready does not wait for the group pick.
 
 The entry stage adds a cycle to the latency of every union request, and the
 key compare adds one to a request whose last walk ends while the correct
@@ -2404,26 +2400,19 @@ stage is free. A pass settles a cycle later when its last union result is
 the one it waits for.
 
 With these registers the unit laid out alone (``make pnr PNR_UNITS=amb_root
-PNR_BLOCKS=``) meets the clock at both corners. It holds 275,488 cells, and
-its setup slack is 0.234 ns at the slow corner, on a registered compression
-address into a bank address, and 1.478 ns at the fast corner. Its hold slack
-is 0.337 and 0.152 ns, and the routed netlist is proved equal to the RTL.
-In the decoder's layout (``make pnr PNR_UNITS= PNR_BLOCKS=amb_decoder``) the
-only failing end in the root table is ``res_active_r``, which the decoder's
-port ``i_cluster_cap`` misses by 0.002 ns at the slow corner.
+PNR_BLOCKS=``) meets the clock at both corners, and the routed netlist is
+proved equal to the RTL. The layout guide in ``syn/`` gives the figures.
 
-The next layout of the two decoders missed setup at the slow corner on four
-root table paths. Two start at the decoder's ports, which arrive at 40% of the
-period and also carry the delay cells that the router adds for hold. The
-others end at a bank's pins. Each is shortened in the RTL as the table shows,
-and none of the changes moves a result or a handshake by a cycle. The decoder
-tests (``make test TESTS='decoder.*'``) write the same cycles for every window
-as before.
+Four more root table paths are shortened in the RTL as the table shows. Two
+start at the decoder's ports, which also carry the delay cells that the
+router adds for hold, and the others end at a bank's pins. None of the changes
+moves a result or a handshake by a cycle, and the decoder tests (``make test
+TESTS='decoder.*'``) write the same cycles for every window as before.
 
 .. list-table::
    :header-rows: 1
 
-   * - Path, decoder and slack
+   * - Path, decoder and routed slack before the change
      - Change
    * - ``i_load_valid`` to ``u_find.end_port_r``, X, -0.370 ns
      - The finds, the query requests and the query cache take only the
@@ -2471,17 +2460,15 @@ unchanged logic move by up to 0.5 ns, so only the larger differences count.
      - 0.17 ns, from ``u_query.find_parent_r``
 
 The worst root table paths of that step now run from the find stage's walk
-states into the banks' write and memory enables (-1.06 ns before repair,
-against -1.16 ns before the change). They did not fail in the routed
-decoders, but they remain the root table's longest paths into the banks.
+states into the banks' write and memory enables (-1.06 ns before repair).
+They remain the root table's longest paths into the banks.
 
 The resolve's first half chains the size compare and add of two lanes in one
 cycle, which is the worst path with ideal clocks. With one request in the
 find stage, the unit laid out alone met the clock at both corners with more
 than 0.9 ns of setup slack, and the resolve was not its worst path.
 The unit is synthesized with its registers kept by name, so that the
-equivalence check can pair them and prove the routed netlist. The layout
-guide in ``syn/`` gives the figures.
+equivalence check can pair them and prove the routed netlist.
 
 The root table has four proof jobs in ``formal/root`` (``make formal``), each
 with two lanes and 16 nodes. Two are unbounded, one is bounded, and the
