@@ -144,6 +144,13 @@ def read_drc(unit):
     if unit.figures["drc"] > 0:
         unit.problems.append(f"{unit.figures['drc']} router DRC violations")
 
+    # Count the antenna violations left after the router's last repair
+    antennas = re.findall(r"Found (\d+) net violations", log)
+    if not antennas:
+        unit.problems.append("detailed route log has no antenna count")
+    elif int(antennas[-1]) > 0:
+        unit.problems.append(f"antenna violations on {antennas[-1]} nets after routing")
+
 
 def port_bits(netlist, module):
     match = re.search(rf"^module\s+{re.escape(module)}\b.*?^endmodule", netlist, re.MULTILINE | re.DOTALL)
