@@ -2623,9 +2623,10 @@ The harness assumes these conditions:
      - activity-only groups in the whole-table proof and in
        ``root_harness_flight``, which sends them
 
-Neither task is decided. Each task runs with a limit of 60 seconds, within
-which the order task's base case passes, while the table task's base case and
-both induction steps are left undecided. Given 17 minutes of solver time, the
+Neither task is proved. Each task runs with a limit of 240 seconds, within
+which the order task's base case passes and its induction step is left
+undecided, while the table task's induction step fails, so its invariants are
+not inductive, and its base case is left undecided. Given 17 minutes of solver time, the
 table task's base case still did not finish. The job is listed as an open
 proof, so ``make formal`` reports it as not proved, and fails only on a
 counterexample or an error. Closing it needs more of the invariants that an

@@ -2,10 +2,12 @@
 # Each task proves some of the harness's invariant groups by induction and takes the others as
 # held in the cycle before, so the two tasks together would prove every group. A fire that finds
 # no free row of touched roots is assumed away (a_touched_no_overflow checks it in simulation).
-# Not closed. Within the limit of 60 seconds of wall clock a task (the model's preparation
-# included), the order task's base case passes, and the table task's base case and both induction
-# steps end undecided (TIMEOUT). Without the limit the table task's base case did not finish in
-# 17 minutes of solver time.
+# Not closed. Within the limit of 240 seconds of wall clock a task (the model's preparation
+# included), the order task's base case passes and its induction step is undecided (TIMEOUT). The
+# table task's induction step fails, so its invariants are not inductive, and its base case is
+# undecided. Without the limit the table task's base case did not finish in 17 minutes of solver
+# time. The limit leaves room for the preparation, which took over a minute on a loaded
+# two-core machine, where SymbiYosys stopped the task before it had a model and gave no status.
 [tasks]
 table
 order
@@ -13,7 +15,7 @@ order
 [options]
 mode prove
 depth 2
-timeout 60
+timeout 240
 
 [engines]
 smtbmc yices
