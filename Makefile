@@ -104,6 +104,11 @@ MUTANTS_TABLE  ?= mutants/table.tsv
 MUTANTS_ROWS   ?=
 FORMAL_DIR     ?= formal
 FORMAL_OPEN    ?= $(FORMAL_DIR)/open_proofs.txt
+# Stop a job with a time limit this long after the limit
+# Under load SymbiYosys has stayed in its loop after every task had ended at
+# its time limit, with each task's status written, so make formal stops it
+# and reads the statuses. A task without a status still fails the job.
+FORMAL_EXIT_WAIT ?= 120
 
 SV_FILES = $(shell find rtl dv \( -name '*.sv' -o -name '*.svh' \) -not -path 'dv/tests/fixtures/*' 2>/dev/null | sort)
 
@@ -250,8 +255,11 @@ formal:
 	  open=$$(awk -v n=$$name '$$1 == n { $$1 = ""; sub(/^ +/, ""); print }' $(FORMAL_OPEN) 2>/dev/null); \
 	  echo "formal: $$name"; \
 	  rm -rf $(BUILD)/formal/$$name $(BUILD)/formal/$${name}_*; \
-	  code=0; (cd $$(dirname $$job) && $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby) \
+	  limit=$$(awk '$$1 == "timeout" { print $$2; exit }' $$job); \
+	  wall=$${limit:+timeout -k 10 $$((limit + $(FORMAL_EXIT_WAIT)))}; \
+	  code=0; (cd $$(dirname $$job) && $$wall $(SBY) -f --prefix $(abspath $(BUILD))/formal/$$name $$name.sby) \
 	    > $$log 2>&1 || code=$$?; \
+	  stuck=""; if [ -n "$$wall" ] && { [ $$code -eq 124 ] || [ $$code -eq 137 ]; }; then stuck=yes; fi; \
 	  tasks=0; undecided=0; bad=""; \
 	  for config in $(BUILD)/formal/$$name/config.sby $(BUILD)/formal/$${name}_*/config.sby; do \
 	    [ -f $$config ] || continue; task=$$(basename $$(dirname $$config)); tasks=$$((tasks + 1)); \
@@ -275,6 +283,11 @@ formal:
 	    esac; \
 	  done; \
 	  if [ $$tasks -eq 0 ]; then bad="no task result"; fi; \
+	  if [ -z "$$bad" ] && [ -n "$$stuck" ]; then \
+	    echo "formal:   $$name: SymbiYosys had not exited $(FORMAL_EXIT_WAIT) s after its time limit of $$limit s and was stopped, every task had its status" \
+	      | tee -a $$log; \
+	    code=$$((undecided > 0 ? 8 : 0)); \
+	  fi; \
 	  if [ -z "$$bad" ] && [ $$((code & ~12)) -ne 0 ]; then bad="exit code $$code"; fi; \
 	  if [ -z "$$bad" ] && [ $$undecided -eq 0 ] && [ $$code -ne 0 ]; then bad="exit code $$code"; fi; \
 	  if [ -n "$$bad" ]; then \
