@@ -13,7 +13,7 @@ from ambmodel import correlate as correlation
 from ambmodel.correlate import MARK_LIST_SIZE
 from ambmodel.calib import (calibrated_table, random_table, reset_table, spread_rates,
                             table_from_rates, with_correlated)
-from ambmodel.generator import event_probability, generate, rates_for_density
+from ambmodel.generator import ROUND_CYCLES, event_probability, generate, rates_for_density
 from ambmodel.geometry import geometry
 from ambmodel.instance import DEFAULT_REGS, IRQ_DONE, IRQ_FRAME_ERROR, IRQ_HOT, IRQ_LOST
 from ambmodel.instance import LOST_BUDGET, LOST_CAPPED, LOST_OVERFLOW, InstanceModel
@@ -100,6 +100,11 @@ TABLE_CORR_WORD = 47
 # Marker bits of correlated decoding, applied at the bottom
 MARKS_APPLIED = 1
 MARKS_OVERFLOW = 2
+
+# Attempts at a draw or a burst inside its band of events, and the seed steps between them
+BAND_ATTEMPTS = 20
+DRAW_SEED_STEP = 1000003
+BURST_SEED_STEP = 100003
 
 # Counters that a clean link leaves at zero
 ERROR_COUNTERS = ("CRC_ERRORS", "LENGTH_ERRORS", "HEADER_ERRORS", "DUPLICATES", "LATE_FRAMES",
@@ -385,14 +390,21 @@ def rates_at_ratio(d, density, meas_ratio):
     return low, meas_ratio * low
 
 
-def burst_faults(d, first, rounds, density, base_density, seed, meas_ratio=0.5):
-    """Extra faults that raise the event density inside a burst."""
+def burst_faults(d, first, rounds, density, base_density, seed, meas_ratio=0.5, rate=None):
+    """Extra faults that raise the event density inside a burst.
+
+    With rate given, every data qubit takes depolarizing faults at rate and every
+    ancilla measurement faults at meas_ratio times rate, whatever the density.
+    """
     rng = np.random.default_rng(seed + 2000)
     geom = geometry(d)
-    p_data, p_meas = rates_at_ratio(d, density, meas_ratio)
-    base_data, base_meas = rates_at_ratio(d, base_density, meas_ratio)
-    extra_data = max(p_data - base_data, 0.0)
-    extra_meas = max(p_meas - base_meas, 0.0)
+    if rate is None:
+        p_data, p_meas = rates_at_ratio(d, density, meas_ratio)
+        base_data, base_meas = rates_at_ratio(d, base_density, meas_ratio)
+        extra_data = max(p_data - base_data, 0.0)
+        extra_meas = max(p_meas - base_meas, 0.0)
+    else:
+        extra_data, extra_meas = rate, meas_ratio * rate
     faults = []
     for r in range(first, first + rounds):
         for q in np.flatnonzero(rng.random(geom.n_data) < extra_data):
@@ -540,6 +552,46 @@ def burst_experiment(d, start, burst, rounds, density, seed, meas_ratio=0.5, **o
         target = min(target * density / max(measured, 1e-3), 0.5)
     print(f"gen: burst of {burst} rounds at {measured:.3f} detection-event density")
     return exp
+
+
+def banded_burst_experiment(d, start, burst, rounds, rate, band, seed, meas_ratio, **options):
+    """Experiment whose burst adds faults at a fixed rate, drawn again until its burst
+    rounds hold a density of detection events inside band.
+
+    Each new attempt takes the seed of the attempt before plus BURST_SEED_STEP, so the
+    rates of the draw stay and only its faults change.
+    """
+    fault_seed = seed
+    for attempt in range(BAND_ATTEMPTS):
+        extra = burst_faults(d, start, burst, None, None, fault_seed, meas_ratio, rate=rate)
+        exp = Experiment(d, rounds, fault_seed, density=None, extra_faults=extra, **options)
+        measured = event_density(exp, start, start + burst - 1)
+        print(f"gen: attempt {attempt}, fault seed {fault_seed}: burst of {burst} rounds at "
+              f"{100 * measured:.2f}% events")
+        if band[0] <= measured <= band[1]:
+            return exp
+        fault_seed += BURST_SEED_STEP
+    sys.exit(f"gen: no burst inside {100 * band[0]:.1f} to {100 * band[1]:.1f}% events in "
+             f"{BAND_ATTEMPTS} attempts from seed {seed}")
+
+
+def attempt_seeds(seed, band):
+    """Seeds of a draw: its own and, where its events must hold a band, derived ones to
+    draw its rates and faults again while they leave it."""
+    return [seed + attempt * DRAW_SEED_STEP for attempt in range(BAND_ATTEMPTS if band else 1)]
+
+
+def inside(density, band):
+    return band is None or band[0] <= density <= band[1]
+
+
+def check_density(what, density, band):
+    """Stop the generator when a draw's measured events leave the load's band."""
+    if band is None:
+        return
+    if not band[0] <= density <= band[1]:
+        sys.exit(f"gen: {what} at {100 * density:.2f}% events, outside "
+                 f"{100 * band[0]:.2f} to {100 * band[1]:.2f}%")
 
 
 def scenario_burst(args):
@@ -1475,30 +1527,61 @@ def event_density(exp, first, last):
     return events / ((last - first + 1) * 2 * geometry(exp.d).n_anc)
 
 
+def check_period(exp, gap_percent):
+    """With no gaps asked for, every round's frame must start exactly one round after the last."""
+    if gap_percent:
+        return
+    starts = [frame.send_cycle for frame in exp.frames]
+    if any(later - earlier != ROUND_CYCLES for earlier, later in zip(starts, starts[1:])):
+        sys.exit("gen: frames are not exactly one round apart")
+    longest = max(len(frame.words) for frame in exp.frames)
+    if longest >= ROUND_CYCLES:
+        sys.exit(f"gen: a frame of {longest} words does not fit in a round")
+
+
 def scenario_burst_cal_draws(args):
     d = 11
     rounds = args.start + args.burst + args.after
     book = TableBook()
     experiments = []
     for draw in range(args.first_draw, args.first_draw + args.draws):
-        seed = args.seed + draw
-        print(f"gen: draw {draw}, seed {seed}")
-        data_rates, meas_rates, table = draw_rates(d, seed, args.data_mean, args.meas_mean)
-        noise = mission_noise(d, True, data_rates, meas_rates)
-        noise.pop("density")
-        exp = burst_experiment(d, args.start, args.burst, rounds, args.density, seed,
-                               meas_ratio=args.burst_meas_ratio, init_basis=draw % 2,
-                               tag_base=64 * (draw % 4),
-                               regs={"ROUND_PERIOD": 4000, "THROTTLE_1": (24 << 16) | 32},
-                               **noise)
-        print(f"gen: {100 * event_density(exp, 1, args.start - 1):.2f}% events before the burst, "
-              f"{100 * event_density(exp, args.start + args.burst, rounds - 1):.2f}% after it")
+        for seed in attempt_seeds(args.seed + draw, args.event_band):
+            print(f"gen: draw {draw}, seed {seed}")
+            data_rates, meas_rates, table = draw_rates(d, seed, args.data_mean, args.meas_mean)
+            noise = mission_noise(d, True, data_rates, meas_rates)
+            noise.pop("density")
+            options = dict(init_basis=draw % 2, tag_base=64 * (draw % 4),
+                           regs={"ROUND_PERIOD": 4000, "THROTTLE_1": (24 << 16) | 32}, **noise)
+            if args.burst_rate > 0:
+                exp = banded_burst_experiment(d, args.start, args.burst, rounds, args.burst_rate,
+                                              args.burst_band, seed, args.burst_meas_ratio,
+                                              **options)
+            else:
+                exp = burst_experiment(d, args.start, args.burst, rounds, args.density, seed,
+                                       meas_ratio=args.burst_meas_ratio, **options)
+
+            # Count the events outside the burst and in it
+            final = exp.experiment.final_round
+            before = event_density(exp, 1, args.start - 1)
+            after = event_density(exp, args.start + args.burst, final - 1)
+            burst = event_density(exp, args.start, args.start + args.burst - 1)
+            outside = ((args.start - 1) * before + (final - args.start - args.burst) * after) / (
+                final - 1 - args.burst)
+            print(f"gen: {100 * before:.2f}% events before the burst, {100 * after:.2f}% after "
+                  f"it, {100 * outside:.2f}% outside it, {100 * burst:.2f}% in it")
+            if inside(outside, args.event_band):
+                break
+        check_density(f"draw {draw} outside the burst", outside, args.event_band)
+        if args.burst_rate > 0:
+            check_density(f"draw {draw} in the burst", burst, args.burst_band)
+
         spread_requests(exp)
         exp.settings.update(measure=2, draw=draw, burst_start_round=args.start,
                             burst_end_round=args.start + args.burst - 1, throttle_rise=32,
                             throttle_release=24, target_peak=192, target_reaction=8,
-                            ingest_allowance=15, target_release=400, gap_percent=5,
-                            rsp_stall_percent=0)
+                            ingest_allowance=15, target_release=400,
+                            gap_percent=args.gap_percent, rsp_stall_percent=0)
+        check_period(exp, args.gap_percent)
         draw_table(exp, book, table)
         experiments.append(exp)
     experiments[-1].settings["draws_summary"] = 1
@@ -1510,16 +1593,22 @@ def scenario_rate_cal_draws(args):
     book = TableBook()
     experiments = []
     for draw in range(args.first_draw, args.first_draw + args.draws):
-        seed = args.seed + draw
-        print(f"gen: draw {draw}, seed {seed}")
-        data_rates, meas_rates, table = draw_rates(d, seed, args.data_mean, args.meas_mean)
-        exp = Experiment(d, args.windows * d, seed, init_basis=draw % 2,
-                         tag_base=64 * (draw % 4),
-                         **mission_noise(d, True, data_rates, meas_rates))
-        print(f"gen: {100 * event_density(exp, 1, exp.experiment.final_round - 1):.2f}% events a round")
+        for seed in attempt_seeds(args.seed + draw, args.event_band):
+            print(f"gen: draw {draw}, seed {seed}")
+            data_rates, meas_rates, table = draw_rates(d, seed, args.data_mean, args.meas_mean)
+            exp = Experiment(d, args.windows * d, seed, init_basis=draw % 2,
+                             tag_base=64 * (draw % 4),
+                             **mission_noise(d, True, data_rates, meas_rates))
+            density = event_density(exp, 1, exp.experiment.final_round - 1)
+            print(f"gen: {100 * density:.2f}% events a round")
+            if inside(density, args.event_band):
+                break
+        check_density(f"draw {draw}", density, args.event_band)
+
         spread_requests(exp)
         exp.settings.update(measure=1, draw=draw, pool=1, target_decode=600, target_ff_p99=800,
-                            rsp_stall_percent=0, gap_percent=5)
+                            rsp_stall_percent=0, gap_percent=args.gap_percent)
+        check_period(exp, args.gap_percent)
         draw_table(exp, book, table)
         exp.passes_report = True
         experiments.append(exp)
@@ -2408,6 +2497,11 @@ def write_lane(out, prefix, experiments, scenario, options=None):
             print(f"gen: {prefix}e{index}: faults {exp.fault_text}")
 
 
+def band(text):
+    low, high = (float(value) for value in text.split(","))
+    return low, high
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the stimulus and expected results of a top-level test.")
     parser.add_argument("scenario", choices=sorted(SCENARIOS))
@@ -2429,6 +2523,17 @@ def main():
                         help="mean data error rate of the draws, the 1%% load's rate if 0")
     parser.add_argument("--meas-mean", type=float, default=0.0,
                         help="mean measurement error rate of the draws, half the data rate if 0")
+    parser.add_argument("--burst-rate", type=float, default=0.0,
+                        help="data rate that the burst adds on every qubit, or 0 for the rate "
+                        "that reaches --density")
+    parser.add_argument("--burst-band", type=band, default=(0.095, 0.105),
+                        help="low,high share of events that a burst with --burst-rate must hold")
+    parser.add_argument("--event-band", type=band, default=None,
+                        help="low,high share of events a round that every draw must hold "
+                        "outside its burst")
+    parser.add_argument("--gap-percent", type=int, default=5,
+                        help="chance of an idle word on the link in the draws, 0 for frames "
+                        "exactly one round apart")
     parser.add_argument("--window", type=int, default=1)
     parser.add_argument("--correlate", action="store_true",
                         help="correlation on, with the data faults depolarizing")
