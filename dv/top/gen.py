@@ -568,7 +568,7 @@ def banded_burst_experiment(d, start, burst, rounds, rate, band, seed, meas_rati
         measured = event_density(exp, start, start + burst - 1)
         print(f"gen: attempt {attempt}, fault seed {fault_seed}: burst of {burst} rounds at "
               f"{100 * measured:.2f}% events")
-        if band[0] <= measured <= band[1]:
+        if inside(measured, band):
             return exp
         fault_seed += BURST_SEED_STEP
     sys.exit(f"gen: no burst inside {100 * band[0]:.1f} to {100 * band[1]:.1f}% events in "
@@ -587,9 +587,7 @@ def inside(density, band):
 
 def check_density(what, density, band):
     """Stop the generator when a draw's measured events leave the load's band."""
-    if band is None:
-        return
-    if not band[0] <= density <= band[1]:
+    if not inside(density, band):
         sys.exit(f"gen: {what} at {100 * density:.2f}% events, outside "
                  f"{100 * band[0]:.2f} to {100 * band[1]:.2f}%")
 
