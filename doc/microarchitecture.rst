@@ -878,11 +878,14 @@ entry. The peeling engine's leaf and peeled maps are cleared by a pulse of its
 late map clear one cycle after the flush, as after ``i_open``.
 
 The growth engine keeps the defects of the load in a flop map of its own
-(``defect_r`` in amb_grow_bitmaps). In the cycle after ``o_first_done``, a
-replay scan (amb_grow_restore) walks that map row by row and writes up to one
-defect a bank a cycle through the load's defect port of the root table and the
-forest, skipping rows without a defect. A row takes as many cycles as its
-busiest bank has defects. Pass 2 then starts with a second launch of the
+(``defect_r`` in amb_grow_bitmaps). ``o_first_done`` starts a replay scan
+(amb_grow_restore) that writes up to one defect a bank a cycle through the
+load's defect port of the root table and the forest, from the second cycle
+after ``o_first_done``, when the pass bit has already changed the tag. Each
+bank walks its own part of the map row by row and skips rows in which it has
+no defect, so the replay takes as many cycles as the busiest bank has defects
+in the window, and one bank may write a node of a later row than another bank
+in the same cycle. Pass 2 then starts with a second launch of the
 growth and peeling engines once the replay has ended and every mark for the
 type has landed. This launch resets the candidate, fresh, frontier and anchor
 maps from the defect map, and resets the step, the pass count and the capped
@@ -950,6 +953,9 @@ that the quota covers a bank before a tag returns.
    * - ``a_bank_of_node``, ``a_start_idle``
      - amb_grow_restore
      - each replayed node belongs to its bank, and a replay starts idle
+   * - ``a_replay_defect``
+     - amb_grow_restore
+     - each replayed node holds a defect of the map
 
 The decoder testbench runs every window of its correlated tests in both passes
 against the reference model (``make test TESTS='decoder.corr*'``). In the

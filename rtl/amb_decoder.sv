@@ -92,7 +92,6 @@ module amb_decoder
   logic second_launch;
   logic grow_launch;
   logic peel_launch;
-  logic replay_start_r;
   logic peel_clear_r;
   logic restart_flush;
   logic [TAG_W-1:0] tag;
@@ -247,7 +246,7 @@ module amb_decoder
       .i_node_zero     (node_zero),
       .i_zero_add_valid(zero_add_valid),
       .i_zero_add_node (zero_add_node),
-      .i_replay_start  (replay_start_r),
+      .i_replay_start  (first_end),
       .o_replay_valid  (replay_valid),
       .o_replay_node   (replay_node),
       .o_replay_busy   (replay_busy),
@@ -415,10 +414,12 @@ module amb_decoder
   assign peel_start = (state_r == STATE_DRAIN) && root_idle && build_idle && !res_valid;
 
   // Second pass of a correlated window
-  // Pass 1 ends with its last correction. Pass 2 starts once the defects are replayed into the
-  // root table and the forest under the new tag and every mark for this type has landed.
+  // Pass 1 ends with its last correction, which also starts the defect replay. Its first write
+  // comes two cycles later, after the pass bit has changed the tag. Pass 2 starts once the defects
+  // are replayed into the root table and the forest under the new tag and every mark for this type
+  // has landed.
   assign first_end = (state_r == STATE_PEEL) && peel_done && correlate_r && !pass_r;
-  assign second_launch = (state_r == STATE_MARKS) && !replay_start_r && !replay_busy && marks_landed;
+  assign second_launch = (state_r == STATE_MARKS) && !replay_busy && marks_landed;
   assign grow_launch = launch || second_launch;
   assign peel_launch = launch || second_launch;
 
@@ -515,12 +516,10 @@ module amb_decoder
   // correction of pass 1 and the replay of the defects, and returns to 0 when a window opens.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
-      pass_r         <= 1'b0;
-      replay_start_r <= 1'b0;
-      peel_clear_r   <= 1'b0;
+      pass_r       <= 1'b0;
+      peel_clear_r <= 1'b0;
     end else begin
-      replay_start_r <= first_end;
-      peel_clear_r   <= first_end;
+      peel_clear_r <= first_end;
       if (first_end) begin
         pass_r <= 1'b1;
       end
