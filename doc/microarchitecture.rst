@@ -464,7 +464,10 @@ which starts the decoders. The decoders run, stream every corrected tree edge
 as a ``correction_t`` (kind SPACE or TIME and layer, order free), and pulse
 ``done`` with a status. The window manager filters the commit region,
 updates the carried defects, drives the trace ports and the frame tracker,
-and releases the queue.
+and releases the queue. It decides the commit in the cycle of the later
+``done`` pulse, so ``o_window_commit`` follows it by one cycle. A decoder's
+last correction is accepted at least one cycle before its ``done``, so the
+ring, the carried defects and the frame tracker already hold it then.
 
 The budget timer and the backlog monitor time a window from
 ``o_window_launch`` to ``o_window_commit``, so WINDOW_BUDGET, DECODE_TIME, the

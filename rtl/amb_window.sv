@@ -150,6 +150,7 @@ module amb_window
   logic                          lost_budget_nxt;
   logic                          lost_capped_r;
   logic                          lost_capped_nxt;
+  logic                          done_both;
   logic                          commit;
   logic          [  LAYER_W-1:0] commit_count;
 
@@ -356,8 +357,11 @@ module amb_window
   // Commit once both types are done, within budget and after the previous window's trace.
   // Elapsed starts at 1 with the window launch pulse, so it equals the launch-to-commit time of a
   // commit decided in this cycle.
+  // A commit may come in the cycle of the last done pulse, because a decoder's last correction
+  // is accepted at least a cycle before its done, so the carry and the ring already hold it.
   assign over_budget = timing_r && (elapsed_r > ELAPSED_W'(i_window_budget));
-  assign commit = (state_r == WIN_DECODE) && done_x_r && done_z_r && !capped_r && !over_budget
+  assign done_both = (done_x_r || i_done_x) && (done_z_r || i_done_z);
+  assign commit = (state_r == WIN_DECODE) && done_both && !capped_r && !capped_done && !over_budget
       && (send_r == SEND_IDLE) && !clear;
   assign commit_count = final_window ? final_layer + 1'b1 : commit_layers;
 

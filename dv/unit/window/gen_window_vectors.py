@@ -373,10 +373,10 @@ def scenario(name, seed):
         exps[-1].windows[2].delay = [2000, 30]
         exps.append(Experiment(3, BASIS_X, 11, BASIS_Z, base + 2, budget=300, density=0.0,
                                flag_density=0.0, erase_rate=0.0))
-        exps[-1].windows[0].delay = [298, 298]
+        exps[-1].windows[0].delay = [299, 299]
         exps.append(Experiment(3, BASIS_X, 11, BASIS_Z, base + 3, end=END_BUDGET, end_window=0,
                                budget=300, density=0.0, flag_density=0.0, erase_rate=0.0))
-        exps[-1].windows[0].delay = [299, 10]
+        exps[-1].windows[0].delay = [300, 10]
         # A backlog window whose budget runs out while its 2d layers load, before the decoders
         # start. Window 0 loads as its frames arrive, so its decoders start about 19 cycles after
         # its launch and it commits at about 23, while window 1 loads for about 37.
@@ -466,7 +466,7 @@ def scenario(name, seed):
                                budget=400, delay=(5, 60), correlate=True))
         blown = exps[-1].windows[1]
         blown.first_delay, blown.second_start, blown.delay = [40, 20], [50, 60], [80, 2000]
-        for k, (first_delay, total, end) in enumerate(((150, 298, END_FINAL), (150, 299, END_BUDGET))):
+        for k, (first_delay, total, end) in enumerate(((150, 299, END_FINAL), (150, 300, END_BUDGET))):
             exps.append(Experiment(3, BASIS_X, 11, BASIS_Z, base + 2 + k, end=end, end_window=0,
                                    budget=300, density=0.0, flag_density=0.0, erase_rate=0.0,
                                    correlate=True))
