@@ -983,15 +983,15 @@ lighter, so fewer growth passes are needed.
      - Gap
      - Pass 2
    * - 1% events at d = 11, X graph, 200 windows
-     - 1,269.5
-     - 13.7
-     - 1,024.2
+     - 1,278.4
+     - 7.0
+     - 1,034.2
    * - calibrated set at d = 3 to 11, Z graph, 104 windows
-     - 1,034.8
-     - 14.9
-     - 771.4
+     - 1,053.8
+     - 9.1
+     - 788.2
 
-The 1% windows take 2,307.5 cycles from launch to done on average, and 4,280 at
+The 1% windows take 2,319.6 cycles from launch to done on average, and 4,316 at
 the 99th percentile. Each pass costs about what the single pass of
 ``decoder.timing_1pct`` costs on the same kind of window, so the decoder alone
 misses the 600-cycle mean by about twice as much as that test does. The
