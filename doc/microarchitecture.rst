@@ -464,7 +464,10 @@ which starts the decoders. The decoders run, stream every corrected tree edge
 as a ``correction_t`` (kind SPACE or TIME and layer, order free), and pulse
 ``done`` with a status. The window manager filters the commit region,
 updates the carried defects, drives the trace ports and the frame tracker,
-and releases the queue.
+and releases the queue. It decides the commit in the cycle of the later
+``done`` pulse, so ``o_window_commit`` follows it by one cycle. A decoder's
+last correction is accepted at least one cycle before its ``done``, so the
+ring, the carried defects and the frame tracker already hold it then.
 
 The budget timer and the backlog monitor time a window from
 ``o_window_launch`` to ``o_window_commit``, so WINDOW_BUDGET, DECODE_TIME, the
@@ -878,11 +881,14 @@ entry. The peeling engine's leaf and peeled maps are cleared by a pulse of its
 late map clear one cycle after the flush, as after ``i_open``.
 
 The growth engine keeps the defects of the load in a flop map of its own
-(``defect_r`` in amb_grow_bitmaps). In the cycle after ``o_first_done``, a
-replay scan (amb_grow_restore) walks that map row by row and writes up to one
-defect a bank a cycle through the load's defect port of the root table and the
-forest, skipping rows without a defect. A row takes as many cycles as its
-busiest bank has defects. Pass 2 then starts with a second launch of the
+(``defect_r`` in amb_grow_bitmaps). ``o_first_done`` starts a replay scan
+(amb_grow_restore) that writes up to one defect a bank a cycle through the
+load's defect port of the root table and the forest, from the second cycle
+after ``o_first_done``, when the pass bit has already changed the tag. Each
+bank walks its own part of the map row by row and skips rows in which it has
+no defect, so the replay takes as many cycles as the busiest bank has defects
+in the window, and one bank may write a node of a later row than another bank
+in the same cycle. Pass 2 then starts with a second launch of the
 growth and peeling engines once the replay has ended and every mark for the
 type has landed. This launch resets the candidate, fresh, frontier and anchor
 maps from the defect map, and resets the step, the pass count and the capped
@@ -950,6 +956,9 @@ that the quota covers a bank before a tag returns.
    * - ``a_bank_of_node``, ``a_start_idle``
      - amb_grow_restore
      - each replayed node belongs to its bank, and a replay starts idle
+   * - ``a_replay_defect``
+     - amb_grow_restore
+     - each replayed node holds a defect of the map
 
 The decoder testbench runs every window of its correlated tests in both passes
 against the reference model (``make test TESTS='decoder.corr*'``). In the
@@ -974,15 +983,15 @@ lighter, so fewer growth passes are needed.
      - Gap
      - Pass 2
    * - 1% events at d = 11, X graph, 200 windows
-     - 1,269.5
-     - 13.7
-     - 1,024.2
+     - 1,278.4
+     - 7.0
+     - 1,034.2
    * - calibrated set at d = 3 to 11, Z graph, 104 windows
-     - 1,034.8
-     - 14.9
-     - 771.4
+     - 1,053.8
+     - 9.1
+     - 788.2
 
-The 1% windows take 2,307.5 cycles from launch to done on average, and 4,280 at
+The 1% windows take 2,319.6 cycles from launch to done on average, and 4,316 at
 the 99th percentile. Each pass costs about what the single pass of
 ``decoder.timing_1pct`` costs on the same kind of window, so the decoder alone
 misses the 600-cycle mean by about twice as much as that test does. The
