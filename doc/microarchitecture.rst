@@ -1921,7 +1921,7 @@ in the order in which they were taken.
        the correct stage was empty at the start of the cycle
    * - Correct
      - one request, with its found roots looked up in the table of touched
-       roots and registered
+       roots and registered, while the resolve holds the request before
      - the resolve is empty or fires
    * - Resolve
      - one request, for two cycles (first half, then fire)
@@ -1964,8 +1964,15 @@ the result through the record not yet applied. The request's walks are still
 in the find stage when the keys are compared, so every row that the hits name
 is still held in the next cycle. A record applied in the cycle of the compare
 is compared at the row that it takes. The correct stage loads only when it was
-empty at the start of the cycle.
-Request i therefore enters it only after request i-2 has fired, so the record
+empty at the start of the cycle. A request whose resolve is empty or fires in
+the cycle of its load (``correct_skip``) goes straight into the resolve's
+registers with the roots of the lookup, and the correct stage stays empty.
+A request that finds the resolve idle therefore fires three cycles after it is
+done instead of four. The resolve's registers select the correct stage's
+contents on ``correct_valid_r``, a register, so the lookup gains only one
+multiplexer in front of ``resolve_root_r``.
+Request i therefore enters the correct stage or the resolve only after request
+i-2 has fired, so the record
 of every union before i-1 is either applied to the table or registered as the
 record not yet applied, and the lookup sees it. The resolve then corrects the
 roots for the unions of request i-1 alone, as in version 1.1, so its path
@@ -2163,7 +2170,9 @@ the resolve hand-off (``resolve_valid_r``, ``resolve_half_r``,
 ``_capped``) and the bank arrays
 (``u_banks.g_bank[b].u_ram``) are those of version 1.1. ``find_handoff`` is
 replaced by ``correct_load`` (the oldest request leaves the find stage) and
-``correct_handoff`` (the correct stage moves to the resolve), and the write
+``correct_handoff`` (the correct stage moves to the resolve), ``correct_skip``
+(the oldest request goes straight to the resolve) and ``resolve_load`` (either
+of the two), and the write
 buffer ``write_r`` moved into ``u_writes``.
 
 .. list-table::

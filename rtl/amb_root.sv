@@ -118,6 +118,10 @@ module amb_root
   // Correct stage
   logic                                                correct_load;
   logic                                                correct_handoff;
+  logic                                                correct_skip;
+  logic                                                resolve_free;
+  logic                                                resolve_load;
+  root_t   [   ENDS-1:0]                               lookup_root;
   logic                                                correct_valid_r;
   logic                                                lookup_ready_r;
   logic    [  LANES-1:0]                               correct_lane_r;
@@ -309,9 +313,13 @@ module amb_root
 
   // Correct stage, loaded only when it was empty at the start of the cycle
   // Request i then enters only after request i-2 has fired, so the lookup sees every union before
-  // those of request i-1, which the resolve corrects for.
+  // those of request i-1, which the resolve corrects for. A request whose resolve is free at the
+  // load goes straight to the resolve, which then holds what the correct stage would have held.
+  assign resolve_free    = !resolve_valid_r || resolve_fire;
   assign correct_load    = head_done && !correct_valid_r && lookup_ready_r;
+  assign correct_skip    = correct_load && resolve_free;
   assign correct_handoff = correct_valid_r && (!resolve_valid_r || resolve_fire);
+  assign resolve_load    = correct_handoff || correct_skip;
 
   amb_root_touched #(
       .LANES       (LANES),
@@ -364,12 +372,23 @@ module amb_root
       correct_valid_r <= 1'b0;
       record_valid_r  <= 1'b0;
     end else begin
-      if (correct_load) begin
+      if (correct_load && !correct_skip) begin
         correct_valid_r <= 1'b1;
       end else if (correct_handoff) begin
         correct_valid_r <= 1'b0;
       end
       record_valid_r <= resolve_fire;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < ENDS; e++) begin
+      lookup_root[e] = '{
+          addr: lookup_addr[e],
+          size: lookup_size[e],
+          parity: lookup_parity[e],
+          capped: lookup_capped[e]
+      };
     end
   end
 
@@ -380,14 +399,7 @@ module amb_root
       correct_node_r  <= head_node;
       correct_other_r <= head_other;
       correct_slot_r  <= head_slot;
-      for (int e = 0; e < ENDS; e++) begin
-        correct_root_r[e] <= '{
-            addr: lookup_addr[e],
-            size: lookup_size[e],
-            parity: lookup_parity[e],
-            capped: lookup_capped[e]
-        };
-      end
+      correct_root_r  <= lookup_root;
     end
   end
 
@@ -572,7 +584,7 @@ module amb_root
       resolve_half_r  <= 1'b0;
       res_valid_r     <= 1'b0;
     end else begin
-      if (correct_handoff) begin
+      if (resolve_load) begin
         resolve_valid_r <= 1'b1;
       end else if (resolve_fire) begin
         resolve_valid_r <= 1'b0;
@@ -591,13 +603,21 @@ module amb_root
   end
 
   always_ff @(posedge i_clk) begin
-    if (correct_handoff) begin
+    // Select on the correct stage's own flag, which is known early in the cycle
+    if (resolve_load && correct_valid_r) begin
       resolve_lane_r  <= correct_lane_r;
       resolve_query_r <= correct_query_r;
       resolve_node_r  <= correct_node_r;
       resolve_other_r <= correct_other_r;
       resolve_slot_r  <= correct_slot_r;
       resolve_root_r  <= correct_root_r;
+    end else if (resolve_load) begin
+      resolve_lane_r  <= head_lane;
+      resolve_query_r <= head_query;
+      resolve_node_r  <= head_node;
+      resolve_other_r <= head_other;
+      resolve_slot_r  <= head_slot;
+      resolve_root_r  <= lookup_root;
     end
     if (resolve_fire) begin
       res_lane_r       <= resolve_lane_r;
