@@ -2356,6 +2356,35 @@ The extra cycles come from the longer drain at the end of a pass. The
 entry stage and the key compare each add a cycle to the latency of a union
 request, and a pass settles a cycle later.
 
+A request that goes straight from the lookup to an idle resolve
+(``correct_skip``) wins back one of those cycles. The table gives the runs
+with the correct stage always taken and with the skip.
+
+.. list-table:: Rates with the correct stage skipped (``make test TESTS='root_stream_1pct,root_stream_10pct,decoder_budget_10pct,decoder_budget_calibrated_1pct'``)
+   :header-rows: 1
+
+   * - Figure
+     - Correct stage always taken
+     - Skipped when the resolve is free
+   * - Union requests a cycle, 10% stream
+     - 0.362
+     - 0.365
+   * - Union requests a cycle, 1% stream
+     - 0.266
+     - 0.274
+   * - Union stalls at 10%, cycles a pass (second pass)
+     - 77.9 (265.8)
+     - 77.3 (264.8)
+   * - Cycles a pass at 10%, mean decode a window
+     - 272.2, 1,678
+     - 271.2, 1,674
+   * - Union drain and cycles a pass, calibrated table at 1%
+     - 8.6, 52.0
+     - 7.7, 51.1
+
+The resolve's ceiling of one request every two cycles is unchanged, so the
+10% passes still wait for it.
+
 Timing and proofs
 ^^^^^^^^^^^^^^^^^
 
