@@ -1930,7 +1930,7 @@ in the order in which they were taken.
        the correct stage was empty at the start of the cycle
    * - Correct
      - one request, with its found roots looked up in the table of touched
-       roots and registered
+       roots and registered, while the resolve holds the request before
      - the resolve is empty or fires
    * - Resolve
      - one request, for two cycles (first half, then fire)
@@ -1973,8 +1973,15 @@ the result through the record not yet applied. The request's walks are still
 in the find stage when the keys are compared, so every row that the hits name
 is still held in the next cycle. A record applied in the cycle of the compare
 is compared at the row that it takes. The correct stage loads only when it was
-empty at the start of the cycle.
-Request i therefore enters it only after request i-2 has fired, so the record
+empty at the start of the cycle. A request whose resolve is empty or fires in
+the cycle of its load (``correct_skip``) goes straight into the resolve's
+registers with the roots of the lookup, and the correct stage stays empty.
+A request that finds the resolve idle therefore fires three cycles after it is
+done instead of four. The resolve's registers select the correct stage's
+contents on ``correct_valid_r``, a register, so the lookup gains only one
+multiplexer in front of ``resolve_root_r``.
+Request i therefore enters the correct stage or the resolve only after request
+i-2 has fired, so the record
 of every union before i-1 is either applied to the table or registered as the
 record not yet applied, and the lookup sees it. The resolve then corrects the
 roots for the unions of request i-1 alone, as in version 1.1, so its path
@@ -2172,7 +2179,9 @@ the resolve hand-off (``resolve_valid_r``, ``resolve_half_r``,
 ``_capped``) and the bank arrays
 (``u_banks.g_bank[b].u_ram``) are those of version 1.1. ``find_handoff`` is
 replaced by ``correct_load`` (the oldest request leaves the find stage) and
-``correct_handoff`` (the correct stage moves to the resolve), and the write
+``correct_handoff`` (the correct stage moves to the resolve), ``correct_skip``
+(the oldest request goes straight to the resolve) and ``resolve_load`` (either
+of the two), and the write
 buffer ``write_r`` moved into ``u_writes``.
 
 .. list-table::
@@ -2355,6 +2364,35 @@ The table gives the same runs before and after them.
 The extra cycles come from the longer drain at the end of a pass. The
 entry stage and the key compare each add a cycle to the latency of a union
 request, and a pass settles a cycle later.
+
+A request that goes straight from the lookup to an idle resolve
+(``correct_skip``) wins back one of those cycles. The table gives the runs
+with the correct stage always taken and with the skip.
+
+.. list-table:: Rates with the correct stage skipped (``make test TESTS='root_stream_1pct,root_stream_10pct,decoder_budget_10pct,decoder_budget_calibrated_1pct'``)
+   :header-rows: 1
+
+   * - Figure
+     - Correct stage always taken
+     - Skipped when the resolve is free
+   * - Union requests a cycle, 10% stream
+     - 0.362
+     - 0.365
+   * - Union requests a cycle, 1% stream
+     - 0.266
+     - 0.274
+   * - Union stalls at 10%, cycles a pass (second pass)
+     - 77.9 (265.8)
+     - 77.3 (264.8)
+   * - Cycles a pass at 10%, mean decode a window
+     - 272.2, 1,678
+     - 271.2, 1,674
+   * - Union drain and cycles a pass, calibrated table at 1%
+     - 8.6, 52.0
+     - 7.7, 51.1
+
+The resolve's ceiling of one request every two cycles is unchanged, so the
+10% passes still wait for it.
 
 Timing and proofs
 ^^^^^^^^^^^^^^^^^
