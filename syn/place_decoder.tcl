@@ -61,15 +61,25 @@ proc plain_name {name} {
 # List the macros of each unit
 # The decoder's ports all lie on its top edge (PLACE_PINS_ARGS in the layout
 # settings), where the instance's front end meets them, so no macro stands
-# there. The graph store keeps two rows of four along the bottom edge, and
-# the root table and the peeling engine stand in stacks halfway up the left
-# and the right edge, each with its cells around it. A group is a block of
-# columns along one edge, and each column lists its instances from the
-# bottom up.
+# there. The root table's four form a block of two columns in the bottom-left
+# corner, and the graph store's eight follow it along the bottom edge in two
+# rows of four. The root table's cells then gather above its banks, beside
+# the growth engine's. The peeling engine stands in two stacks halfway up the
+# right edge. A group is a block of columns, and each column
+# lists its instances from the bottom up.
 set wide RM_IHPSG13_2P_512x32_c2_bm_bist
 set narrow RM_IHPSG13_2P_512x16_c2_bm_bist
 set macro_path g_macro.g_row\[0\]
 set groups {}
+set columns {}
+foreach pair {{0 1} {2 3}} {
+  set column {}
+  foreach bank $pair {
+    lappend column "u_root.u_banks.g_bank\[$bank\].u_ram.$macro_path.g_column\[0\].g_512x32.u_sram"
+  }
+  lappend columns $column
+}
+lappend groups [list root $wide left bottom $columns]
 set columns {}
 foreach bank {0 1 2 3} {
   set column {}
@@ -78,12 +88,7 @@ foreach bank {0 1 2 3} {
   }
   lappend columns $column
 }
-lappend groups [list graph $wide bottom $columns]
-set column {}
-foreach bank {0 1 2 3} {
-  lappend column "u_root.u_banks.g_bank\[$bank\].u_ram.$macro_path.g_column\[0\].g_512x32.u_sram"
-}
-lappend groups [list root $wide left [list $column]]
+lappend groups [list graph $wide root bottom $columns]
 set columns {}
 foreach pair {{0 1} {2 3}} {
   set column {}
@@ -94,12 +99,12 @@ foreach pair {{0 1} {2 3}} {
   }
   lappend columns $column
 }
-lappend groups [list peel $narrow right $columns]
+lappend groups [list peel $narrow right middle $columns]
 
 # Match the netlist's macros to the list
 set expected {}
 foreach group $groups {
-  lassign $group unit master edge columns
+  lassign $group unit master across up columns
   foreach column $columns {
     foreach name $column {
       dict set expected $name $master
@@ -128,37 +133,43 @@ foreach name [dict keys $expected] {
 }
 puts "place_decoder: found [dict size $macros] macros"
 
-# Place each group along its edge
+# Place each group
 # Every pin of these macros lies on the bottom edge of the master, so each
 # macro is mirrored (MX) and its pins face up. A macro faces the back of the
 # one above it across a channel of the spacing, which holds cells and routes
-# out at the ends and through the gaps between the columns. The bottom group
-# is centred along its edge, and the side groups are centred on the height
-# of the core.
+# out at the ends and through the gaps between the columns. A group starts at
+# the left or right edge of the core, or a spacing to the right of the group
+# that it names, and stands on the bottom edge or is centred on the height of
+# the core.
+set right_edges {}
 foreach group $groups {
-  lassign $group unit master edge columns
+  lassign $group unit master across up columns
   set master_width [[[dict get $macros [lindex $columns 0 0]] getMaster] getWidth]
   set master_height [[[dict get $macros [lindex $columns 0 0]] getMaster] getHeight]
-  set columns_width [expr {[llength $columns] * $master_width + ([llength $columns] - 1) * $spacing}]
   set stack_height [expr {[llength [lindex $columns 0]] * ($master_height + $spacing) - $spacing}]
-  switch $edge {
-    bottom {
-      set direction up
-      set x [snap [expr {([$core xMin] + [$core xMax] - $columns_width) / 2}] $row_x $site_width up]
-      set bottom [snap [expr {[$core yMin] + $halo}] $row_y $row_height up]
-    }
+  set direction up
+  switch $across {
     left {
-      set direction up
       set x [snap [expr {[$core xMin] + $halo}] $row_x $site_width up]
-      set bottom [snap [expr {([$core yMin] + [$core yMax] - $stack_height) / 2}] $row_y $row_height up]
     }
     right {
       set direction down
       set columns [lreverse $columns]
       set x [snap [expr {[$core xMax] - $halo - $master_width}] $row_x $site_width down]
+    }
+    default {
+      set x [snap [expr {[dict get $right_edges $across] + $spacing}] $row_x $site_width up]
+    }
+  }
+  switch $up {
+    bottom {
+      set bottom [snap [expr {[$core yMin] + $halo}] $row_y $row_height up]
+    }
+    middle {
       set bottom [snap [expr {([$core yMin] + [$core yMax] - $stack_height) / 2}] $row_y $row_height up]
     }
   }
+  set right_edge 0
   foreach column $columns {
     set x [clear_spot $x $master_width $direction]
     set y $bottom
@@ -169,12 +180,14 @@ foreach group $groups {
       $inst setPlacementStatus FIRM
       set y [snap [expr {$y + $master_height + $spacing}] $row_y $row_height up]
     }
+    set right_edge [expr {max($right_edge, $x + $master_width)}]
     if {$direction eq "up"} {
       set x [snap [expr {$x + $master_width + $spacing}] $row_x $site_width up]
     } else {
       set x [snap [expr {$x - $spacing - $master_width}] $row_x $site_width down]
     }
   }
+  dict set right_edges $unit $right_edge
 }
 
 # Check the placement
@@ -208,7 +221,7 @@ for {set i 0} {$i < [llength $placed]} {incr i} {
 
 # Report the placement
 foreach group $groups {
-  lassign $group unit master edge columns
+  lassign $group unit master across up columns
   foreach column $columns {
     foreach name $column {
       set inst [dict get $macros $name]
