@@ -11,6 +11,8 @@ CHECKS = ("setup", "hold")
 SHOWN_FAILING = 20
 STEPS = ("synth", "layout", "abstract", "equiv")
 MODEL_TOLERANCE = 0.01
+CLASSES = ("inside", "ports")
+LISTED_MISSES = Path(__file__).resolve().parent / "listed_misses.txt"
 
 class Unit:
     def __init__(self, folder, platform):
@@ -24,6 +26,9 @@ class Unit:
         self.abstract = []
         self.blocks = []
         self.crossings = {}
+        self.worst = {}
+        self.classes_shown = []
+        self.classes = {}
 
     def stage_folder(self, kind):
         return self.folder / kind / self.platform / self.name / "base"
@@ -72,8 +77,7 @@ def read_signoff(unit):
                 continue
             slack, path = slacks[(check, corner)]
             unit.figures[(check, corner)] = slack
-            if slack < 0:
-                unit.problems.append(f"{check} slack {slack:.3f} ns at the {corner} corner, {path}")
+            unit.worst[(check, corner)] = (slack, path)
 
     unit.figures["clocks"] = clocks
     check_crossings(unit, clocks)
@@ -82,6 +86,93 @@ def read_signoff(unit):
             unit.problems.append(f"sign-off report has no {key} line")
     if unit.figures.get("unrouted", 0) > 0:
         unit.problems.append(f"{unit.figures['unrouted']} signal nets are not routed")
+
+
+def read_listed_misses(path):
+    listed = {}
+    problems = []
+    if not path.is_file():
+        return listed, [f"list of layout misses is missing ({path})"]
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        words = line.split("#")[0].split()
+        if not words:
+            continue
+        try:
+            block, check, corner, kind, slack = words
+            slack = float(slack)
+        except ValueError:
+            problems.append(f"{path.name} line {number} not understood: {line}")
+            continue
+        key = (block, check, corner, kind)
+        if check not in CHECKS or corner not in CORNERS or kind not in CLASSES:
+            problems.append(f"{path.name} line {number} names an unknown check, corner or path class: {line}")
+        elif key in listed:
+            problems.append(f"{path.name} line {number} repeats {' '.join(key)}")
+        else:
+            listed[key] = slack
+    return listed, problems
+
+
+def path_class(start, end):
+    return "ports" if "port" in (start, end) else "inside"
+
+
+def classify_failing(unit):
+    # Take the worst failing slack of each path class, and count its ends
+    # A block run names the units at both ends of every failing end. A unit run
+    # names none, so only its worst path is classed, by its ends: a pin of a
+    # cell has a slash in its name, and a port has none.
+    named = bool(unit.between)
+    for kind, corner, slack, start, end, source, target in unit.failing:
+        direction = "in" if source == "port" else "out" if target == "port" else "inside"
+        entry = unit.classes.setdefault((kind, corner, path_class(source, target)), [0.0, 0, {}])
+        entry[0] = min(entry[0], float(slack))
+        entry[1] += 1
+        entry[2][direction] = min(entry[2].get(direction, 0.0), float(slack))
+    for (kind, corner), (slack, path) in unit.worst.items():
+        if slack >= 0 or any(key[:2] == (kind, corner) for key in unit.classes):
+            continue
+        if named:
+            unit.problems.append(f"{kind} slack {slack:.3f} ns at the {corner} corner, but no failing end is listed")
+            continue
+        ends = path.split(" -> ")
+        if len(ends) != 2:
+            unit.problems.append(f"{kind} path at the {corner} corner not understood: {path}")
+            continue
+        source = "port" if "/" not in ends[0] else "cell"
+        target = "port" if "/" not in ends[1] else "cell"
+        direction = "in" if source == "port" else "out" if target == "port" else "inside"
+        unit.classes[(kind, corner, path_class(source, target))] = [slack, None, {direction: slack}]
+
+
+def check_listed_misses(unit, listed):
+    # A failing path class passes only where it is listed, down to the listed slack
+    classify_failing(unit)
+    labels = {"in": "from inputs", "out": "to outputs", "inside": "inside"}
+    for (kind, corner, group), (slack, ends, directions) in sorted(unit.classes.items()):
+        limit = listed.get((unit.name, kind, corner, group))
+        parts = ", ".join(f"{labels[key]} {value:.3f} ns" for key, value in sorted(directions.items()))
+        counted = f"{ends} ends" if ends is not None else "worst path only"
+        if group == "ports":
+            counted += f" ({parts})"
+        unit.classes_shown.append(
+            f"{kind} {corner} {group} {slack:.3f} ns, {counted}, "
+            + ("not listed" if limit is None else f"listed {limit:.3f} ns")
+        )
+        where = "inside" if group == "inside" else "port"
+        if limit is None:
+            unit.problems.append(f"{kind} slack {slack:.3f} ns at the {corner} corner on {where} paths, not listed")
+        elif slack < limit - 1e-9:
+            unit.problems.append(
+                f"{kind} slack {slack:.3f} ns at the {corner} corner on {where} paths, below the listed {limit:.3f} ns"
+            )
+    if not unit.worst:
+        return
+    for (block, kind, corner, group), limit in sorted(listed.items()):
+        if block == unit.name and (kind, corner, group) not in unit.classes:
+            unit.problems.append(
+                f"listed miss of {limit:.3f} ns ({kind} {corner} {group}) has no failing path in the sign-off report"
+            )
 
 
 def check_crossings(unit, clocks):
@@ -499,8 +590,14 @@ def main():
     parser.add_argument(
         "--abstract", action="append", default=[], metavar="NAME", help="unit that must have an abstract"
     )
+    parser.add_argument(
+        "--misses", type=Path, default=LISTED_MISSES, help="listed misses, one line per block, check, corner and path class"
+    )
     parser.add_argument("units", nargs="+", help="layout folder of each unit")
     args = parser.parse_args()
+    listed, listing_problems = read_listed_misses(args.misses)
+    for problem in listing_problems:
+        print(f"layout: {problem}")
     periods = {}
     for item in args.period:
         clock, _, value = item.partition("=")
@@ -520,6 +617,7 @@ def main():
         else:
             read_run(unit)
             read_signoff(unit)
+            check_listed_misses(unit, listed)
             check_clocks(unit, periods)
             read_drc(unit)
             check_port_delays(unit)
@@ -552,13 +650,15 @@ def main():
                 f"{figures['stages_time'] / 60:.1f} min in the stages before it, peak {figures['stages_memory']:.1f} GB"
             )
         show_paths(unit)
+        for line in unit.classes_shown:
+            print(f"layout:   {unit.name}: {line}")
         for line in unit.abstract:
             print(f"layout:   {unit.name}: {line}")
         for problem in unit.problems:
             print(f"layout:   {unit.name}: {problem}")
         failed += bool(unit.problems)
 
-    if failed:
+    if failed or listing_problems:
         print(f"layout: FAIL, {failed} of {len(args.units)} layouts fail")
         return 1
     print(f"layout: PASS, {len(args.units)} layouts")
