@@ -162,7 +162,8 @@ def check_listed_misses(unit, listed):
         where = "inside" if group == "inside" else "port"
         if limit is None:
             unit.problems.append(f"{kind} slack {slack:.3f} ns at the {corner} corner on {where} paths, not listed")
-        elif slack < limit - 1e-9:
+        # Compare at the picosecond, the resolution of the listed figures
+        elif round(slack, 3) < limit - 1e-9:
             unit.problems.append(
                 f"{kind} slack {slack:.3f} ns at the {corner} corner on {where} paths, below the listed {limit:.3f} ns"
             )
