@@ -266,12 +266,14 @@ same way. Both are built, and the rows name the tests of the instance.
        320 cycles a pass at the 99th percentile. Several groups are in
        flight in the growth scan, and a pass queries again only the
        candidates that a union may have changed.
-     - ``top.rate_corr`` (correlation on, reset table: 317.7 cycles mean
-       decode, 453 cycles feed-forward at the 99th percentile) and
-       ``top.rate_cal_corr`` (calibrated table: 516.9 cycles mean, 822 cycles
-       feed-forward at the 99th percentile against 800, a known failure),
-       both over 2,000 windows under ``make figures``. Both report the cycles
-       of each pass and of the marks per type (pass 1 386 and pass 2 394
+     - ``top.rate_corr`` (correlation on, reset table: 309.0 cycles mean
+       decode, 444 cycles feed-forward at the 99th percentile) and
+       ``top.rate_cal_corr`` (calibrated table: 503.0 cycles mean, 794 cycles
+       feed-forward at the 99th percentile, 833 in its CI form, a known
+       failure), both over 2,000 windows under ``make figures``, and
+       ``top.rate_cal_corr_load`` at the specification's load over 40 draws
+       (867 cycles, a known failure). They report the cycles
+       of each pass and of the marks per type (pass 1 376 and pass 2 386
        cycles at the 99th percentile on X with the calibrated table), as
        ``decoder_budget_calibrated_1pct`` does for the decoder alone.
    * - Y2
@@ -281,10 +283,10 @@ same way. Both are built, and the rows name the tests of the instance.
      - Marks are written as the other type's pass-1 peel emits them, and each
        type starts pass 2 when its own pass 1 has ended and its marks have
        landed.
-     - ``top.burst_corr`` (peak 74 rounds, back within 100.2) and
-       ``top.burst_cal_corr`` (peak 159 rounds, back within 333.0, burst
-       windows at most 4,241 cycles), which report the mark cycles per type
-       (at most 713), ``window.corr_route`` and ``window.corr_random`` for
+     - ``top.burst_corr`` (peak 73 rounds, back within 98.6) and
+       ``top.burst_cal_corr`` (peak 157 rounds, back within 320.2, burst
+       windows at most 4,217 cycles), which report the mark cycles per type
+       (at most 708), ``window.corr_route`` and ``window.corr_random`` for
        the end of each type's marks
    * - Y3
      - d = 11, Y faults on data qubits 24 and 25 in one layer. Both marks touch
