@@ -92,7 +92,9 @@ RTL_SOURCES     = $(addprefix $(dir $(TOP_FILELIST)),$(filter %.sv,$(shell sed -
 
 # Gate-level simulation
 GATESIM_DIR     = $(BUILD)/gatesim
-GATESIM_TESTS  ?= top.clean_d3_z top.reset_from_x
+# A clean run and the start from unknown state with correlation off, then three
+# correlated runs that apply marks
+GATESIM_TESTS  ?= top.clean_d3_z top.reset_from_x top.corr_random_d3 top.corr_boundary top.corr_same_node
 GATESIM_JOBS   ?= 2
 GATESIM_TIMEOUT ?= 14400
 CELL_MODELS     = $(STDCELL_DIR)/verilog/sg13g2_stdcell.v $(STDCELL_DIR)/verilog/sg13g2_udp.v
