@@ -127,6 +127,9 @@ module amb_root_find
   logic       [     WALKS-1:0]                                end_port_r;
   logic       [     WALKS-1:0][      ENTRY_W-1:0]             end_data_r;
   logic       [     WALKS-1:0]                                end_stale_r;
+  logic       [     WALKS-1:0]                                end_last_r;
+  logic       [     WALKS-1:0]                                end_edge_r;
+  logic       [     WALKS-1:0][       ADDR_W-1:0]             end_next_r;
   root_t      [     WALKS-1:0]                                end_root_r;
   logic       [     WALKS-1:0][      STAMP_W-1:0]             end_stamp_r;
   logic       [     WALKS-1:0]                                end_walked_r;
@@ -141,6 +144,9 @@ module amb_root_find
   logic       [     WALKS-1:0]                                step_port;
   logic       [     WALKS-1:0][      ENTRY_W-1:0]             step_data;
   logic       [     WALKS-1:0]                                step_stale;
+  logic       [     WALKS-1:0]                                step_last;
+  logic       [     WALKS-1:0]                                step_edge;
+  logic       [     WALKS-1:0][       ADDR_W-1:0]             step_next;
   root_t      [     WALKS-1:0]                                step_root;
   logic       [     WALKS-1:0][      STAMP_W-1:0]             step_stamp;
   logic       [     WALKS-1:0]                                step_walked;
@@ -173,7 +179,9 @@ module amb_root_find
   logic       [FIND_SLOTS-1:0]                                take_slot;
 
   // Check the entries read, stale window tags as defaults
-  // The tag is compared as the entry is registered, which keeps it off the paths into the banks.
+  // The tag, the end of the walk and the next address are found as the entry is registered
+  // (end_stale_r, end_last_r, end_edge_r, end_next_r), which keeps the compares off the paths into
+  // the banks.
   always_comb begin
     for (int e = 0; e < WALKS; e++) begin
       end_stored[e] = entry_t'(end_data_r[e]);
@@ -181,17 +189,15 @@ module amb_root_find
       if (end_stale_r[e]) begin
         end_entry[e] = default_entry(end_ptr_r[e], i_epoch);
       end
-      end_found[e] = (end_state_r[e] == END_CHECK)
-          && (end_entry[e].parent == end_ptr_r[e] || end_entry[e].parent == BOUNDARY);
+      end_found[e] = (end_state_r[e] == END_CHECK) && end_last_r[e];
       o_read_want[e] = find_valid_r[e/ENDS] && ((end_state_r[e] == END_READ)
-          || ((end_state_r[e] == END_CHECK) && !end_found[e]));
-      o_read_addr[e] = (end_state_r[e] == END_READ) ? end_ptr_r[e] : end_stored[e].parent;
+          || ((end_state_r[e] == END_CHECK) && !end_last_r[e]));
+      o_read_addr[e] = end_next_r[e];
       o_read_busy[e] = find_valid_r[e/ENDS]
           && (end_state_r[e] == END_READ || end_state_r[e] == END_CHECK);
-      compress_want[e] = end_found[e]
-          && (end_deep_r[e] || (end_hop_r[e] && end_entry[e].parent == BOUNDARY));
+      compress_want[e] = end_found[e] && (end_deep_r[e] || (end_hop_r[e] && end_edge_r[e]));
       end_root_final[e] = end_root_r[e];
-      if (end_found[e] && end_entry[e].parent == BOUNDARY) begin
+      if (end_found[e] && end_edge_r[e]) begin
         end_root_final[e] = '{addr: BOUNDARY, size: ADDR_W'(1), parity: 1'b0, capped: 1'b0};
       end else if (end_found[e]) begin
         end_root_final[e] = '{
@@ -214,6 +220,9 @@ module amb_root_find
     step_port   = end_port_r;
     step_data   = end_data_r;
     step_stale  = end_stale_r;
+    step_last   = end_last_r;
+    step_edge   = end_edge_r;
+    step_next   = end_next_r;
     step_root   = end_root_r;
     step_stamp  = end_stamp_r;
     step_walked = end_walked_r;
@@ -236,6 +245,10 @@ module amb_root_find
           step_state[e] = END_CHECK;
           step_data[e]  = i_rdata[end_bank_r[e]][end_port_r[e]];
           step_stale[e] = step_data[e][ENTRY_W-1-:TAG_W] != i_epoch;
+          step_next[e]  = step_data[e][ENTRY_W-1-TAG_W-:ADDR_W];
+          step_edge[e]  = !step_stale[e] && step_next[e] == BOUNDARY;
+          step_last[e]  = step_stale[e] || step_next[e] == end_ptr_r[e]
+              || step_next[e] == BOUNDARY;
         end
         END_CHECK: begin
           if (end_found[e]) begin
@@ -437,6 +450,7 @@ module amb_root_find
           end_own_r[q*ENDS+e]    <= new_own[e];
           end_start_r[q*ENDS+e]  <= new_start[e];
           end_ptr_r[q*ENDS+e]    <= new_start[e];
+          end_next_r[q*ENDS+e]   <= new_start[e];
           end_hop_r[q*ENDS+e]    <= 1'b0;
           end_deep_r[q*ENDS+e]   <= 1'b0;
           end_root_r[q*ENDS+e]   <= new_root[e];
@@ -454,6 +468,9 @@ module amb_root_find
           end_port_r[q*ENDS+e]   <= step_port[src*ENDS+e];
           end_data_r[q*ENDS+e]   <= step_data[src*ENDS+e];
           end_stale_r[q*ENDS+e]  <= step_stale[src*ENDS+e];
+          end_last_r[q*ENDS+e]   <= step_last[src*ENDS+e];
+          end_edge_r[q*ENDS+e]   <= step_edge[src*ENDS+e];
+          end_next_r[q*ENDS+e]   <= step_next[src*ENDS+e];
           end_root_r[q*ENDS+e]   <= step_root[src*ENDS+e];
           end_stamp_r[q*ENDS+e]  <= step_stamp[src*ENDS+e];
           end_walked_r[q*ENDS+e] <= step_walked[src*ENDS+e];
@@ -599,6 +616,29 @@ module amb_root_find
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       shares_own_request && (!enter || copies_own_walks))
   else $error("root table end shares a walk that is not in the find stage");
+
+  logic checks_registered;
+
+  always_comb begin
+    checks_registered = 1'b1;
+    for (int walk = 0; walk < WALKS; walk++) begin
+      if (find_valid_r[walk/ENDS] && end_state_r[walk] == END_READ
+          && end_next_r[walk] != end_ptr_r[walk]) begin
+        checks_registered = 1'b0;
+      end
+      if (find_valid_r[walk/ENDS] && end_state_r[walk] == END_CHECK
+          && (end_next_r[walk] != end_stored[walk].parent
+          || end_edge_r[walk] != (end_entry[walk].parent == BOUNDARY)
+          || end_last_r[walk] != (end_entry[walk].parent == end_ptr_r[walk]
+          || end_entry[walk].parent == BOUNDARY))) begin
+        checks_registered = 1'b0;
+      end
+    end
+  end
+
+  a_checks_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) checks_registered)
+  else $error("root table end's registered checks differ from its entry");
 
   a_walk_in_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) walks_in_slots)
