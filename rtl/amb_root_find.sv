@@ -247,8 +247,7 @@ module amb_root_find
           step_stale[e] = step_data[e][ENTRY_W-1-:TAG_W] != i_epoch;
           step_next[e]  = step_data[e][ENTRY_W-1-TAG_W-:ADDR_W];
           step_edge[e]  = !step_stale[e] && step_next[e] == BOUNDARY;
-          step_last[e]  = step_stale[e] || step_next[e] == end_ptr_r[e]
-              || step_next[e] == BOUNDARY;
+          step_last[e]  = step_stale[e] || step_next[e] == end_ptr_r[e] || step_next[e] == BOUNDARY;
         end
         END_CHECK: begin
           if (end_found[e]) begin
