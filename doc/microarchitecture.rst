@@ -1948,9 +1948,12 @@ request leaves, into the first free slot. When the
 oldest request moves on, the other slots move down by one, so slot order is
 age order. Every used end walks at once, one bank read a step, and a step
 costs two cycles (the grant, then the cycle in which the data is registered).
-The window tag of an entry read is compared as the entry is registered, so
-the check of the next step starts from a stale flag and not from the tag
-compare. An end that is two or more steps from its root is compressed in the
+The window tag of an entry read is compared as the entry is registered, and
+so are its parent against the end's node and against B. The next step
+therefore starts from registered flags (``u_find.end_stale_r``,
+``end_last_r`` for the end of the walk, ``end_edge_r`` for a parent equal
+to B) and from the registered address of the next read (``end_next_r``),
+and not from the compares. An end that is two or more steps from its root is compressed in the
 cycle after its root is found, when the port is free, by writing the root as
 its parent. A compression that does not get a port is dropped.
 
@@ -2421,8 +2424,11 @@ of the clock constraints:
    * - write buffer to the bank pins
      - the ports chosen a cycle ahead (``u_writes.port_en_r``,
        ``port_word_r``, ``port_data_r``, ``grant_r``)
-   * - window tag to the bank pins, through the end of a walk
-     - the stale flag of each entry read (``u_find.end_stale_r``), and for
+   * - window tag and parent compares to the bank pins, through the end of
+       a walk
+     - the stale flag, the end of the walk and the next read address of
+       each entry read (``u_find.end_stale_r``, ``end_last_r``,
+       ``end_edge_r``, ``end_next_r``), and for
        the activity queries the entry itself, registered as a root of its own
        when it is stale (``u_query.find_parent_r``)
    * - compression address to the bank pins
@@ -2623,7 +2629,9 @@ would prove every group.
        cluster of its start node and ranks above the node before it. Only a
        live end has a walk of its own, so a later request never copies the
        root of an unused end. An entry being checked has a stale flag that
-       matches its window tag, and the request in the entry register is a
+       matches its window tag, an end-of-walk flag, a flag for a parent
+       equal to B and a next read address that match its entry, an end
+       waiting for a port has its own node as its next read address, and the request in the entry register is a
        union request on nodes. A compression writes a non-root's parent with
        a node of its cluster that ranks above it, no two compressions write
        one word, and each one's rank counts the compressions ahead of it on

@@ -924,6 +924,7 @@ module amb_root_flight_harness
 
   logic enter_ok;
   logic stale_ok;
+  logic next_ok;
   logic rank_ok;
   logic ports_ok;
   logic hits_ok;
@@ -945,6 +946,25 @@ module amb_root_flight_harness
       if (slot_valid[w/ENDS] && walk_state[w] == END_CHECK
           && u_root.u_find.end_stale_r[w] != (walk_entry[w].epoch != i_epoch)) begin
         stale_ok = 1'b0;
+      end
+    end
+  end
+
+  // Registered checks of each end agree with its pointer and entry
+  always_comb begin
+    next_ok = 1'b1;
+    for (int w = 0; w < WALKS; w++) begin
+      if (slot_valid[w/ENDS] && walk_state[w] == END_READ
+          && u_root.u_find.end_next_r[w] != walk_ptr[w]) begin
+        next_ok = 1'b0;
+      end
+      if (slot_valid[w/ENDS] && walk_state[w] == END_CHECK
+          && (u_root.u_find.end_next_r[w] != walk_entry[w].parent
+          || u_root.u_find.end_edge_r[w] != (walk_entry[w].epoch == i_epoch
+          && walk_entry[w].parent == BOUNDARY)
+          || u_root.u_find.end_last_r[w] != (walk_entry[w].epoch != i_epoch
+          || walk_entry[w].parent == walk_ptr[w] || walk_entry[w].parent == BOUNDARY))) begin
+        next_ok = 1'b0;
       end
     end
   end
@@ -1109,7 +1129,7 @@ module amb_root_flight_harness
     match && half_ok && kept_ok,
     &correct_ok && &resolve_ok && stages_ok,
     rows_ok && landing_ok && &stamp_ok && hits_ok,
-    &walk_ok && slots_ok && &compress_ok && enter_ok && stale_ok && rank_ok,
+    &walk_ok && slots_ok && &compress_ok && enter_ok && stale_ok && next_ok && rank_ok,
     &table_ok && buffer_ok && ports_ok,
     ref_ok && u_root.epoch_r == i_epoch && query_ok
   };
@@ -1189,6 +1209,9 @@ module amb_root_flight_harness
 
   p_stale_flags :
   assert property (@(posedge i_clk) disable iff (!rst_n) stale_ok);
+
+  p_next_reads :
+  assert property (@(posedge i_clk) disable iff (!rst_n) next_ok);
 
   p_compress_ranks :
   assert property (@(posedge i_clk) disable iff (!rst_n) rank_ok);
