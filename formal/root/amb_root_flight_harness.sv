@@ -106,6 +106,7 @@ module amb_root_flight_harness
   localparam int unsigned TROW_W = $clog2(TOUCHED_ROWS);
   localparam int unsigned STAMP_W = $clog2((TOUCHED_ROWS + 2) * WRITES) + 1;
   localparam logic [2:0] END_DONE = 3'd0;
+  localparam logic [2:0] END_READ = 3'd1;
   localparam logic [2:0] END_CHECK = 3'd3;
   localparam logic [2:0] END_SHARE = 3'd4;
 
