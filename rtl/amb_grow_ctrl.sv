@@ -237,6 +237,7 @@ module amb_grow_ctrl
       .i_start  (scan_start),
       .i_stop   (i_flush),
       .i_hold   (scan_kind_r == SCAN_QUERY && !query_started_r && !settle),
+      .i_wait   (1'b0),
       .i_rows   (scan_rows),
       .i_busy   (scan_rows_busy),
       .i_take   (scan_take),
@@ -266,6 +267,7 @@ module amb_grow_ctrl
       .i_query_done       (query_done),
       .i_front_final      (front_final),
       .i_grow_start       (grow_start),
+      .i_stop_scan        (phase_r == PHASE_DONE),
       .i_res_fire         (i_res_fire),
       .i_res_lane         (i_res_lane),
       .i_res_query        (i_res_query),
@@ -523,11 +525,10 @@ module amb_grow_ctrl
             scan_kind  = SCAN_GROW;
             grow_start = 1'b1;
           end
+        end else if (front_final && pipe_empty && !front_any) begin
+          phase_nxt = PHASE_DONE;
         end else if (front_final && limit_idle && pipe_empty) begin
-          // Wait for the limit scan of the rows already final, then finish it over the rest
-          if (!front_any) begin
-            phase_nxt = PHASE_DONE;
-          end else if (limit_on) begin
+          if (limit_on) begin
             phase_nxt = PHASE_LIMIT;
           end else begin
             phase_nxt  = PHASE_GROW;
@@ -535,14 +536,22 @@ module amb_grow_ctrl
             scan_kind  = SCAN_GROW;
             grow_start = 1'b1;
           end
-        end else if (front_final && !growth_scan_r) begin
-          scan_start = 1'b1;
-          scan_kind  = SCAN_GROW;
+        end else if (front_final) begin
+          // Let the running limit scan finish over the rows that the last results made final
+          if (!limit_idle) begin
+            phase_nxt = PHASE_LIMIT;
+          end
+          if (!growth_scan_r) begin
+            scan_start = 1'b1;
+            scan_kind  = SCAN_GROW;
+          end
         end
       end
       // Start the growth scan behind the limit scan, so that its first group waits ready
       PHASE_LIMIT: begin
-        if (limit_idle && pipe_empty && (limit_rows_done || !limit_on)) begin
+        if (!front_any && pipe_empty) begin
+          phase_nxt = PHASE_DONE;
+        end else if (limit_idle && pipe_empty && (limit_rows_done || !limit_on)) begin
           phase_nxt  = PHASE_GROW;
           scan_start = !growth_scan_r;
           scan_kind  = SCAN_GROW;
@@ -733,7 +742,7 @@ module amb_grow_ctrl
 
   a_limit_scan_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r == PHASE_GROW || phase_r == PHASE_DONE |-> limit_idle)
+      phase_r == PHASE_GROW || phase_r == PHASE_IDLE |-> limit_idle)
   else $error("limit scan still running in the growth phase");
 
   a_anc_mask_current :

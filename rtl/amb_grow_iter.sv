@@ -11,6 +11,7 @@ module amb_grow_iter
     input  logic                                 i_start,
     input  logic                                 i_stop,
     input  logic                                 i_hold,
+    input  logic                                 i_wait,
     input  logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] i_rows,
     input  logic [MAX_LAYERS-1:0]                i_busy,
     input  logic                                 i_take,
@@ -24,6 +25,8 @@ module amb_grow_iter
 
   logic                                 starting_r;
   logic                                 active_r;
+  logic                                 waiting_r;
+  logic                                 resume;
   logic [   LAYER_W-1:0]                row_r;
   logic [ ANC_SLOTS-1:0]                mask_r;
   logic [ ANC_SLOTS-1:0]                mask_left;
@@ -132,29 +135,41 @@ module amb_grow_iter
   assign o_lane     = out_lane_r;
   assign o_anc      = out_anc_r;
   assign o_anc_hot  = out_anc_hot_r;
-  assign o_busy     = starting_r || active_r || out_valid_r;
+  assign o_busy     = starting_r || active_r || waiting_r || out_valid_r;
+
+  // Wait past the last row with work while i_wait is high, because rows above it may still gain
+  // work, and go on from the next row that does
+  assign resume = waiting_r && next_found;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_stop) begin
       starting_r <= 1'b0;
       active_r   <= 1'b0;
+      waiting_r  <= 1'b0;
     end else if (i_start) begin
       starting_r <= 1'b1;
       active_r   <= 1'b0;
-    end else if ((starting_r && !i_hold) || (group_load && !row_total[LEVELS])) begin
-      starting_r <= 1'b0;
+      waiting_r  <= 1'b0;
+    end else if (starting_r && !i_hold) begin
+      starting_r <= i_wait && !next_found;
       active_r   <= next_found;
+    end else if (group_load && !row_total[LEVELS]) begin
+      active_r  <= next_found;
+      waiting_r <= i_wait && !next_found;
+    end else if (waiting_r) begin
+      active_r  <= next_found;
+      waiting_r <= i_wait && !next_found;
     end
   end
 
   // Move to the next row once a group takes the rest of this one, and past the part that it took
   // The take selects last, because it comes late from the root table's ready.
-  assign start_row  = starting_r && !i_hold;
+  assign start_row  = (starting_r && !i_hold) || resume;
   assign mask_taken = (row_total[LEVELS] && !start_row) ? mask_left : next_mask;
   assign mask_kept  = start_row ? next_mask : mask_r;
 
   always_ff @(posedge i_clk) begin
-    if (start_row || (group_load && !row_total[LEVELS])) begin
+    if (start_row || (group_load && !row_total[LEVELS] && (next_found || !i_wait))) begin
       row_r <= next_row;
     end
     mask_r <= group_load ? mask_taken : mask_kept;
@@ -224,7 +239,8 @@ module amb_grow_iter
   else $error("bitmap scan one-hot ancillas out of step with the ancillas");
 
   a_busy_rows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) starting_r || active_r |-> i_busy == busy_of(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      starting_r || active_r || waiting_r |-> i_busy == busy_of(
       i_rows
   ))
   else $error("bitmap scan given busy flags that do not match its rows");

@@ -18,6 +18,7 @@ module amb_grow_limit
     input  logic                                 i_query_done,
     input  logic                                 i_front_final,
     input  logic                                 i_grow_start,
+    input  logic                                 i_stop_scan,
     // Activity results, with the row of lane 0
     input  logic                                 i_res_fire,
     input  logic [     LANES-1:0]                i_res_lane,
@@ -59,20 +60,27 @@ module amb_grow_limit
   logic [MAX_LAYERS-1:0]                limit_rows_busy;
   logic                                 limit_busy;
   logic                                 limit_start;
+  logic                                 limit_stop;
   logic                                 limit_running_r;
-  logic [     LAYER_W:0]                limit_next_r;
-  logic [     LAYER_W:0]                limit_end_r;
+  logic                                 limit_started_r;
+  logic                                 limit_more_r;
   logic [MAX_LAYERS-1:0]                limit_span_r;
-  logic [MAX_LAYERS-1:0]                limit_span_start;
-  logic [MAX_LAYERS-1:0]                limit_span_entry;
+  logic [MAX_LAYERS-1:0]                limit_busy_r;
   logic [     LAYER_W:0]                limit_ready;
   logic [     LAYER_W:0]                result_row_r;
   logic                                 limit_idle;
 
+  // Register the busy rows, which take a cycle through the ancilla mask and the row reduction
+  // A row enters the span only once it is final, and the span lags the results by a cycle, so
+  // the copy equals the live rows wherever the scan looks (a_busy_rows of the scan).
+  always_ff @(posedge i_clk) begin
+    limit_busy_r <= i_busy;
+  end
+
   always_comb begin
     for (int r = 0; r < MAX_LAYERS; r++) begin
       limit_rows[r]      = limit_span_r[r] ? i_rows[r] : '0;
-      limit_rows_busy[r] = limit_span_r[r] && i_busy[r];
+      limit_rows_busy[r] = limit_span_r[r] && limit_busy_r[r];
     end
   end
 
@@ -91,44 +99,39 @@ module amb_grow_limit
   end
 
   assign limit_idle = !limit_running_r && !limit_busy;
-  // The rows left when the last activity result is in belong to the limit phase, which can follow
-  // in the same cycle
-  assign limit_start = limit_on && limit_idle && limit_ready > limit_next_r
-      && !(i_query_phase && i_front_final);
 
-  // Find the rows of the limit scan ahead of the update of its bounds
-  // Each choice of the bounds is compared from registers in parallel, so that the row range
-  // reaches the limit scan from a flop rather than through two comparators.
-  always_comb begin
-    for (int r = 0; r < MAX_LAYERS; r++) begin
-      limit_span_entry[r] = (LAYER_W + 1)'(r) < limit_end_r;
-      limit_span_start[r] = (LAYER_W + 1)'(r) >= limit_next_r && (LAYER_W + 1)'(r) < limit_ready;
-    end
-  end
+  // Run one limit scan a pass from the first final row, and let it wait for the rows that become
+  // final while the activity results come back
+  assign limit_start = limit_on && !limit_started_r && limit_ready != '0
+      && !(i_query_phase && i_front_final);
+  assign limit_stop = limit_running_r && (limit_r[0] || i_stop_scan);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       limit_running_r <= 1'b0;
-      limit_next_r    <= '0;
-      limit_end_r     <= '0;
+      limit_started_r <= 1'b0;
+      limit_more_r    <= 1'b1;
       limit_span_r    <= '0;
       result_row_r    <= '0;
     end else begin
-      // Start a limit scan and end it once its iterator is done, which never meet in one cycle
+      limit_more_r <= !i_limit_phase;
+      // Start the limit scan and end it once its iterator is done, which never meet in one cycle
       if (i_query_entry) begin
-        limit_next_r <= '0;
-        limit_span_r <= limit_span_entry;
-        result_row_r <= '0;
+        limit_started_r <= 1'b0;
+        limit_span_r    <= '0;
+        result_row_r    <= '0;
       end else begin
         if (limit_start) begin
           limit_running_r <= 1'b1;
-          limit_end_r     <= limit_ready;
-          limit_span_r    <= limit_span_start;
+          limit_started_r <= 1'b1;
         end
-        if (limit_running_r && !limit_busy) begin
+        if (limit_running_r && (!limit_busy || limit_stop)) begin
           limit_running_r <= 1'b0;
-          limit_next_r    <= limit_end_r;
-          limit_span_r    <= '0;
+        end
+        for (int r = 0; r < MAX_LAYERS; r++) begin
+          if ((LAYER_W + 1)'(r) < limit_ready) begin
+            limit_span_r[r] <= 1'b1;
+          end
         end
       end
       // A query group holds nodes of one row, and the rows below it are final
@@ -144,8 +147,9 @@ module amb_grow_limit
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_start  (limit_start),
-      .i_stop   (i_flush),
+      .i_stop   (i_flush || limit_stop),
       .i_hold   (1'b0),
+      .i_wait   (limit_more_r),
       .i_rows   (limit_rows),
       .i_busy   (limit_rows_busy),
       .i_take   (i_take),
@@ -160,7 +164,7 @@ module amb_grow_limit
   assign o_on        = limit_on;
   assign o_idle      = limit_idle;
   assign o_busy      = limit_busy;
-  assign o_rows_done = (limit_next_r == (LAYER_W + 1)'(MAX_LAYERS));
+  assign o_rows_done = limit_started_r && !limit_running_r;
 
   // Step limits of a retired group, merged into the running limit a cycle later
   always_ff @(posedge i_clk) begin
@@ -220,8 +224,8 @@ module amb_grow_limit
   for (genvar r = 0; r < MAX_LAYERS; r++) begin : g_span_assertions
     a_limit_span :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        limit_span_r[r] == ((LAYER_W + 1)'(r) >= limit_next_r && (LAYER_W + 1)'(r) < limit_end_r))
-    else $error("limit scan row range out of step with its bounds at row %0d", r);
+        i_query_phase && limit_span_r[r] |-> (LAYER_W + 1)'(r) + 2 <= result_row_r)
+    else $error("limit scan row range holds row %0d before the row above it is final", r);
   end
 
   a_limit_rows_final :
