@@ -144,6 +144,10 @@ module amb_grow_ctrl
   logic                                             joined_active_now;
   logic                                             joined_inactive_now;
   logic                                             settle;
+  logic          [              1:0]                joined_seen_r;
+  logic                                             joined_changed;
+  logic                                             query_restart;
+  logic                                             query_open;
   logic                                             query_started_r;
   logic                                             growth_scan_r;
   logic                                             front_final;
@@ -234,9 +238,8 @@ module amb_grow_ctrl
   ) u_iter (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_start  (scan_start),
+      .i_start  (scan_start || query_restart),
       .i_stop   (i_flush),
-      .i_hold   (scan_kind_r == SCAN_QUERY && !query_started_r && !settle),
       .i_wait   (1'b0),
       .i_rows   (scan_rows),
       .i_busy   (scan_rows_busy),
@@ -397,7 +400,7 @@ module amb_grow_ctrl
   assign o_group_grow = grow_r;
   assign o_group_first = first_pass_r;
 
-  assign scan_take = (scan_kind_r == SCAN_QUERY) ? scan_valid && i_req_ready
+  assign scan_take = (scan_kind_r == SCAN_QUERY) ? scan_valid && i_req_ready && query_open
       : i_group_take && !group_limit;
   assign limit_take = i_group_take && group_limit;
 
@@ -440,7 +443,7 @@ module amb_grow_ctrl
 
   always_comb begin
     if (phase_r == PHASE_QUERY) begin
-      o_req_valid = scan_valid && scan_kind_r == SCAN_QUERY;
+      o_req_valid = scan_valid && scan_kind_r == SCAN_QUERY && query_open;
       o_req_lane  = scan_lane;
       o_req_query = scan_lane;
       o_req_v     = '0;
@@ -482,6 +485,15 @@ module amb_grow_ctrl
   // Settle waits for the cycle after the last result, so the scan's first row and the classes
   // joined come from registers and not from the root table's result port.
   assign settle = phase_r == PHASE_QUERY && !query_started_r && unions_sent_r == unions_back_r;
+
+  // Scan the rows to query while the unions drain, and start the scan again after each change of
+  // the classes joined, which are the only input of its rows that a union can change
+  // The first group then waits at the scan output and leaves with the settle, unless the classes
+  // changed in that very cycle.
+  assign joined_changed = {joined_active_r, joined_inactive_r} != joined_seen_r;
+  assign query_restart = phase_r == PHASE_QUERY && scan_kind_r == SCAN_QUERY && !query_started_r
+      && joined_changed;
+  assign query_open = query_started_r || (settle && !joined_changed);
 
   // The last activity result is in, so the frontier of the next pass is known
   assign front_final = query_started_r && !(scan_kind_r == SCAN_QUERY && scan_busy)
@@ -578,7 +590,9 @@ module amb_grow_ctrl
       joined_inactive_r <= 1'b0;
       query_started_r   <= 1'b0;
       growth_scan_r     <= 1'b0;
+      joined_seen_r     <= '0;
     end else begin
+      joined_seen_r <= {joined_active_r, joined_inactive_r};
       phase_r <= phase_nxt;
       if (scan_start) begin
         scan_kind_r <= scan_kind;

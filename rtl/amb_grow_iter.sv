@@ -10,7 +10,6 @@ module amb_grow_iter
     input  logic                                 i_rst_n,
     input  logic                                 i_start,
     input  logic                                 i_stop,
-    input  logic                                 i_hold,
     input  logic                                 i_wait,
     input  logic [MAX_LAYERS-1:0][ANC_SLOTS-1:0] i_rows,
     input  logic [MAX_LAYERS-1:0]                i_busy,
@@ -150,7 +149,7 @@ module amb_grow_iter
       starting_r <= 1'b1;
       active_r   <= 1'b0;
       waiting_r  <= 1'b0;
-    end else if (starting_r && !i_hold) begin
+    end else if (starting_r) begin
       starting_r <= i_wait && !next_found;
       active_r   <= next_found;
     end else if (group_load && !row_total[LEVELS]) begin
@@ -164,7 +163,7 @@ module amb_grow_iter
 
   // Move to the next row once a group takes the rest of this one, and past the part that it took
   // The take selects last, because it comes late from the root table's ready.
-  assign start_row  = (starting_r && !i_hold) || resume;
+  assign start_row  = starting_r || resume;
   assign mask_taken = (row_total[LEVELS] && !start_row) ? mask_left : next_mask;
   assign mask_kept  = start_row ? next_mask : mask_r;
 

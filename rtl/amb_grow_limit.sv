@@ -148,7 +148,6 @@ module amb_grow_limit
       .i_rst_n  (i_rst_n),
       .i_start  (limit_start),
       .i_stop   (i_flush || limit_stop),
-      .i_hold   (1'b0),
       .i_wait   (limit_more_r),
       .i_rows   (limit_rows),
       .i_busy   (limit_rows_busy),

@@ -68,7 +68,6 @@ module amb_peel_scan
       .i_rst_n  (i_rst_n),
       .i_start  (i_start),
       .i_stop   (i_flush),
-      .i_hold   (1'b0),
       .i_wait   (1'b0),
       .i_rows   (rows),
       .i_busy   (rows_busy),
