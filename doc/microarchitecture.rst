@@ -1268,15 +1268,22 @@ candidate keeps its bit of front(k-1) (see `Activity kept across passes`_).
 The active ones form front(k), while front(k-1) is kept in a second bitmap.
 The queries must follow the last union of pass k-1, because a union reported
 late in the pass by a node of a higher row can change the cluster of a node in
-a lower row. The query scan is therefore started when the phase begins and
-held before its first row until the result of every union of the pass is
-back. A query group takes the lowest candidates of one row, up to LANES of
-them.
+a lower row. The query scan is therefore started when the phase begins, and
+its groups are sent only once the result of every union of the pass is back.
+Until then it finds its first group from the rows as they stand. Only the
+classes joined by the unions can change those rows, so the scan starts again
+in the cycle after they change, and its first group is offered in the cycle
+after the last union result unless that result changed them. A query group
+takes the lowest candidates of one row, up to LANES of them.
 
 While the results come back, a limit scan reads the nodes of front(k) that
 were not in front(k-1) and forms the limits of their unfused edges. Results
-return in request order, so a row is scanned as soon as the row above it has
-all its results, and only the last rows of the scan run after the queries. The
+return in request order, so a row can be scanned as soon as the row above it
+has all its results. One limit scan runs in each pass. It starts at the first
+row that is ready, and at the end of the ready rows it waits for the next one,
+so only the last rows of the scan run after the queries. It reads the busy
+flags of its rows from a register a cycle behind the results, which is exact
+because a row joins the scan only once it is final. The
 growth scan of pass k-1 has already formed the limits of every edge of
 front(k-1) from the counts after its own step. A limit is kept as a 15-bit
 thermometer mask, and Δ_k is the lowest set bit of the OR of all masks, or 1
@@ -1476,7 +1483,7 @@ the groups queued for a free slot, and a query of a root leaves a cycle
 sooner.
 The phase changes lose the start of the growth scan, which now runs behind the
 last activity result and the limit scan, and a part of the start of the query
-scan, which waits at its first row for the unions to settle.
+scan, whose first group waits for the unions to settle.
 
 The table was measured with query groups that could span two rows. Such a
 group needed a second row search and a row for every lane in the frontier
@@ -1506,6 +1513,37 @@ queries shared over the passes.
 
 The single-row group costs 0.9 and 1.3 cycles a pass at 1%, and 6.2 cycles
 (1.9%) at 10%.
+
+The current engine runs one limit scan a pass, which waits for its rows, and
+finds the first query group while the unions drain. The same three runs give
+these figures, with the last activity queries shared over the passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 1% calibrated
+     - 1% reset
+     - 10% reset
+   * - Limit scan of pass 1, cycles
+     - 11.2
+     - 7.0
+     - 0.0
+   * - Limit scan, cycles a pass
+     - 2.3
+     - 6.7
+     - 0.0
+   * - Total, cycles a pass
+     - 49.4
+     - 69.5
+     - 269.6
+   * - Mean decode, cycles a window
+     - 546.9
+     - 264.8
+     - 1,665.3
+
+The first query group leaves one cycle earlier rather than two, because the
+root table is mostly not ready in the cycle after the last union result.
 
 Three steps toward a cheaper pass were weighed and left out, or kept as they
 were, by the figures above:
@@ -1555,7 +1593,7 @@ record.
        offer with the weight rows of its ancillas, the shape of the code,
        pass count, status
    * - amb_grow_limit
-     - limit scan (a second amb_grow_iter) and its row bounds, the merge of
+     - limit scan (a second amb_grow_iter) and its final rows, the merge of
        the retired step limits and the step of the pass
    * - amb_grow_bitmaps
      - zero, candidate, fresh, frontier and anchor bitmaps, their updates
@@ -2432,12 +2470,14 @@ of the clock constraints:
      - the key hits of the oldest request (``u_touched.hit_r``, with
        ``lookup_ready_r``)
 
-Three paths of the decoder outside the root table are cut the same way. The
+Four paths of the decoder outside the root table are cut the same way. The
 growth engine settles its unions in the cycle after the last union result, so
 the query scan's first row and the classes joined come from registers and not
 from the root table's result port. It also marks the window's rows at the
 launch (``window_rows_r``), so the scans do not compare layer numbers with the
-window's shape. The graph store tells whether the layer in progress has at
+window's shape. The limit scan takes the busy flags of its rows from a register
+(``limit_busy_r``), so the window's rows and the ancilla mask reach its
+iterator through a flop. The graph store tells whether the layer in progress has at
 most one group left (``pending_last_r``) from a tree of pair checks, so its
 load port's ready does not wait for the group pick.
 
