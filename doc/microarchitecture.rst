@@ -1272,8 +1272,9 @@ a lower row. The query scan is therefore started when the phase begins, and
 its groups are sent only once the result of every union of the pass is back.
 Until then it finds its first group from the rows as they stand. Only the
 classes joined by the unions can change those rows, so the scan starts again
-in the cycle after they change, and its first group is offered in the cycle
-after the last union result unless that result changed them. A query group
+in the cycle after they change. Its first group then waits at the scan output
+and is sent two cycles after the last union result, from the registered end
+of the settle. A query group
 takes the lowest candidates of one row, up to LANES of them.
 
 While the results come back, a limit scan reads the nodes of front(k) that
@@ -1535,15 +1536,17 @@ these figures, with the last activity queries shared over the passes.
      - 0.0
    * - Total, cycles a pass
      - 49.4
-     - 69.5
-     - 269.6
+     - 69.7
+     - 270.0
    * - Mean decode, cycles a window
-     - 546.9
-     - 264.8
-     - 1,665.3
+     - 547.6
+     - 265.4
+     - 1,667.3
 
-The first query group leaves one cycle earlier rather than two, because the
-root table is mostly not ready in the cycle after the last union result.
+The first query group is sent one cycle after the settle. A group sent in the
+settle cycle itself would gain 0.7 cycles a window at 1% calibrated, because
+the root table is mostly not ready in that cycle, and it would put the union
+counters on the request path into the root table.
 
 Three steps toward a cheaper pass were weighed and left out, or kept as they
 were, by the figures above:

@@ -488,12 +488,13 @@ module amb_grow_ctrl
 
   // Scan the rows to query while the unions drain, and start the scan again after each change of
   // the classes joined, which are the only input of its rows that a union can change
-  // The first group then waits at the scan output and leaves with the settle, unless the classes
-  // changed in that very cycle.
+  // The first group then waits at the scan output and leaves in the cycle after the settle, when
+  // a change in the settle cycle has already cleared it. The settle itself is not decoded into
+  // the request, which keeps the union counters off the root table's request path.
   assign joined_changed = {joined_active_r, joined_inactive_r} != joined_seen_r;
   assign query_restart = phase_r == PHASE_QUERY && scan_kind_r == SCAN_QUERY && !query_started_r
       && joined_changed;
-  assign query_open = query_started_r || (settle && !joined_changed);
+  assign query_open = query_started_r;
 
   // The last activity result is in, so the frontier of the next pass is known
   assign front_final = query_started_r && !(scan_kind_r == SCAN_QUERY && scan_busy)
