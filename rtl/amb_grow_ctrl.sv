@@ -144,6 +144,10 @@ module amb_grow_ctrl
   logic                                             joined_active_now;
   logic                                             joined_inactive_now;
   logic                                             settle;
+  logic          [              1:0]                joined_seen_r;
+  logic                                             joined_changed;
+  logic                                             query_restart;
+  logic                                             query_open;
   logic                                             query_started_r;
   logic                                             growth_scan_r;
   logic                                             front_final;
@@ -234,9 +238,9 @@ module amb_grow_ctrl
   ) u_iter (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_start  (scan_start),
+      .i_start  (scan_start || query_restart),
       .i_stop   (i_flush),
-      .i_hold   (scan_kind_r == SCAN_QUERY && !query_started_r && !settle),
+      .i_wait   (1'b0),
       .i_rows   (scan_rows),
       .i_busy   (scan_rows_busy),
       .i_take   (scan_take),
@@ -266,6 +270,7 @@ module amb_grow_ctrl
       .i_query_done       (query_done),
       .i_front_final      (front_final),
       .i_grow_start       (grow_start),
+      .i_stop_scan        (phase_r == PHASE_DONE),
       .i_res_fire         (i_res_fire),
       .i_res_lane         (i_res_lane),
       .i_res_query        (i_res_query),
@@ -395,7 +400,7 @@ module amb_grow_ctrl
   assign o_group_grow = grow_r;
   assign o_group_first = first_pass_r;
 
-  assign scan_take = (scan_kind_r == SCAN_QUERY) ? scan_valid && i_req_ready
+  assign scan_take = (scan_kind_r == SCAN_QUERY) ? scan_valid && i_req_ready && query_open
       : i_group_take && !group_limit;
   assign limit_take = i_group_take && group_limit;
 
@@ -438,7 +443,7 @@ module amb_grow_ctrl
 
   always_comb begin
     if (phase_r == PHASE_QUERY) begin
-      o_req_valid = scan_valid && scan_kind_r == SCAN_QUERY;
+      o_req_valid = scan_valid && scan_kind_r == SCAN_QUERY && query_open;
       o_req_lane  = scan_lane;
       o_req_query = scan_lane;
       o_req_v     = '0;
@@ -480,6 +485,16 @@ module amb_grow_ctrl
   // Settle waits for the cycle after the last result, so the scan's first row and the classes
   // joined come from registers and not from the root table's result port.
   assign settle = phase_r == PHASE_QUERY && !query_started_r && unions_sent_r == unions_back_r;
+
+  // Scan the rows to query while the unions drain, and start the scan again after each change of
+  // the classes joined, which are the only input of its rows that a union can change
+  // The first group then waits at the scan output and leaves in the cycle after the settle, when
+  // a change in the settle cycle has already cleared it. The settle itself is not decoded into
+  // the request, which keeps the union counters off the root table's request path.
+  assign joined_changed = {joined_active_r, joined_inactive_r} != joined_seen_r;
+  assign query_restart = phase_r == PHASE_QUERY && scan_kind_r == SCAN_QUERY && !query_started_r
+      && joined_changed;
+  assign query_open = query_started_r;
 
   // The last activity result is in, so the frontier of the next pass is known
   assign front_final = query_started_r && !(scan_kind_r == SCAN_QUERY && scan_busy)
@@ -523,11 +538,10 @@ module amb_grow_ctrl
             scan_kind  = SCAN_GROW;
             grow_start = 1'b1;
           end
+        end else if (front_final && pipe_empty && !front_any) begin
+          phase_nxt = PHASE_DONE;
         end else if (front_final && limit_idle && pipe_empty) begin
-          // Wait for the limit scan of the rows already final, then finish it over the rest
-          if (!front_any) begin
-            phase_nxt = PHASE_DONE;
-          end else if (limit_on) begin
+          if (limit_on) begin
             phase_nxt = PHASE_LIMIT;
           end else begin
             phase_nxt  = PHASE_GROW;
@@ -535,14 +549,22 @@ module amb_grow_ctrl
             scan_kind  = SCAN_GROW;
             grow_start = 1'b1;
           end
-        end else if (front_final && !growth_scan_r) begin
-          scan_start = 1'b1;
-          scan_kind  = SCAN_GROW;
+        end else if (front_final) begin
+          // Let the running limit scan finish over the rows that the last results made final
+          if (!limit_idle) begin
+            phase_nxt = PHASE_LIMIT;
+          end
+          if (!growth_scan_r) begin
+            scan_start = 1'b1;
+            scan_kind  = SCAN_GROW;
+          end
         end
       end
       // Start the growth scan behind the limit scan, so that its first group waits ready
       PHASE_LIMIT: begin
-        if (limit_idle && pipe_empty && (limit_rows_done || !limit_on)) begin
+        if (!front_any && pipe_empty) begin
+          phase_nxt = PHASE_DONE;
+        end else if (limit_idle && pipe_empty && (limit_rows_done || !limit_on)) begin
           phase_nxt  = PHASE_GROW;
           scan_start = !growth_scan_r;
           scan_kind  = SCAN_GROW;
@@ -569,7 +591,9 @@ module amb_grow_ctrl
       joined_inactive_r <= 1'b0;
       query_started_r   <= 1'b0;
       growth_scan_r     <= 1'b0;
+      joined_seen_r     <= '0;
     end else begin
+      joined_seen_r <= {joined_active_r, joined_inactive_r};
       phase_r <= phase_nxt;
       if (scan_start) begin
         scan_kind_r <= scan_kind;
@@ -733,7 +757,7 @@ module amb_grow_ctrl
 
   a_limit_scan_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r == PHASE_GROW || phase_r == PHASE_DONE |-> limit_idle)
+      phase_r == PHASE_GROW || phase_r == PHASE_IDLE |-> limit_idle)
   else $error("limit scan still running in the growth phase");
 
   a_anc_mask_current :
