@@ -254,6 +254,24 @@ module tb_decoder;
     window_cycles++;
   end
 
+  // Count the cycles of each peel, by pass
+  int                            peel_start_cycle = -1;
+  int                            peel_cycles            [2] [$];
+
+  always @(posedge clk) begin
+    if (!rst_n || !run || open) begin
+      peel_start_cycle = -1;
+    end else begin
+      if (u_dut.peel_start) begin
+        peel_start_cycle = cycle;
+      end
+      if (u_dut.peel_done && peel_start_cycle >= 0) begin
+        peel_cycles[u_dut.pass_r].push_back(cycle - peel_start_cycle);
+        peel_start_cycle = -1;
+      end
+    end
+  end
+
   // Stop a hung window
   always @(posedge clk) begin
     if (window_cycles > WINDOW_CYCLES_MAX) begin
@@ -1374,6 +1392,22 @@ module tb_decoder;
     end
   endtask
 
+  // Report the peel cycles of each pass
+  task automatic report_peel();
+    for (int pass = 0; pass < 2; pass++) begin
+      int     sorted[$];
+      longint sum;
+      if (peel_cycles[pass].size() == 0) continue;
+      sorted = peel_cycles[pass];
+      sorted.sort();
+      sum = 0;
+      foreach (sorted[k]) sum += sorted[k];
+      $display("FIGURE peel type=%s pass=%0d mean=%0.1f p99=%0d max=%0d peels=%0d",
+               `DEC_TYPE == 0 ? "x" : "z", pass + 1, real'(sum) / sorted.size(),
+               sorted[(sorted.size()*99+99)/100-1], sorted[$], sorted.size());
+    end
+  endtask
+
   initial begin
     int handle;
     int cycles_handle;
@@ -1511,6 +1545,7 @@ module tb_decoder;
 
     idle_cycles(4);
     report_timing();
+    report_peel();
     if (correlated != 0 && correlated_windows > 0) begin
       $display(
           "decoder: %0d correlated windows, mean cycles: pass 1 %0.1f, marks %0.1f, pass 2 %0.1f",

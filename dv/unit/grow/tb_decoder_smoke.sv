@@ -49,6 +49,7 @@ module tb_decoder_smoke;
   int unsigned                 window_cycles;
   int unsigned                 phase_cycles      [PHASES];
   int unsigned                 phase_total       [PHASES];
+  int                          peel_all          [$];
   int unsigned                 decode_total;
   int unsigned                 decode_max;
   int unsigned                 load_total;
@@ -393,6 +394,7 @@ module tb_decoder_smoke;
       for (int p = 0; p < PHASES; p++) begin
         phase_total[p] += phase_cycles[p];
       end
+      peel_all.push_back(int'(phase_cycles[5]));
       $display(
           "tb_decoder_smoke: window %0d, %0d layers, %0d defects, %0d corrections, %0d passes, cycles scrub %0d zero %0d activity %0d growth %0d drain %0d peel %0d",
           windows, layers, defect_total, received.size(), passes, phase_cycles[0], phase_cycles[1],
@@ -436,6 +438,7 @@ module tb_decoder_smoke;
     end
     figure("decode", decode_all, decode_budget, 0);
     figure("window", window_all, window_budget, window_max_budget);
+    figure("peel", peel_all, 0, 0);
     if (window_max_budget != 0) begin
       foreach (window_all[k]) begin
         if (window_all[k] > window_max_budget) begin
