@@ -104,6 +104,7 @@ module amb_peel
   logic          [      BANKS-1:0][       1:0][     SLOT_W-1:0] push_slot;
   logic          [      BANKS-1:0][       1:0]                  push_defect;
   logic                                                         pop_enable;
+  logic                                                         peeling;
   logic          [      BANKS-1:0]                              req_valid;
   logic          [      BANKS-1:0]                              req_take;
   logic          [      BANKS-1:0][NODE_W-1:0]                  req_node;
@@ -189,6 +190,7 @@ module amb_peel
         .i_push_slot  (push_slot[bank]),
         .i_push_defect(push_defect[bank]),
         .i_pop_enable (pop_enable),
+        .i_peeling    (peeling),
         .o_req_valid  (req_valid[bank]),
         .i_req_take   (req_take[bank]),
         .o_req_node   (req_node[bank]),
@@ -302,7 +304,7 @@ module amb_peel
 
       granted = req_boundary[lane] || (read_found[req_other[lane][BANK_W-1:0]]
           && read_lane[req_other[lane][BANK_W-1:0]] == BANK_W'(lane));
-      req_take[lane] = req_valid[lane] && (!req_live[lane]
+      req_take[lane] = peeling && req_valid[lane] && (!req_live[lane]
           || (!req_blocked[lane] && (!req_defect[lane] || corr_ready[lane]) && granted));
       corr_push[lane] = req_take[lane] && req_live[lane] && req_defect[lane];
     end
@@ -343,7 +345,9 @@ module amb_peel
     end
   end
 
-  assign pop_enable = (phase_r == PEEL_LEAVES);
+  // Fill the lanes' requests while the scan runs, and peel once it has ended
+  assign pop_enable = (phase_r == PEEL_SCAN) || (phase_r == PEEL_LEAVES);
+  assign peeling    = (phase_r == PEEL_LEAVES);
 
   assign maintain   = i_clear_valid || i_scrub_valid || scrub_check_r || (|i_set_valid);
 
@@ -514,7 +518,12 @@ module amb_peel
         end
         PEEL_LEAVES: begin
           if ((&lane_empty) && wait_valid_r == '0 && modify_valid_r == '0) begin
-            phase_r <= PEEL_FLUSH;
+            if (corr_busy) begin
+              phase_r <= PEEL_FLUSH;
+            end else begin
+              phase_r <= PEEL_IDLE;
+              o_done  <= 1'b1;
+            end
           end
         end
         default: begin

@@ -20,12 +20,13 @@ module amb_peel_lane
     input  logic        [   LAYER_W-1:0]                i_first_layer,
     input  logic        [   LAYER_W-1:0]                i_top_layer,
     input  logic        [MAX_LAYERS-1:0][ANC_SLOTS-1:0] i_anchor,
-    // Pushes, the second only while not popping
+    // Pushes, the first from a peel while peeling
     input  logic        [           1:0]                i_push_valid,
     input  logic        [           1:0][   NODE_W-1:0] i_push_node,
     input  logic        [           1:0][   SLOT_W-1:0] i_push_slot,
     input  logic        [           1:0]                i_push_defect,
     input  logic                                        i_pop_enable,
+    input  logic                                        i_peeling,
     // Leaf ready to peel
     output logic                                        o_req_valid,
     input  logic                                        i_req_take,
@@ -42,6 +43,7 @@ module amb_peel_lane
   localparam int unsigned COUNT_W = $clog2(QUEUE_WORDS + 1);
   localparam int unsigned SKID_DEPTH = 4;
   localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
+  localparam int unsigned FOUND_DEPTH = 4;
 
   typedef struct packed {
     logic [NODE_W-1:0] node;
@@ -62,7 +64,7 @@ module amb_peel_lane
   logic        [     COUNT_W-1:0]             count_r;
   logic                                       fetch;
   logic                                       fetch_r;
-  logic                                       bypass;
+  logic                                       queue_push;
 
   // Prefetched leaves
   logic                                       skid_push;
@@ -72,6 +74,15 @@ module amb_peel_lane
   leaf_t                                      skid_head;
   logic                                       skid_pop;
   logic        [SKID_COUNT_W-1:0]             skid_count;
+
+  // Leaves found by peels
+  logic                                       found_push;
+  logic                                       found_ready;
+  logic                                       found_valid;
+  leaf_t                                      found_head;
+  logic                                       found_pop;
+  leaf_t                                      head;
+  logic                                       head_valid;
 
   // Far end of the head leaf
   geom_shape_t                                geom_shape;
@@ -121,10 +132,12 @@ module amb_peel_lane
   end
 
   // Fetch ahead while the skid buffer has room for every read in flight
-  assign fetch  = i_pop_enable && !i_push_valid[1] && (count_r != '0) && (skid_count + SKID_COUNT_W'(fetch_r) < SKID_COUNT_W'(SKID_DEPTH));
+  assign fetch = i_pop_enable && !i_push_valid[1] && (count_r != '0) && (skid_count + SKID_COUNT_W'(fetch_r) < SKID_COUNT_W'(SKID_DEPTH));
 
-  // A leaf found with the queue drained skips the RAM, which the free peel order allows
-  assign bypass = i_pop_enable && i_push_valid[0] && (count_r == '0) && !fetch_r && skid_ready;
+  // Keep a leaf that a peel finds out of the queue while there is room. It is offered ahead of
+  // the queued leaves, so that the peel of a chain does not wait behind the scanned leaves.
+  assign found_push = i_peeling && i_push_valid[0] && found_ready;
+  assign queue_push = i_push_valid[0] && !found_push;
 
   // Queue RAM: pushes on port A, then B, pops on port B
   always_comb begin
@@ -132,7 +145,7 @@ module amb_peel_lane
     ram_we    = '0;
     ram_addr  = '0;
     ram_wdata = '0;
-    if (i_push_valid[0] && !bypass) begin
+    if (queue_push) begin
       ram_en[0]    = 1'b1;
       ram_we[0]    = 1'b1;
       ram_addr[0]  = tail_r;
@@ -162,7 +175,7 @@ module amb_peel_lane
       count = count_r;
       tail  = tail_r;
       for (int k = 0; k < 2; k++) begin
-        if (i_push_valid[k] && !(k == 0 && bypass)) begin
+        if (k == 0 ? queue_push : i_push_valid[k]) begin
           count = count + 1'b1;
           tail  = tail + 1'b1;
         end
@@ -177,8 +190,8 @@ module amb_peel_lane
     end
   end
 
-  assign skid_push = fetch_r || bypass;
-  assign skid_in   = fetch_r ? leaf_t'(ram_rdata) : push_leaf[0];
+  assign skid_push = fetch_r;
+  assign skid_in   = leaf_t'(ram_rdata);
 
   amb_fifo #(
       .WIDTH     (LEAF_W),
@@ -196,6 +209,26 @@ module amb_peel_lane
       .o_count(skid_count)
   );
 
+  amb_fifo #(
+      .WIDTH     (LEAF_W),
+      .DEPTH     (FOUND_DEPTH),
+      .INPUT_HOLD(1'b0)
+  ) u_found (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_flush),
+      .i_valid(found_push),
+      .o_ready(found_ready),
+      .i_data (push_leaf[0]),
+      .o_valid(found_valid),
+      .i_ready(found_pop),
+      .o_data (found_head),
+      .o_count()
+  );
+
+  // Offer the found leaves first
+  assign head       = found_valid ? found_head : skid_head;
+  assign head_valid = found_valid || skid_valid;
+
   amb_geom_shape #(
       .TYPE(TYPE)
   ) u_geom_shape (
@@ -210,7 +243,7 @@ module amb_peel_lane
 
   amb_geom_locate u_geom_locate (
       .i_width(geom_shape.width),
-      .i_anc  (skid_head.node[ANC_W-1:0]),
+      .i_anc  (head.node[ANC_W-1:0]),
       .o_pos  (geom_pos)
   );
 
@@ -218,7 +251,7 @@ module amb_peel_lane
       .TYPE(TYPE)
   ) u_geom (
       .i_shape       (geom_shape),
-      .i_anc         (skid_head.node[ANC_W-1:0]),
+      .i_anc         (head.node[ANC_W-1:0]),
       .i_pos         (geom_pos),
       .o_anc_valid   (),
       .o_slot_exists (),
@@ -244,18 +277,18 @@ module amb_peel_lane
   always_comb begin
     logic [LAYER_W-1:0] layer;
     logic [  ANC_W-1:0] a;
-    layer      = skid_head.node[NODE_W-1:ANC_W];
-    a          = skid_head.node[ANC_W-1:0];
+    layer      = head.node[NODE_W-1:ANC_W];
+    a          = head.node[ANC_W-1:0];
     head_other = BOUNDARY_NODE;
     head_corr  = '{kind: CORR_SPACE, layer: layer, index: '0};
-    if (skid_head.slot < SLOT_W'(SPACE_SLOTS)) begin
-      head_other      = {layer, geom_anc[skid_head.slot[1:0]]};
-      head_corr.index = geom_data[skid_head.slot[1:0]];
-    end else if (skid_head.slot == SLOT_BOUND) begin
+    if (head.slot < SLOT_W'(SPACE_SLOTS)) begin
+      head_other      = {layer, geom_anc[head.slot[1:0]]};
+      head_corr.index = geom_data[head.slot[1:0]];
+    end else if (head.slot == SLOT_BOUND) begin
       head_corr.index = geom_canon;
-    end else if (skid_head.slot == SLOT_BOUND_SECOND) begin
+    end else if (head.slot == SLOT_BOUND_SECOND) begin
       head_corr.index = geom_second;
-    end else if (skid_head.slot == SLOT_DOWN) begin
+    end else if (head.slot == SLOT_DOWN) begin
       head_corr = '{kind: CORR_TIME, layer: layer - LAYER_W'(1), index: DATA_W'(a)};
       if (layer > i_first_layer) begin
         head_other = {layer - LAYER_W'(1), a};
@@ -269,22 +302,23 @@ module amb_peel_lane
   end
 
   // Request register
-  assign skid_pop = skid_valid && (!req_valid_r || i_req_take);
+  assign found_pop = found_valid && (!req_valid_r || i_req_take);
+  assign skid_pop  = !found_valid && skid_valid && (!req_valid_r || i_req_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       req_valid_r <= 1'b0;
     end else if (!req_valid_r || i_req_take) begin
-      req_valid_r <= skid_valid;
+      req_valid_r <= head_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (skid_pop) begin
-      req_leaf_r   <= skid_head;
+    if (found_pop || skid_pop) begin
+      req_leaf_r   <= head;
       req_other_r  <= head_other;
       req_corr_r   <= head_corr;
-      req_anchor_r <= amb_peel_pkg::node_bit(i_anchor, skid_head.node);
+      req_anchor_r <= amb_peel_pkg::node_bit(i_anchor, head.node);
     end
   end
 
@@ -295,7 +329,7 @@ module amb_peel_lane
   assign o_req_other  = req_other_r;
   assign o_req_corr   = req_corr_r;
   assign o_req_anchor = req_anchor_r;
-  assign o_empty      = (count_r == '0) && !fetch_r && !skid_valid && !req_valid_r;
+  assign o_empty      = (count_r == '0) && !fetch_r && !skid_valid && !found_valid && !req_valid_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -306,8 +340,8 @@ module amb_peel_lane
   else $error("leaf queue overflow");
 
   a_second_push_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid[1] |-> !i_pop_enable)
-  else $error("second leaf push while popping");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid[1] |-> !i_peeling)
+  else $error("second leaf push while peeling");
 
   a_fetch_lands :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_r |-> skid_ready)
