@@ -57,6 +57,9 @@ module amb_peel
   localparam int unsigned BANK_W = PEEL_BANK_W;
   localparam int unsigned READ_PORT = 1;
   localparam int unsigned WRITE_PORT = 0;
+  localparam int unsigned OFFERS = 2;
+  localparam int unsigned CANDS = BANKS * OFFERS;
+  localparam int unsigned CAND_W = $clog2(CANDS);
 
   typedef enum logic [2:0] {
     PEEL_IDLE   = 3'd0,
@@ -105,22 +108,34 @@ module amb_peel
   logic          [      BANKS-1:0][       1:0]                  push_defect;
   logic                                                         pop_enable;
   logic                                                         peeling;
-  logic          [      BANKS-1:0]                              req_valid;
-  logic          [      BANKS-1:0]                              req_take;
-  logic          [      BANKS-1:0][NODE_W-1:0]                  req_node;
-  logic          [      BANKS-1:0][SLOT_W-1:0]                  req_slot;
-  logic          [      BANKS-1:0]                              req_defect;
-  logic          [      BANKS-1:0][NODE_W-1:0]                  req_other;
-  correction_t   [      BANKS-1:0]                              req_corr;
-  logic          [      BANKS-1:0]                              req_anchor;
+  logic          [      BANKS-1:0][OFFERS-1:0]                  offer_valid;
+  logic          [      BANKS-1:0][OFFERS-1:0]                  offer_take;
+  logic          [      BANKS-1:0][OFFERS-1:0][     NODE_W-1:0] offer_node;
+  logic          [      BANKS-1:0][OFFERS-1:0][     SLOT_W-1:0] offer_slot;
+  logic          [      BANKS-1:0][OFFERS-1:0]                  offer_defect;
+  logic          [      BANKS-1:0][OFFERS-1:0][     NODE_W-1:0] offer_other;
+  correction_t   [      BANKS-1:0][OFFERS-1:0]                  offer_corr;
+  logic          [      BANKS-1:0][OFFERS-1:0]                  offer_anchor;
   logic          [      BANKS-1:0]                              lane_empty;
 
+  // Candidates, the first offer of every lane ahead of the second
+  logic          [      CANDS-1:0]                              req_valid;
+  logic          [      CANDS-1:0]                              req_take;
+  logic          [      CANDS-1:0][NODE_W-1:0]                  req_node;
+  logic          [      CANDS-1:0][SLOT_W-1:0]                  req_slot;
+  logic          [      CANDS-1:0]                              req_defect;
+  logic          [      CANDS-1:0][NODE_W-1:0]                  req_other;
+  correction_t   [      CANDS-1:0]                              req_corr;
+  logic          [      CANDS-1:0]                              req_anchor;
+
   // Peel arbitration
-  logic          [      BANKS-1:0]                              req_live;
-  logic          [      BANKS-1:0]                              req_blocked;
-  logic          [      BANKS-1:0]                              req_boundary;
+  logic          [      CANDS-1:0]                              req_live;
+  logic          [      CANDS-1:0]                              req_blocked;
+  logic          [      CANDS-1:0]                              req_boundary;
+  logic          [      CANDS-1:0]                              req_ready;
+  logic          [      CANDS-1:0]                              req_peel;
   logic          [      BANKS-1:0]                              read_found;
-  logic          [      BANKS-1:0][BANK_W-1:0]                  read_lane;
+  logic          [      BANKS-1:0][CAND_W-1:0]                  read_lane;
   logic          [      BANKS-1:0]                              read_grant;
 
   // Peel pipeline, one per bank of the far end
@@ -149,6 +164,7 @@ module amb_peel
 
   // Corrections
   logic          [      BANKS-1:0]                              corr_push;
+  correction_t   [      BANKS-1:0]                              corr_data;
   logic          [      BANKS-1:0]                              corr_ready;
   logic                                                         corr_busy;
 
@@ -191,14 +207,14 @@ module amb_peel
         .i_push_defect(push_defect[bank]),
         .i_pop_enable (pop_enable),
         .i_peeling    (peeling),
-        .o_req_valid  (req_valid[bank]),
-        .i_req_take   (req_take[bank]),
-        .o_req_node   (req_node[bank]),
-        .o_req_slot   (req_slot[bank]),
-        .o_req_defect (req_defect[bank]),
-        .o_req_other  (req_other[bank]),
-        .o_req_corr   (req_corr[bank]),
-        .o_req_anchor (req_anchor[bank]),
+        .o_req_valid  (offer_valid[bank]),
+        .i_req_take   (offer_take[bank]),
+        .o_req_node   (offer_node[bank]),
+        .o_req_slot   (offer_slot[bank]),
+        .o_req_defect (offer_defect[bank]),
+        .o_req_other  (offer_other[bank]),
+        .o_req_corr   (offer_corr[bank]),
+        .o_req_anchor (offer_anchor[bank]),
         .o_empty      (lane_empty[bank])
     );
 
@@ -256,12 +272,24 @@ module amb_peel
       .i_flush(i_flush),
       .i_valid(corr_push),
       .o_ready(corr_ready),
-      .i_corr (req_corr),
+      .i_corr (corr_data),
       .o_valid(o_corr_valid),
       .i_ready(i_corr_ready),
       .o_corr (o_corr),
       .o_busy (corr_busy)
   );
+
+  always_comb begin
+    for (int c = 0; c < CANDS; c++) begin
+      req_valid[c]  = offer_valid[c%BANKS][c/BANKS];
+      req_node[c]   = offer_node[c%BANKS][c/BANKS];
+      req_slot[c]   = offer_slot[c%BANKS][c/BANKS];
+      req_defect[c] = offer_defect[c%BANKS][c/BANKS];
+      req_other[c]  = offer_other[c%BANKS][c/BANKS];
+      req_corr[c]   = offer_corr[c%BANKS][c/BANKS];
+      req_anchor[c] = offer_anchor[c%BANKS][c/BANKS];
+    end
+  end
 
   // Pick the read of each bank from the requests alone, so that the address does not wait for
   // the leaf checks. A candidate that then loses its checks leaves the port idle for a cycle.
@@ -269,47 +297,59 @@ module amb_peel
     read_found = '0;
     read_lane  = '0;
     for (int b = 0; b < BANKS; b++) begin
-      for (int lane = BANKS - 1; lane >= 0; lane--) begin
+      for (int lane = CANDS - 1; lane >= 0; lane--) begin
         if (req_valid[lane] && !req_boundary[lane] && req_other[lane][BANK_W-1:0] == BANK_W'(b)) begin
           read_found[b] = 1'b1;
-          read_lane[b]  = BANK_W'(lane);
+          read_lane[b]  = CAND_W'(lane);
         end
       end
     end
   end
 
   always_comb begin
-    for (int lane = 0; lane < BANKS; lane++) begin
-      req_boundary[lane] = (req_other[lane] == BOUNDARY_NODE);
+    for (int c = 0; c < CANDS; c++) begin
+      req_boundary[c] = (req_other[c] == BOUNDARY_NODE);
     end
   end
 
   // Check each leaf request
   always_comb begin
-    for (int lane = 0; lane < BANKS; lane++) begin
+    for (int c = 0; c < CANDS; c++) begin
       logic granted;
       // The root of an odd capped cluster stays, as B does, so the cut side is the one without it
-      req_live[lane] = !node_bit(peeled_r, req_node[lane]) && !req_anchor[lane];
+      req_live[c] = !node_bit(peeled_r, req_node[c]) && !req_anchor[c];
 
       // A leaf whose own entry is still being updated by an earlier peel waits for that write
-      req_blocked[lane]  = (wait_valid_r[lane] && wait_other_r[lane] == req_node[lane])
-          || (modify_valid_r[lane] && modify_other_r[lane] == req_node[lane]);
+      req_blocked[c] = (wait_valid_r[c%BANKS] && wait_other_r[c%BANKS] == req_node[c])
+          || (modify_valid_r[c%BANKS] && modify_other_r[c%BANKS] == req_node[c]);
 
       // The two ends of a lone edge must not both peel it in one cycle
-      for (int other = 0; other < lane; other++) begin
-        if (req_valid[other] && req_other[other] == req_node[lane]) begin
-          req_blocked[lane] = 1'b1;
+      for (int other = 0; other < c; other++) begin
+        if (req_valid[other] && req_other[other] == req_node[c]) begin
+          req_blocked[c] = 1'b1;
         end
       end
 
-      granted = req_boundary[lane] || (read_found[req_other[lane][BANK_W-1:0]]
-          && read_lane[req_other[lane][BANK_W-1:0]] == BANK_W'(lane));
-      req_take[lane] = peeling && req_valid[lane] && (!req_live[lane]
-          || (!req_blocked[lane] && (!req_defect[lane] || corr_ready[lane]) && granted));
-      corr_push[lane] = req_take[lane] && req_live[lane] && req_defect[lane];
+      granted = req_boundary[c] || (read_found[req_other[c][BANK_W-1:0]]
+          && read_lane[req_other[c][BANK_W-1:0]] == CAND_W'(c));
+      req_ready[c] = !req_blocked[c] && (!req_defect[c] || corr_ready[c%BANKS]) && granted;
+    end
+
+    // Peel at most one live leaf of a lane a cycle, the first offer first, and drop any dead one
+    for (int lane = 0; lane < BANKS; lane++) begin
+      req_peel[lane] = peeling && req_valid[lane] && req_live[lane] && req_ready[lane];
+      req_peel[lane+BANKS] = peeling && req_valid[lane+BANKS] && req_live[lane+BANKS]
+          && req_ready[lane+BANKS] && !req_peel[lane];
+      corr_push[lane] = (req_peel[lane] && req_defect[lane])
+          || (req_peel[lane+BANKS] && req_defect[lane+BANKS]);
+      corr_data[lane] = req_peel[lane] ? req_corr[lane] : req_corr[lane+BANKS];
+    end
+    for (int c = 0; c < CANDS; c++) begin
+      req_take[c] = req_peel[c] || (peeling && req_valid[c] && !req_live[c]);
+      offer_take[c%BANKS][c/BANKS] = req_take[c];
     end
     for (int b = 0; b < BANKS; b++) begin
-      read_grant[b] = read_found[b] && req_take[read_lane[b]] && req_live[read_lane[b]];
+      read_grant[b] = read_found[b] && req_peel[read_lane[b]];
     end
   end
 
@@ -421,9 +461,9 @@ module amb_peel
     if (i_bitmap_clear) begin
       peeled_r <= '0;
     end else begin
-      for (int lane = 0; lane < BANKS; lane++) begin
-        if (req_take[lane] && req_live[lane]) begin
-          peeled_r[req_node[lane][NODE_W-1:ANC_W]][req_node[lane][ANC_W-1:0]] <= 1'b1;
+      for (int c = 0; c < CANDS; c++) begin
+        if (req_peel[c]) begin
+          peeled_r[req_node[c][NODE_W-1:ANC_W]][req_node[c][ANC_W-1:0]] <= 1'b1;
         end
       end
       for (int b = 0; b < BANKS; b++) begin
@@ -587,7 +627,8 @@ module amb_peel
 
     a_lane_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        req_valid[bank] |-> req_node[bank][BANK_W-1:0] == BANK_W'(bank))
+        (!offer_valid[bank][0] || offer_node[bank][0][BANK_W-1:0] == BANK_W'(bank))
+        && (!offer_valid[bank][1] || offer_node[bank][1][BANK_W-1:0] == BANK_W'(bank)))
     else $error("leaf queued in the lane of another bank");
 
     a_far_bank :
@@ -595,10 +636,13 @@ module amb_peel
         wait_valid_r[bank] |-> wait_other_r[bank][BANK_W-1:0] == BANK_W'(bank))
     else $error("peel read on the wrong bank");
 
+  end
+
+  for (genvar cand = 0; cand < CANDS; cand++) begin : g_cand_checks
     a_top_edge_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        req_take[bank] && req_live[bank] && req_slot[bank] == SLOT_UP
-        && req_node[bank][NODE_W-1:ANC_W] == top_layer |-> top_open_r)
+        req_peel[cand] && req_slot[cand] == SLOT_UP
+        && req_node[cand][NODE_W-1:ANC_W] == top_layer |-> top_open_r)
     else $error("tree edge above a closed top layer");
   end
 `endif

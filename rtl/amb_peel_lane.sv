@@ -27,15 +27,15 @@ module amb_peel_lane
     input  logic        [           1:0]                i_push_defect,
     input  logic                                        i_pop_enable,
     input  logic                                        i_peeling,
-    // Leaf ready to peel
-    output logic                                        o_req_valid,
-    input  logic                                        i_req_take,
-    output logic        [    NODE_W-1:0]                o_req_node,
-    output logic        [    SLOT_W-1:0]                o_req_slot,
-    output logic                                        o_req_defect,
-    output logic        [    NODE_W-1:0]                o_req_other,
-    output correction_t                                 o_req_corr,
-    output logic                                        o_req_anchor,
+    // Two leaves ready to peel
+    output logic        [           1:0]                o_req_valid,
+    input  logic        [           1:0]                i_req_take,
+    output logic        [           1:0][   NODE_W-1:0] o_req_node,
+    output logic        [           1:0][   SLOT_W-1:0] o_req_slot,
+    output logic        [           1:0]                o_req_defect,
+    output logic        [           1:0][   NODE_W-1:0] o_req_other,
+    output correction_t [           1:0]                o_req_corr,
+    output logic        [           1:0]                o_req_anchor,
     output logic                                        o_empty
 );
 
@@ -94,11 +94,14 @@ module amb_peel_lane
   logic        [      DATA_W-1:0]             geom_second;
   logic        [      NODE_W-1:0]             head_other;
   correction_t                                head_corr;
-  logic                                       req_valid_r;
-  leaf_t                                      req_leaf_r;
-  logic        [      NODE_W-1:0]             req_other_r;
-  correction_t                                req_corr_r;
-  logic                                       req_anchor_r;
+  logic        [             1:0]             req_free;
+  logic        [             1:0]             req_load;
+  logic                                       head_pop;
+  logic        [             1:0]             req_valid_r;
+  leaf_t       [             1:0]             req_leaf_r;
+  logic        [             1:0][NODE_W-1:0] req_other_r;
+  correction_t [             1:0]             req_corr_r;
+  logic        [             1:0]             req_anchor_r;
 
   amb_ram_2p #(
       .WORDS(QUEUE_WORDS),
@@ -301,35 +304,50 @@ module amb_peel_lane
     end
   end
 
-  // Request register
-  assign found_pop = found_valid && (!req_valid_r || i_req_take);
-  assign skid_pop  = !found_valid && skid_valid && (!req_valid_r || i_req_take);
+  // Load the head leaf into a free request slot, the first one first
+  always_comb begin
+    req_free    = ~req_valid_r | i_req_take;
+    req_load    = '0;
+    req_load[0] = head_valid && req_free[0];
+    req_load[1] = head_valid && !req_free[0] && req_free[1];
+  end
+
+  assign head_pop  = |req_load;
+  assign found_pop = found_valid && head_pop;
+  assign skid_pop  = !found_valid && skid_valid && head_pop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      req_valid_r <= 1'b0;
-    end else if (!req_valid_r || i_req_take) begin
-      req_valid_r <= head_valid;
+      req_valid_r <= '0;
+    end else begin
+      req_valid_r <= (req_valid_r & ~i_req_take) | req_load;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (found_pop || skid_pop) begin
-      req_leaf_r   <= head;
-      req_other_r  <= head_other;
-      req_corr_r   <= head_corr;
-      req_anchor_r <= amb_peel_pkg::node_bit(i_anchor, head.node);
+    for (int k = 0; k < 2; k++) begin
+      if (req_load[k]) begin
+        req_leaf_r[k]   <= head;
+        req_other_r[k]  <= head_other;
+        req_corr_r[k]   <= head_corr;
+        req_anchor_r[k] <= amb_peel_pkg::node_bit(i_anchor, head.node);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      o_req_node[k]   = req_leaf_r[k].node;
+      o_req_slot[k]   = req_leaf_r[k].slot;
+      o_req_defect[k] = req_leaf_r[k].defect;
     end
   end
 
   assign o_req_valid  = req_valid_r;
-  assign o_req_node   = req_leaf_r.node;
-  assign o_req_slot   = req_leaf_r.slot;
-  assign o_req_defect = req_leaf_r.defect;
   assign o_req_other  = req_other_r;
   assign o_req_corr   = req_corr_r;
   assign o_req_anchor = req_anchor_r;
-  assign o_empty      = (count_r == '0) && !fetch_r && !skid_valid && !found_valid && !req_valid_r;
+  assign o_empty      = (count_r == '0) && !fetch_r && !skid_valid && !found_valid && (req_valid_r == '0);
 
   // Assertions
 `ifndef SYNTHESIS
@@ -348,7 +366,7 @@ module amb_peel_lane
   else $error("prefetched leaf with a full skid buffer");
 
   a_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_take |-> req_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req_take & ~req_valid_r) == '0)
   else $error("leaf taken with no request");
 `endif
 
