@@ -634,10 +634,15 @@ tree slots. A write to the same node in either of the two cycles before is
 forwarded into that update. The build also keeps a flop map of the nodes of
 degree one. Once growth has ended, one amb_peel_scan per bank reads every node
 in that map and queues the true leaves by the bank of the node
-(amb_peel_lane). The engine then peels up to four leaves a cycle, one far-end
-read per bank, with the same forwarding. Corrections leave through one FIFO
-per lane and a round-robin merge (amb_peel_corr). The forest entry and the
-helper functions are in amb_peel_pkg.
+(amb_peel_lane). Each lane fills two request slots while the scan runs. A leaf
+that a peel finds is held in a four-entry FIFO of its lane and is offered ahead
+of the queued leaves, which keeps the peel of a long chain from waiting behind
+the scanned leaves. Once the scan has ended, the engine peels up to four leaves
+a cycle, at most one per lane, with one far-end read per bank and the same
+forwarding. The read of a bank goes to the first request that asks for it, the
+first slots of the four lanes ahead of the second slots. Corrections leave
+through one FIFO per lane and a round-robin merge (amb_peel_corr). The forest
+entry and the helper functions are in amb_peel_pkg.
 
 The forest banks are SRAM macros, so every forest read is captured through the
 bank and port mux alone. The window tag of the captured word is compared in the
