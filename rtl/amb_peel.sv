@@ -345,7 +345,7 @@ module amb_peel
       corr_data[lane] = req_peel[lane] ? req_corr[lane] : req_corr[lane+BANKS];
     end
     for (int c = 0; c < CANDS; c++) begin
-      req_take[c] = req_peel[c] || (peeling && req_valid[c] && !req_live[c]);
+      req_take[c]                  = req_peel[c] || (peeling && req_valid[c] && !req_live[c]);
       offer_take[c%BANKS][c/BANKS] = req_take[c];
     end
     for (int b = 0; b < BANKS; b++) begin

@@ -343,9 +343,9 @@ module amb_peel_lane
     end
   end
 
-  assign o_req_valid  = req_valid_r;
-  assign o_req_other  = req_other_r;
-  assign o_req_corr   = req_corr_r;
+  assign o_req_valid = req_valid_r;
+  assign o_req_other = req_other_r;
+  assign o_req_corr = req_corr_r;
   assign o_req_anchor = req_anchor_r;
   assign o_empty      = (count_r == '0) && !fetch_r && !skid_valid && !found_valid && (req_valid_r == '0);
 

@@ -255,8 +255,8 @@ module tb_decoder;
   end
 
   // Count the cycles of each peel, by pass
-  int                            peel_start_cycle = -1;
-  int                            peel_cycles            [2] [$];
+  int peel_start_cycle = -1;
+  int peel_cycles           [2][$];
 
   always @(posedge clk) begin
     if (!rst_n || !run || open) begin

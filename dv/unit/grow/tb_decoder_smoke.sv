@@ -49,7 +49,7 @@ module tb_decoder_smoke;
   int unsigned                 window_cycles;
   int unsigned                 phase_cycles      [PHASES];
   int unsigned                 phase_total       [PHASES];
-  int                          peel_all          [$];
+  int                          peel_all          [     $];
   int unsigned                 decode_total;
   int unsigned                 decode_max;
   int unsigned                 load_total;
