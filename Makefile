@@ -113,7 +113,7 @@ FORMAL_EXIT_WAIT ?= 120
 SV_FILES = $(shell find rtl dv \( -name '*.sv' -o -name '*.svh' \) -not -path 'dv/tests/fixtures/*' 2>/dev/null | sort)
 
 .PHONY: help lint test list-tests figures elab coverage coverage-report ci-test formal mutants check-kit \
-        synth gatesim equiv pnr pnr-check format format-fix versions clean
+        synth gatesim equiv pnr pnr-check pnr-check-test format format-fix versions clean
 
 help:
 	@echo "make lint        Verilator and slang lint of each design build"
@@ -132,6 +132,7 @@ help:
 	@echo "make pnr         synthesis, place and route, checks and equivalence of each unit (PNR_UNITS=...),"
 	@echo "                 then of the decoder and the instance (PNR_BLOCKS=...)"
 	@echo "make pnr-check   the layout figures again from the reports"
+	@echo "make pnr-check-test  the layout check's own cases, on made-up reports"
 	@echo "make pnr-abstract-NAME  abstract and timing models of a routed block (PNR_ABSTRACTS get them in make pnr)"
 	@echo "make pnr-equiv-NAME     the equivalence check of a routed unit or block again"
 	@echo "make format      Verible format check (format-fix rewrites the files)"
@@ -392,7 +393,11 @@ pnr-check:
 	@mkdir -p $(PNR_DIR)
 	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) \
 	  $(addprefix --abstract ,$(filter $(PNR_ABSTRACTS),$(PNR_UNITS) $(PNR_BLOCKS))) \
+	  $(foreach name,$(PNR_UNITS) $(PNR_BLOCKS),$(call pnr_macro_checks,$(name))) \
 	  $(foreach name,$(PNR_UNITS) $(PNR_BLOCKS),$(call pnr_folder,$(name))) | tee $(PNR_DIR)/summary.txt
+
+pnr-check-test:
+	$(PYTHON) syn/test_check_layout.py
 
 # Place blocks laid out apart into the instance as hard macros
 # Each entry names an instance and the cell of its abstract. The cell's own run
@@ -404,6 +409,8 @@ PNR_PLATFORM       := ihp-sg13g2
 pnr_folder        = $(or $(PNR_FOLDER_$(1)),$(abspath $(PNR_DIR)/$(1)))
 pnr_macro_cells   = $(foreach pair,$(PNR_MACROS_$(1)),$(word 2,$(subst =, ,$(pair))))
 pnr_macro_results = $(foreach cell,$(call pnr_macro_cells,$(1)),$(call pnr_folder,$(cell))/results/$(PNR_PLATFORM)/$(cell)/base)
+pnr_macro_checks  = $(foreach pair,$(PNR_MACROS_$(1)),\
+  --macro $(word 1,$(subst =, ,$(pair)))=$(call pnr_folder,$(word 2,$(subst =, ,$(pair)))))
 
 # Prove the instance from its two resets
 # With the decoders as boxes, the check of the routed instance found no
@@ -478,7 +485,7 @@ pnr-%: check-kit
 	$(if $(filter $*,$(PNR_ABSTRACTS)),$(MAKE) --no-print-directory pnr-abstract-$$unit || true;) \
 	$(MAKE) --no-print-directory pnr-equiv-$$unit || true; \
 	$(PYTHON) $(PNR_CHECK) $(addprefix --period ,$(PNR_PERIODS)) \
-	  $(if $(filter $*,$(PNR_ABSTRACTS)),--abstract $*) $$dir | tee $$dir/check.txt
+	  $(if $(filter $*,$(PNR_ABSTRACTS)),--abstract $*) $(call pnr_macro_checks,$*) $$dir | tee $$dir/check.txt
 
 # Prove a routed netlist equal to its RTL
 # The more specific pattern sets the variables that pnr-% would take from the

@@ -10,7 +10,6 @@ CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
 SHOWN_FAILING = 20
 STEPS = ("synth", "layout", "abstract", "equiv")
-MODEL_TOLERANCE = 0.01
 CLASSES = ("inside", "ports")
 LISTED_MISSES = Path(__file__).resolve().parent / "listed_misses.txt"
 
@@ -29,6 +28,7 @@ class Unit:
         self.worst = {}
         self.classes_shown = []
         self.classes = {}
+        self.margins_shown = []
 
     def stage_folder(self, kind):
         return self.folder / kind / self.platform / self.name / "base"
@@ -439,27 +439,11 @@ def read_abstract(unit):
         )
 
     # Compare the slack through each port of the models with the routed block
-    reports = unit.stage_folder("reports")
-    timed = {}
-    transitions = {}
-    for side in ("block", "model"):
-        text = unit.read(reports / f"abstract_{side}.rpt", f"port timing of the {side}")
-        if text is None:
-            return
-        timed[side] = {}
-        for line in text.splitlines():
-            words = line.split()
-            if words[:1] == ["port"] and len(words) == 6:
-                timed[side][tuple(words[1:5])] = None if words[5] == "none" else float(words[5])
-            elif words[:1] == ["input_transition"] and len(words) == 2:
-                transitions[side] = words[1]
-            elif words[:1] != ["ports"]:
-                unit.problems.append(f"port timing of the {side} line not understood: {line}")
-    # Both sides must drive the inputs alike, or the comparison means nothing
-    if set(transitions) != {"block", "model"} or transitions["block"] != transitions["model"]:
-        unit.problems.append(f"port timing of the block and the model differ in input transition: {transitions}")
+    read = read_port_timing(unit)
+    if read is None:
         return
-    unit.abstract.append(f"port timing compared with a transition of {transitions['block']} ns at every input")
+    timed, transition = read
+    unit.abstract.append(f"port timing compared with a transition of {transition} ns at every input")
     expected = set()
     for port, direction in ports.items():
         if port in clock_ports:
@@ -473,7 +457,6 @@ def read_abstract(unit):
                 f"port timing of the {side} has {len(timed[side])} port checks, not the {len(expected)} of the ports"
             )
             return
-    optimistic = []
     pessimism = (0.0, None)
     for corner in CORNERS:
         for kind in CHECKS:
@@ -483,10 +466,6 @@ def read_abstract(unit):
                 worst = {}
                 for key in keys:
                     block, model = timed["block"][key], timed["model"][key]
-                    if block is None and model is None:
-                        continue
-                    if block is not None and (model is None or model > block + MODEL_TOLERANCE):
-                        optimistic.append((key, block, model))
                     if block is not None and model is not None and block - model > pessimism[0]:
                         pessimism = (block - model, key)
                     for side, slack in (("block", block), ("model", model)):
@@ -503,11 +482,131 @@ def read_abstract(unit):
     if pessimism[1]:
         port, direction, kind, corner = pessimism[1]
         unit.abstract.append(f"models at most {pessimism[0]:.3f} ns below the routed block ({kind} {corner} at {port})")
-    for (port, direction, kind, corner), block, model in optimistic[:SHOWN_FAILING]:
-        model_text = "no path" if model is None else f"{model:.3f} ns"
-        unit.problems.append(f"model {kind} {corner} at {port}: {model_text}, routed block {block:.3f} ns")
-    if len(optimistic) > SHOWN_FAILING:
-        unit.problems.append(f"{len(optimistic) - SHOWN_FAILING} more port checks where a model is optimistic")
+
+    # Give the worst optimism of each check, corner and direction
+    # A bounded optimism is the margin that the instance must keep on its paths
+    # through the block's ports (check_margins). A port that the routed block
+    # times and a model does not has no bound, so the block fails.
+    margins, unbounded, counts = model_margins(timed)
+    for corner in CORNERS:
+        for kind in CHECKS:
+            for direction in ("in", "out"):
+                found = margins.get((kind, corner, direction))
+                if found is None:
+                    continue
+                optimism, port, block, model = found
+                label = "into" if direction == "in" else "out of"
+                verdict = (
+                    f"{counts[(kind, corner, direction)]} port checks optimistic"
+                    if optimism > 0 else "no port check optimistic"
+                )
+                unit.abstract.append(
+                    f"model optimism {kind} {corner} {label} the block {optimism:.3f} ns at {port} "
+                    f"(model {model:.3f} ns, routed {block:.3f} ns), {verdict}"
+                )
+    for port, direction, kind, corner in unbounded[:SHOWN_FAILING]:
+        unit.problems.append(f"model {kind} {corner} at {port}: no path, routed block {timed['block'][(port, direction, kind, corner)]:.3f} ns")
+    if len(unbounded) > SHOWN_FAILING:
+        unit.problems.append(f"{len(unbounded) - SHOWN_FAILING} more port checks without a path in a model")
+
+
+def read_port_timing(unit):
+    # Read the slack through each port of the routed block and of its models
+    reports = unit.stage_folder("reports")
+    timed = {}
+    transitions = {}
+    for side in ("block", "model"):
+        text = unit.read(reports / f"abstract_{side}.rpt", f"port timing of the {side}")
+        if text is None:
+            return None
+        timed[side] = {}
+        for line in text.splitlines():
+            words = line.split()
+            if words[:1] == ["port"] and len(words) == 6:
+                timed[side][tuple(words[1:5])] = None if words[5] == "none" else float(words[5])
+            elif words[:1] == ["input_transition"] and len(words) == 2:
+                transitions[side] = words[1]
+            elif words[:1] != ["ports"]:
+                unit.problems.append(f"port timing of the {side} line not understood: {line}")
+    # Both sides must drive the inputs alike, or the comparison means nothing
+    if set(transitions) != {"block", "model"} or transitions["block"] != transitions["model"]:
+        unit.problems.append(f"port timing of the block and the model differ in input transition: {transitions}")
+        return None
+    return timed, transitions["block"]
+
+
+def model_margins(timed):
+    # Take the model's slack less the routed block's at every port check
+    margins = {}
+    unbounded = []
+    counts = {}
+    for key, block in sorted(timed["block"].items()):
+        if block is None:
+            continue
+        model = timed["model"].get(key)
+        if model is None:
+            unbounded.append(key)
+            continue
+        port, direction, kind, corner = key
+        optimism = round(model - block, 3) + 0.0
+        group = (kind, corner, direction)
+        counts[group] = counts.get(group, 0) + (optimism > 0)
+        if group not in margins or optimism > margins[group][0]:
+            margins[group] = (optimism, port, block, model)
+    return margins, unbounded, counts
+
+
+def read_macro_margins(pairs, platform):
+    # Read each hard block's optimism from the abstract check of its own run
+    found = {}
+    problems = []
+    for pair in pairs:
+        instance, _, folder = pair.partition("=")
+        if not instance or not folder:
+            problems.append(f"--macro {pair} is not INSTANCE=FOLDER")
+            continue
+        block = Unit(folder, platform)
+        read = read_port_timing(block) if block.folder.is_dir() else None
+        if read is None:
+            problems.extend(f"macro {instance} ({block.name}): {problem}" for problem in block.problems)
+            problems.append(f"macro {instance} ({block.name}): no abstract check in {block.folder}")
+            continue
+        margins, unbounded, _ = model_margins(read[0])
+        found[instance] = (block.name, margins, unbounded)
+    return found, problems
+
+
+def check_margins(unit, macros):
+    # A path through a hard block's port must keep the block's worst optimism as slack
+    for name, kind, corner, direction, slack, timed, pins, start, end in unit.blocks:
+        if name not in macros:
+            unit.problems.append(f"macro {name} has no abstract check to take its margin from")
+            continue
+        cell, margins, unbounded = macros[name]
+        label = "into" if direction == "in" else "out of"
+        if any(key[1:] == (direction, kind, corner) for key in unbounded):
+            unit.problems.append(f"{kind} {corner} {label} macro {name}: a port of {cell} has no path in its model")
+            continue
+        found = margins.get((kind, corner, direction))
+        if found is None:
+            if slack != "none":
+                unit.problems.append(f"{kind} {corner} {label} macro {name}: {cell} has no such port check")
+            continue
+        optimism, port = found[:2]
+        margin = max(optimism, 0.0)
+        if slack == "none":
+            unit.margins_shown.append(f"{kind} {corner} {label} macro {name}: no timed path, margin {margin:.3f} ns")
+            continue
+        verdict = "kept" if float(slack) >= margin else "NOT kept"
+        unit.margins_shown.append(
+            f"{kind} {corner} {label} macro {name} {float(slack):.3f} ns against the margin {margin:.3f} ns "
+            f"of {cell} at {port}, {verdict}"
+        )
+        if float(slack) < margin:
+            unit.problems.append(
+                f"{kind} slack {float(slack):.3f} ns at the {corner} corner {label} macro {name} is below the "
+                f"optimism {margin:.3f} ns of the model of {cell} at {port}"
+            )
 
 
 def read_run(unit):
@@ -594,9 +693,15 @@ def main():
     parser.add_argument(
         "--misses", type=Path, default=LISTED_MISSES, help="listed misses, one line per block, check, corner and path class"
     )
+    parser.add_argument(
+        "--macro", action="append", default=[], metavar="INSTANCE=FOLDER",
+        help="hard block instance and the layout folder of its own run"
+    )
     parser.add_argument("units", nargs="+", help="layout folder of each unit")
     args = parser.parse_args()
     listed, listing_problems = read_listed_misses(args.misses)
+    macros, macro_problems = read_macro_margins(args.macro, args.platform)
+    listing_problems += macro_problems
     for problem in listing_problems:
         print(f"layout: {problem}")
     periods = {}
@@ -625,6 +730,7 @@ def main():
             read_equivalence(unit)
             if unit.name in args.abstract:
                 read_abstract(unit)
+            check_margins(unit, macros)
         figures = unit.figures
         area = figures.get("cell_area", 0) + figures.get("macro_area", 0) if "cell_area" in figures else None
         result = "FAIL" if unit.problems else "PASS"
@@ -653,7 +759,7 @@ def main():
         show_paths(unit)
         for line in unit.classes_shown:
             print(f"layout:   {unit.name}: {line}")
-        for line in unit.abstract:
+        for line in unit.abstract + unit.margins_shown:
             print(f"layout:   {unit.name}: {line}")
         for problem in unit.problems:
             print(f"layout:   {unit.name}: {problem}")
