@@ -119,6 +119,12 @@ endif
 ifneq ($(filter $(TOP),amb_decoder amb_decoder_z),)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)place_decoder.tcl
 export PLACE_PINS_ARGS     = -exclude bottom:* -exclude left:* -exclude right:*
+
+# Repair the decoder's setup paths to a margin
+# Repair runs on estimated parasitics and stops at zero slack, and detailed
+# routing then took up to 0.67 ns from the decoder's paths. The margin asks
+# the floorplan, clock tree and global route repairs for that much more.
+export SETUP_SLACK_MARGIN  = 0.4
 endif
 
 # Widen the margin between die and core
