@@ -548,11 +548,15 @@ def model_margins(timed):
             unbounded.append(key)
             continue
         port, direction, kind, corner = key
-        optimism = round(model - block, 3) + 0.0
+        optimism = model - block
         group = (kind, corner, direction)
-        counts[group] = counts.get(group, 0) + (optimism > 0)
+        counts[group] = counts.get(group, 0) + (round(optimism, 3) > 0)
         if group not in margins or optimism > margins[group][0]:
             margins[group] = (optimism, port, block, model)
+
+    # Round to the picosecond, the resolution of the listed figures
+    for group, (optimism, port, block, model) in margins.items():
+        margins[group] = (round(optimism, 3) + 0.0, port, block, model)
     return margins, unbounded, counts
 
 
