@@ -125,6 +125,9 @@ export PLACE_PINS_ARGS     = -exclude bottom:* -exclude left:* -exclude right:*
 # routing then took up to 0.67 ns from the decoder's paths. The margin asks
 # the floorplan, clock tree and global route repairs for that much more.
 export SETUP_SLACK_MARGIN  = 0.4
+
+# Repair the routed decoder on extracted wires
+export POST_DETAIL_ROUTE_TCL = $(SYN_DIR)../tools/repair_routed.tcl
 endif
 
 # Widen the margin between die and core
