@@ -106,7 +106,9 @@ module tb_env
   longint        level_cycle = -1;
   longint        early_level_cycle = -1;
   longint        release_cycle = -1;
-  longint        level_zero_cycle = -1;
+  longint        return_cycle = -1;
+  longint        level_falls               [          $];
+  logic          level_up = 1'b0;
   longint        burst_end_cycle = -1;
   int            poll_peak = 0;
   longint        poll_cycle                [          $];
@@ -1025,9 +1027,8 @@ module tb_env
           )) begin
         burst_end_cycle = readout.round_accept[burst_end_round];
       end
-      if (burst_end_cycle >= 0 && level_cycle >= 0 && level_zero_cycle < 0 && throttle_level == 0) begin
-        level_zero_cycle = cycle;
-      end
+      if (burst_end_cycle >= 0 && level_up && throttle_level === 3'd0) level_falls.push_back(cycle);
+      level_up = throttle_level !== 3'd0;
       if (stall === 1'b1) stall_reasons[stall_reason]++;
     end
   end
@@ -1122,6 +1123,14 @@ module tb_env
     $display("METRIC %s%s %0.1f %s%s", PREFIX, what, value, unit, target);
   endfunction
 
+  // Print every value of one measure of a draw, for pooling draws run apart
+  function automatic void samples(string what, longint values[$]);
+    string text;
+    text = "";
+    foreach (values[k]) text = {text, $sformatf(" %0d", values[k])};
+    $display("SAMPLES %s%s%s%s", PREFIX, what, draw_field(), text);
+  endfunction
+
   // Print mean, 99th percentile (nearest rank) and worst of one measure on a FIGURE line
   function automatic void figure(string what, longint values[$], string count_name, string extra);
     longint sorted[$];
@@ -1166,6 +1175,7 @@ module tb_env
       end
       if (pool) begin
         foreach (latency[k]) pooled_decode[t].push_back(latency[k]);
+        samples($sformatf("decode type=%s", t == 0 ? "x" : "z"), latency);
         figure($sformatf("decode type=%s", t == 0 ? "x" : "z"), latency, "windows", {
                " from=last_frame", draw_field()});
       end else begin
@@ -1193,6 +1203,7 @@ module tb_env
       error(name, "no feed-forward response could be timed");
     end else if (pool) begin
       foreach (latency[k]) pooled_latency.push_back(latency[k]);
+      samples("ff_latency", latency);
       figure("ff_latency", latency, "responses", draw_field());
     end else begin
       check_latency(latency, "");
@@ -1321,7 +1332,7 @@ module tb_env
       end
     end
 
-    // Rounds from the end of the burst until depth, past its peak, is below THROTTLE_1.RELEASE
+    // Find the first poll past the peak that reads depth below THROTTLE_1.RELEASE
     begin
       int peak_index;
       peak_index = 0;
@@ -1333,22 +1344,47 @@ module tb_env
           release_cycle = poll_cycle[k];
         end
       end
+
+      // Time the return by the first fall of the throttle level to 0 past the peak.
+      // A commit can take depth below RELEASE for less than a poll period before the next
+      // frame lifts it again, so the polls alone can miss the return by several rounds.
+      if (poll_cycle.size() != 0) begin
+        foreach (level_falls[k]) begin
+          if (return_cycle < 0 && level_falls[k] > poll_cycle[peak_index]) return_cycle = level_falls[k];
+        end
+      end
     end
-    if (burst_end_cycle < 0 || release_cycle < 0) begin
+
+    // Check the level against the polls
+    if (!lost && release_cycle >= 0 && (return_cycle < 0 || return_cycle > release_cycle)) begin
+      error(name, $sformatf(
+            "depth read below RELEASE at cycle %0d, throttle level not 0 until cycle %0d",
+            release_cycle,
+            return_cycle
+            ));
+    end
+
+    if (burst_end_cycle < 0 || return_cycle < 0) begin
       if (!draws || !lost) begin
         error(name, $sformatf(
-              "release not measured: burst end %0d, release %0d", burst_end_cycle, release_cycle));
+              "release not measured: burst end %0d, level 0 at %0d, depth read below RELEASE at %0d",
+              burst_end_cycle,
+              return_cycle,
+              release_cycle
+              ));
       end
     end else begin
-      rounds = real'(release_cycle - burst_end_cycle) / round_period;
+      real polled;
+      polled = release_cycle < 0 ? -1.0 : real'(release_cycle - burst_end_cycle) / round_period;
+      rounds = real'(return_cycle - burst_end_cycle) / round_period;
       target = setting("target_release", 400);
       metric("release_rounds", rounds, "rounds", $sformatf(
-             " after the burst, level 0 after %0.1f (target %0d)",
-             real'(level_zero_cycle - burst_end_cycle) / round_period,
+             " after the burst to throttle level 0, depth read below RELEASE after %0.1f (target %0d)",
+             polled,
              target
              ));
-      $display("FIGURE %srelease rounds=%0.1f level_zero=%0.1f target=%0d%s", PREFIX, rounds,
-               real'(level_zero_cycle - burst_end_cycle) / round_period, target, draw_field());
+      $display("FIGURE %srelease rounds=%0.1f polled=%0.1f target=%0d%s", PREFIX, rounds, polled,
+               target, draw_field());
       if (!draws && rounds > target) begin
         error(name, $sformatf("depth released after %0.1f rounds, target %0d", rounds, target));
       end
@@ -2439,7 +2475,9 @@ module tb_env
     level_cycle       = -1;
     early_level_cycle = -1;
     release_cycle     = -1;
-    level_zero_cycle  = -1;
+    return_cycle      = -1;
+    level_up          = 1'b0;
+    level_falls.delete();
     burst_end_cycle   = -1;
     poll_peak         = 0;
     poll_cycle.delete();
@@ -2601,6 +2639,7 @@ module tb_env
         "[%s] DECODE_TIME average %0d maximum %0d, queue peak %0d, %0d grants, stall in %0d cycles",
         name, data[15:0], data[31:16], depth_register[24:16], sequencer.grants,
         sequencer.stall_cycles);
+    $display("[%s] link held off by tready in %0d cycles", name, readout.stall_cycles);
 
     check_windows();
     if (sequencer.responses != sequencer.expect_tag.size()) begin
