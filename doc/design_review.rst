@@ -283,8 +283,8 @@ same way. Both are built, and the rows name the tests of the instance.
      - Marks are written as the other type's pass-1 peel emits them, and each
        type starts pass 2 when its own pass 1 has ended and its marks have
        landed.
-     - ``top.burst_corr`` (peak 73 rounds, back within 98.6) and
-       ``top.burst_cal_corr`` (peak 157 rounds, back within 320.2, burst
+     - ``top.burst_corr`` (peak 73 rounds, back within 97.8) and
+       ``top.burst_cal_corr`` (peak 157 rounds, back within 314.1, burst
        windows at most 4,217 cycles), which report the mark cycles per type
        (at most 708), ``window.corr_route`` and ``window.corr_random`` for
        the end of each type's marks
