@@ -40,6 +40,8 @@ module tb_pass_probe
   longint pass1                    [2] [$];
   longint gap                      [2] [$];
   longint pass2                    [2] [$];
+  longint idle                     [2] [$];
+  longint load                     [$];
   int     windows_seen = 0;
   int     timeline_fd = 0;
   string  timeline_path;
@@ -115,7 +117,9 @@ module tb_pass_probe
         pass1[t].push_back(first_cycle[t] - launch_cycle);
         gap[t].push_back(marks[t]);
         pass2[t].push_back(done_cycle[t] - first_cycle[t] - marks[t]);
+        idle[t].push_back(commit_cycle - done_cycle[t]);
       end
+      if (open_cycle >= 0) load.push_back(launch_cycle - open_cycle);
     end
     if (timeline_fd != 0) begin
       $fdisplay(timeline_fd, "W %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", open_cycle,
@@ -127,11 +131,13 @@ module tb_pass_probe
   function automatic void figure(string what, int t, longint values[$]);
     longint sorted[$];
     longint sum;
+    string  type_field;
     sorted = values;
     sorted.sort();
     sum = 0;
     foreach (sorted[k]) sum += sorted[k];
-    $display("FIGURE %s type=%s mean=%0.1f p99=%0d max=%0d windows=%0d", what, t == 0 ? "x" : "z",
+    type_field = (t < 0) ? "" : $sformatf(" type=%s", t == 0 ? "x" : "z");
+    $display("FIGURE %s%s mean=%0.1f p99=%0d max=%0d windows=%0d", what, type_field,
              real'(sum) / sorted.size(), sorted[(sorted.size()*99+99)/100-1], sorted[$],
              sorted.size());
   endfunction
@@ -152,7 +158,9 @@ module tb_pass_probe
         figure("pass1", t, pass1[t]);
         figure("marks", t, gap[t]);
         figure("pass2", t, pass2[t]);
+        figure("idle", t, idle[t]);
       end
+      if (load.size() > 0) figure("load", -1, load);
     end
   endfunction
 
