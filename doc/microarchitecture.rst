@@ -929,10 +929,21 @@ go to the zero map when W_c is 0, and its overflow flag clears ``i_marked``.
 
 The scrubber rewrites a word under the tag of pass 1 and never runs in
 ``STATE_MARKS``, and a tag returns only after 2^EPOCH_W windows with two tags
-a window as with one, because the pass bit doubles the tags. ``SCRUB_QUOTA``
-is therefore unchanged. ``a_scrub_first_pass`` checks that no scrub, clear or
-load defect write happens under the tag of pass 2, and ``a_quota_covers_bank``
-that the quota covers a bank before a tag returns.
+a window as with one, because the pass bit doubles the tags. The pass bit
+returns to 0 with ``o_done`` as well as with the next open.
+
+Every window owes ``SCRUB_QUOTA`` scrub steps, paid from its open in idle
+cycles without a load and in ``STATE_PENDING`` before the launch. Once that
+quota is paid, the decoder pays up to one quota of the next window in
+advance, in idle cycles without a load and under the tag of the current
+window. A decoder that finishes before the other type, or that was loaded
+with gaps, then starts its next window without waiting for its scrub. Because a step can then carry a tag one window older than the
+window it is paid for, the quota must cover a bank in 2^EPOCH_W - 2 windows
+(55 words a window at d = 11, with 330 words a bank).
+``a_scrub_first_pass`` checks that no scrub, clear or load defect write
+happens under the tag of pass 2, ``a_quota_covers_bank`` that the quota
+covers a bank in time, and ``a_scrub_ahead_bound`` and ``a_scrub_early_idle``
+that an early scrub pays at most one quota ahead and only while idle.
 
 .. list-table:: Assertions of the two passes
    :header-rows: 1

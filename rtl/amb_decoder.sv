@@ -50,8 +50,9 @@ module amb_decoder
   localparam int unsigned ENTRY_W = amb_pkg::NODE_ENTRY_W;
   localparam int unsigned EPOCHS = 1 << EPOCH_W;
 
-  // A tag value returns after 2^EPOCH_W windows, so every word is scrubbed within one less
-  localparam int unsigned SCRUB_QUOTA = (BANK_WORDS + EPOCHS - 2) / (EPOCHS - 1);
+  // A tag value returns after 2^EPOCH_W windows, so every word is scrubbed within one less. A quota
+  // can be paid a window early under the older tag, so it covers a bank in two windows fewer.
+  localparam int unsigned SCRUB_QUOTA = (BANK_WORDS + EPOCHS - 3) / (EPOCHS - 2);
   localparam int unsigned QUOTA_W = $clog2(BANK_WORDS + 1);
 
   localparam int unsigned COUNT_W = 16;
@@ -75,6 +76,9 @@ module amb_decoder
   logic [BANK_ADDR_W-1:0] scrub_word_r;
   logic [QUOTA_W-1:0] scrub_owed_r;
   logic [QUOTA_W-1:0] scrub_carry_r;
+  logic [QUOTA_W-1:0] scrub_ahead_r;
+  logic scrub_due;
+  logic scrub_early;
   logic [EPOCH_W-1:0] scrub_epoch;
   logic scrub_force;
   logic [1:0] scrub_tail_r;
@@ -407,8 +411,14 @@ module amb_decoder
   // rewritten whatever their tag, because the new tag has already come round on them.
   assign scrub_force = (scrub_carry_r != '0);
   assign scrub_epoch = scrub_force ? epoch_r - 1'b1 : epoch_r;
-  assign scrub_valid = (scrub_force || scrub_owed_r != '0) && load_idle && !i_open
-      && ((state_r == STATE_IDLE && (scrub_force || !i_load_valid)) || state_r == STATE_PENDING);
+  assign scrub_due   = scrub_force || scrub_owed_r != '0;
+
+  // Pay the next window's quota early once this one is paid, while idle without a load, so that a
+  // backlog does not wait for it
+  assign scrub_early = !scrub_due && scrub_ahead_r != QUOTA_W'(SCRUB_QUOTA) && state_r == STATE_IDLE
+      && !i_load_valid;
+  assign scrub_valid = load_idle && !i_open && (scrub_early || (scrub_due
+      && ((state_r == STATE_IDLE && (scrub_force || !i_load_valid)) || state_r == STATE_PENDING)));
   assign launch = (state_r == STATE_PENDING) && !scrub_force && (scrub_owed_r == '0) && (scrub_tail_r == '0)
       && load_idle;
   assign peel_start = (state_r == STATE_DRAIN) && root_idle && build_idle && !res_valid;
@@ -435,6 +445,7 @@ module amb_decoder
       scrub_word_r  <= '0;
       scrub_owed_r  <= '0;
       scrub_carry_r <= '0;
+      scrub_ahead_r <= '0;
       scrub_tail_r  <= '0;
       capped_r      <= 1'b0;
     end else begin
@@ -442,15 +453,18 @@ module amb_decoder
       if (scrub_valid) begin
         if (scrub_force) begin
           scrub_carry_r <= scrub_carry_r - 1'b1;
-        end else begin
+        end else if (scrub_owed_r != '0) begin
           scrub_owed_r <= scrub_owed_r - 1'b1;
+        end else begin
+          scrub_ahead_r <= scrub_ahead_r + 1'b1;
         end
         scrub_word_r <= (scrub_word_r == BANK_ADDR_W'(BANK_WORDS - 1)) ? '0 : scrub_word_r + 1'b1;
       end
       // Carry the unpaid quota of an abandoned window, one full pass at most
       if (i_open && state_r != STATE_CLEAR) begin
-        epoch_r      <= epoch_r + 1'b1;
-        scrub_owed_r <= QUOTA_W'(SCRUB_QUOTA);
+        epoch_r       <= epoch_r + 1'b1;
+        scrub_owed_r  <= QUOTA_W'(SCRUB_QUOTA) - scrub_ahead_r;
+        scrub_ahead_r <= '0;
         if ({1'b0, scrub_carry_r} + {1'b0, scrub_owed_r} >= (QUOTA_W + 1)'(BANK_WORDS)) begin
           scrub_carry_r <= QUOTA_W'(BANK_WORDS);
         end else begin
@@ -513,7 +527,8 @@ module amb_decoder
 
   // Pass sequence of a correlated window
   // The pass bit changes only while the root table and the forest are idle, between the last
-  // correction of pass 1 and the replay of the defects, and returns to 0 when a window opens.
+  // correction of pass 1 and the replay of the defects. It returns to 0 when the window is done,
+  // so that an early scrub writes under the tag of pass 1, and when a window opens.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
       pass_r       <= 1'b0;
@@ -522,6 +537,8 @@ module amb_decoder
       peel_clear_r <= first_end;
       if (first_end) begin
         pass_r <= 1'b1;
+      end else if (o_done) begin
+        pass_r <= 1'b0;
       end
     end
   end
@@ -628,8 +645,18 @@ module amb_decoder
 
   a_quota_covers_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      SCRUB_QUOTA * (EPOCHS - 1) >= BANK_WORDS && TAG_W == EPOCH_W + 1)
+      SCRUB_QUOTA * (EPOCHS - 2) >= BANK_WORDS && TAG_W == EPOCH_W + 1)
   else $error("scrub quota does not cover a bank before a tag returns");
+
+  // An early scrub pays at most one window ahead, and only outside a window's decode
+  a_scrub_ahead_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_ahead_r <= QUOTA_W'(SCRUB_QUOTA))
+  else $error("scrub paid more than one window ahead");
+
+  a_scrub_early_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scrub_early && scrub_valid |-> state_r == STATE_IDLE && !pass_r && scrub_owed_r == '0)
+  else $error("early scrub during a decode or with a quota owed");
 `endif
 
 endmodule

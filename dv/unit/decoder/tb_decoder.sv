@@ -566,9 +566,9 @@ module tb_decoder;
       data            = '0;
       enable[bank][0] = 1'b1;
       word[bank][0]   = 9'(mark_node[k] / 4);
-      force u_dut.acc_en = enable;
-      force u_dut.acc_we = write;
-      force u_dut.acc_word = word;
+      force u_dut.mark_en = enable;
+      force u_dut.mark_we = write;
+      force u_dut.mark_word = word;
       @(negedge clk);
       entry = u_dut.acc_rdata[bank][0];
       if (mark_bit[k] == 5) begin
@@ -578,13 +578,13 @@ module tb_decoder;
       end
       write[bank][0] = 1'b1;
       data[bank][0]  = entry;
-      force u_dut.acc_we = write;
-      force u_dut.acc_wdata = data;
+      force u_dut.mark_we = write;
+      force u_dut.mark_wdata = data;
       @(negedge clk);
-      release u_dut.acc_en;
-      release u_dut.acc_we;
-      release u_dut.acc_word;
-      release u_dut.acc_wdata;
+      release u_dut.mark_en;
+      release u_dut.mark_we;
+      release u_dut.mark_word;
+      release u_dut.mark_wdata;
     end
     for (int k = 0; k < zero_node.size(); k++) begin
       zero_valid                    = '0;
