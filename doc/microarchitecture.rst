@@ -777,8 +777,8 @@ as in version 1.1.
    * - ``o_done``, ``o_status``
      - out
      - 
-     - as before, after the last correction of the committed pass (pass 2
-       with correlation on)
+     - pulse after the last correction of the committed pass (pass 2 with
+       correlation on)
    * - ``o_mark_status``
      - out
      - mark_status_t
@@ -858,7 +858,8 @@ passes.
      - growth from the load
      - growth from the replayed defects, with the marks
    * - ``STATE_DRAIN``
-     - marks may land from here on, since growth no longer uses the node store
+     - marks may land from here on, because growth has stopped using the
+       node store
      - as pass 1
    * - ``STATE_PEEL``
      - corrections leave with ``o_corr_first``, then ``o_first_done``
@@ -1376,139 +1377,82 @@ a window find no active cluster and start no pass, so the profile gives them
 apart and also shares them over the passes of the run. The nodes a cycle are
 the nodes grown over the cycles of the growth phase.
 
-The table gives the pass at d = 11 as version 1.1 had it and as it is now,
-with the last activity queries shared over the passes. The 1% calibrated run
-uses a table of scale 2 from error rates spread over a decade (weights 8 to
-13). The runs are ``make test TESTS=decoder_budget_calibrated_1pct``,
-``decoder_budget_1pct`` and ``decoder_budget_10pct``, each a run of the growth
-testbench with four lanes on the same windows for both versions, so the passes
-a window (9.95, 2.90 and 4.67) and the zero-weight fusion (2.0 cycles a
-window) are the same. The profile also counts the queried nodes whose cluster
+The table gives the pass at d = 11 with the last activity queries shared
+over the passes. The 1% calibrated run uses a table of scale 2 from error
+rates spread over a decade (weights 8 to 13). The runs are ``make test
+TESTS=decoder_budget_calibrated_1pct``, ``decoder_budget_1pct`` and
+``decoder_budget_10pct``, each a run of the growth testbench with four lanes,
+with 9.95, 2.90 and 4.67 passes a window and 2.0 cycles a window of
+zero-weight fusion. The profile also counts the queried nodes whose cluster
 no union changed since their last query.
+
+.. FIGURE: pass profile of the three runs on this revision (query groups of one row, four find slots)
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - 1% calibrated, 1.1
      - 1% calibrated
-     - 1% reset, 1.1
      - 1% reset
-     - 10% reset, 1.1
      - 10% reset
    * - Query groups a pass
-     - 14.3
      - 6.4
-     - 17.1
      - 10.8
-     - 72.9
      - 56.8
    * - Queried nodes a pass (in a cluster that no union changed)
-     - 30.6
      - 16.5 (3.5)
-     - 36.1
      - 26.4 (3.1)
-     - 249.8
      - 223.9 (70.7)
    * - Activity queries, cycles a pass
-     - 28.7
      - 14.4
-     - 33.4
      - 20.0
-     - 135.0
      - 79.7
    * - Limit scan
-     - 4.2
      - 4.6
-     - 8.7
      - 11.2
-     - 0.2
      - 0.1
    * - Growth scan
      - 33.0
-     - 33.0
      - 29.4
-     - 29.4
-     - 119.5
      - 119.5
    * - Union stalls
      - 1.0
-     - 1.0
      - 26.4
-     - 26.4
-     - 173.0
      - 173.0
    * - Phase changes (of which union drain)
-     - 8.8 (3.1)
      - 7.8 (3.1)
-     - 11.2 (5.1)
      - 10.2 (5.1)
-     - 11.0 (5.9)
      - 10.9 (5.9)
    * - Total, cycles a pass
-     - 75.6
      - 60.8
-     - 109.1
      - 97.0
-     - 438.7
      - 383.1
    * - Nodes a cycle in the growth scans
-     - 0.35
      - 0.36
-     - 0.20
      - 0.21
      - 0.24
-     - 0.24
    * - Mean decode, cycles a window (the longest)
-     - 808
      - 661
-     - 379
      - 345
-     - 2,455 (3,196)
      - 2,197 (2,825)
 
-The activity queries are the largest fixed cost of version 1.1's pass, and
-three changes act on them. The class rule of `Activity kept across passes`_
-halves the queried nodes at 1% with the calibrated table, and a query group
-that spanned two rows took 2.6 nodes where it took 2.1. The root table holds
-eight query groups in flight where it held four, which matters at 10%, where
-the groups queued for a free slot, and a query of a root leaves a cycle
-sooner.
-The phase changes lose the start of the growth scan, which now runs behind the
-last activity result and the limit scan, and a part of the start of the query
-scan, which waits at its first row for the unions to settle.
+The profile was measured with query groups that could span two rows and
+with one request in flight in the root table, so its union stalls and totals
+are above those of the design as built (see the root table's Figures). A
+group of two rows needs a second row search and a row for every lane in the
+frontier scan, so the query groups take one row each. That costs 0.9 and 1.3
+cycles a pass at 1%, and 6.2 cycles (1.9%) at 10%.
 
-The table was measured with query groups that could span two rows. Such a
-group needed a second row search and a row for every lane in the frontier
-scan, and the query groups now take one row each. On the revision that made
-that change, the same three runs gave these figures with the last activity
-queries shared over the passes.
+The activity queries are the largest fixed cost of a pass, and three
+features keep them short. The class rule of `Activity kept across passes`_
+halves the queried nodes at 1% with the calibrated table. The root table
+holds eight query groups in flight, which matters at 10%, where the groups
+would otherwise queue for a free slot. The phase changes hold the start of
+the growth scan, which runs behind the last activity result and the limit
+scan, and a part of the start of the query scan, which waits at its first row
+for the unions to settle.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - 1% calibrated
-     - 1% reset
-     - 10% reset
-   * - Query groups a pass, two rows / one row
-     - 6.4 / 7.8
-     - 10.8 / 12.8
-     - 56.8 / 65.4
-   * - Total, cycles a pass, two rows / one row
-     - 48.3 / 49.2
-     - 82.8 / 84.1
-     - 331.9 / 338.1
-   * - Mean decode, cycles a window, two rows / one row
-     - 536.8 / 545.2
-     - 303.3 / 307.2
-     - 1,957.0 / 1,986.7
-
-The single-row group costs 0.9 and 1.3 cycles a pass at 1%, and 6.2 cycles
-(1.9%) at 10%.
-
-Three steps toward a cheaper pass were weighed and left out, or kept as they
-were, by the figures above:
+Three steps toward a cheaper pass were weighed and left out:
 
 * Queries only for the nodes whose cluster a union changed, from a root kept
   for every candidate. The class rule already queries only 3.5 more nodes a
@@ -1518,12 +1462,11 @@ were, by the figures above:
   candidate, at one group a cycle like the query that it saves. At 10% it
   would drop 70.7 of 223.9 nodes, but the queries there take 79.7 of 383.1
   cycles a pass, behind the union stalls and the growth scan.
-* A limit scan that no longer waits for the activity of the row above. It
-  already overlaps the queries row by row, as in version 1.1. What runs after
-  the last result (4.6 cycles a pass at 1% calibrated) is mostly the first
-  pass (33.0 cycles of its window), where every defect is new and the limit
-  scan is held to one group in three cycles by the read stage, not by the
-  queries.
+* A limit scan that does not wait for the activity of the row above. It
+  overlaps the queries row by row. What runs after the last result (4.6
+  cycles a pass at 1% calibrated) is mostly the first pass (33.0 cycles of
+  its window), where every defect is new and the limit scan is held to one
+  group in three cycles by the read stage, not by the queries.
 * A query that enters the root table before the last union of the pass. The
   union drain (3.1 cycles a pass at 1% calibrated) remains, because a query
   must see every union of the pass.
@@ -2305,11 +2248,6 @@ one request every two cycles. The unit testbench (``root_lanes4``) takes
      - Cycles a pass at 1%
      - Nodes a cycle at 10%
      - Cycles a pass at 10%
-   * - one request in flight (version 1.1)
-     - 0.262
-     - 82.8
-     - 0.294
-     - 331.9
    * - 2
      - 0.345
      - 74.0
@@ -2326,90 +2264,49 @@ one request every two cycles. The unit testbench (``root_lanes4``) takes
      - 0.433
      - 264.0
 
-With four slots the union stalls of a 10% pass fall from 179.8 to 79.6 cycles,
-and the growth scan (82.6 cycles) is the largest class of the pass profile.
-The growth scans reach 0.43 nodes a cycle at 10%, short of the 0.6 that the
-architecture asks for. The dense passes still wait for the resolve, which
-takes one request every two cycles, and the extra cycles of the correct stage
-lengthen the drain at the end of a pass from 4.0 to 6.8 cycles at 1%.
+The sweep was run without the registers of `Timing and proofs`_. Those cost
+about 3 cycles a pass in the drain at its end, because the entry stage and
+the key compare each add a cycle to the latency of a union request, and a
+pass settles a cycle later. A request that goes straight from the lookup to
+an idle resolve (``correct_skip``) wins back one of those cycles. The table
+gives the rates of the root table as built.
 
-The registers that cut the long paths (`Timing and proofs`_) cost cycles.
-The table gives the same runs before and after them.
-
-.. list-table:: Rates before and after the timing registers (``make test TESTS='decoder_budget_1pct,decoder_budget_10pct,root_stream_1pct,root_stream_10pct_rate'``)
+.. list-table:: Root table rates (``make test TESTS='root_stream_1pct,root_stream_10pct,decoder_budget_10pct,decoder_budget_calibrated_1pct'``)
    :header-rows: 1
 
    * - Figure
-     - Before
-     - After
-   * - Nodes a cycle at 1%, cycles a pass
-     - 0.432, 70.3
-     - 0.438, 72.9
-   * - Nodes a cycle at 10%, cycles a pass
-     - 0.433, 269.4
-     - 0.437, 272.2
-   * - Mean decode at 1%, cycles a window (99th percentile)
-     - 267.2 (600)
-     - 274.9 (616)
-   * - Mean decode at 10%, cycles a window
-     - 1,664.3
-     - 1,678.2
-   * - Requests a cycle, 10% stream (union requests)
-     - 0.520 (0.369)
-     - 0.514 (0.362)
-   * - Requests a cycle, 1% stream (union requests)
-     - 0.400 (0.285)
-     - 0.384 (0.266)
-
-The extra cycles come from the longer drain at the end of a pass. The
-entry stage and the key compare each add a cycle to the latency of a union
-request, and a pass settles a cycle later.
-
-A request that goes straight from the lookup to an idle resolve
-(``correct_skip``) wins back one of those cycles. The table gives the runs
-with the correct stage always taken and with the skip.
-
-.. list-table:: Rates with the correct stage skipped (``make test TESTS='root_stream_1pct,root_stream_10pct,decoder_budget_10pct,decoder_budget_calibrated_1pct'``)
-   :header-rows: 1
-
-   * - Figure
-     - Correct stage always taken
-     - Skipped when the resolve is free
+     - Value
    * - Union requests a cycle, 10% stream
-     - 0.362
      - 0.365
    * - Union requests a cycle, 1% stream
-     - 0.266
      - 0.274
    * - Union stalls at 10%, cycles a pass (second pass)
-     - 77.9 (265.8)
      - 77.3 (264.8)
    * - Cycles a pass at 10%, mean decode a window
-     - 272.2, 1,678
      - 271.2, 1,674
    * - Union drain and cycles a pass, calibrated table at 1%
-     - 8.6, 52.0
      - 7.7, 51.1
 
-The resolve's ceiling of one request every two cycles is unchanged, so the
-10% passes still wait for it.
+The growth scan is the largest class of a 10% pass, and the growth scans
+reach about 0.44 nodes a cycle at 10%, short of the 0.6 that the
+architecture asks for. The dense passes wait for the resolve, which takes at
+most one request every two cycles.
 
 Timing and proofs
 ^^^^^^^^^^^^^^^^^
 
 The lookup compares registered roots with registered keys and ends in
-``correct_root_r``, so the resolve's logic is that of version 1.1, and the
-resolve's writes go into one buffer row as before. Its synthesis at the
-slow corner (the first step of ``make pnr-amb_root``) gives about 229,000
-cells against 50,000, and an estimate before repair of -1.1 to -2.0 ns of
-setup slack on the resolve's own paths. Without registers of their own, five
-paths would be too long for the clock in the unit's layout and in the
-decoder's. They run from the request port ``i_req_u`` into
-``u_find.end_root_r``, where a new request's nodes are compared with the ends
-in flight, from the write buffer's writes, the window tag and the compression
-addresses into the bank ports, and from the find stage's roots into the
-correct stage. Each is cut by a register, without a change of any result or
-of the clock constraints:
+``correct_root_r``, so the resolve corrects only for the previous request, and
+its writes go into one buffer row. Its synthesis at the slow corner (the first
+step of ``make pnr-amb_root``) gives about 229,000 cells, and an estimate
+before repair of -1.1 to -2.0 ns of setup slack on the resolve's own paths.
+Without registers of their own, five paths would be too long for the clock in
+the unit's layout and in the decoder's. They run from the request port
+``i_req_u`` into ``u_find.end_root_r``, where a new request's nodes are
+compared with the ends in flight, from the write buffer's writes, the window
+tag and the compression addresses into the bank ports, and from the find
+stage's roots into the correct stage. Each is cut by a register, without a
+change of any result or of the clock constraints:
 
 .. list-table::
    :header-rows: 1
@@ -2450,70 +2347,60 @@ With these registers the unit laid out alone (``make pnr PNR_UNITS=amb_root
 PNR_BLOCKS=``) meets the clock at both corners, and the routed netlist is
 proved equal to the RTL. The layout guide in ``syn/`` gives the figures.
 
-Four more root table paths are shortened in the RTL as the table shows. Two
+Four more root table paths are kept short in the RTL as the table shows. Two
 start at the decoder's ports, which also carry the delay cells that the
-router adds for hold, and the others end at a bank's pins. None of the changes
-moves a result or a handshake by a cycle, and the decoder tests (``make test
-TESTS='decoder.*'``) write the same cycles for every window as before.
+router adds for hold, and the others end at a bank's pins. None of these
+measures moves a result or a handshake by a cycle.
 
 .. list-table::
    :header-rows: 1
 
-   * - Path, decoder and routed slack before the change
-     - Change
-   * - ``i_load_valid`` to ``u_find.end_port_r``, X, -0.370 ns
+   * - Path
+     - How it is kept short
+   * - ``i_load_valid`` to ``u_find.end_port_r``
      - The finds, the query requests and the query cache take only the
        maintenance begun in an earlier cycle, and the maintenance accesses
-       are ORed onto the bank pins. The scrub request no longer reaches the
+       are ORed onto the bank pins. The scrub request does not reach the
        find stage.
-   * - ``i_run`` to ``u_query.find_state_r``, Z, -0.354 ns
-     - The flush no longer resets the query finds, which are masked by their
+   * - ``i_run`` to ``u_query.find_state_r``
+     - The flush does not reset the query finds, which are masked by their
        groups.
-   * - ``u_find.compress_addr_r`` to a bank's ``B_DIN``, Z, -0.193 ns
+   * - ``u_find.compress_addr_r`` to a bank's ``B_DIN``
      - Each bank picks its compressions of rank 0 and 1 from registers, and
        the offset of the writes and reads selects their ports.
-   * - ``u_query.find_stale_r`` to a bank's ``B_ADDR``, Z, -0.071 ns
-     - A stale entry is registered as a root of its own, so the stale flag
-       and its select are gone.
+   * - ``u_query.find_stale_r`` to a bank's ``B_ADDR``
+     - A stale entry is registered as a root of its own, so no stale flag
+       selects the address.
 
-A compression during a flush is also dropped at the bank's enable instead of
-at its request, which takes the flush out of the port allocation.
-The synthesis step of ``make pnr-amb_decoder`` gives these slacks before any
-repair, on the paths of the table. Between two such runs the slacks of
-unchanged logic move by up to 0.5 ns, so only the larger differences count.
+A compression during a flush is dropped at the bank's enable rather than at
+its request, which keeps the flush out of the port allocation. The synthesis
+step of ``make pnr-amb_decoder`` gives these slacks before any repair. Between
+two such runs the slacks of unchanged logic move by up to 0.5 ns.
 
 .. list-table::
    :header-rows: 1
 
    * - Paths
-     - Before
-     - After
+     - Slack before repair
    * - worst from ``i_load_valid``
-     - -1.03 ns, into ``u_find.compress_rank_r``
      - 0.96 ns, into the growth engine, and no path into the root table's
        finds
    * - worst from ``i_open``
-     - -0.85 ns, into ``u_find.compress_rank_r``
      - 1.16 ns, into the growth engine
    * - worst from ``i_run`` into the root table
-     - 2.00 ns, into a bank's read row and ``B_WEN``
      - 2.56 ns, into the write buffer's reset, and no path into
        ``u_query.find_state_r``
    * - worst from ``u_find.compress_addr_r``
-     - 4.97 ns, through the compression's grant
      - 5.72 ns, into a bank's ``B_ADDR``
    * - worst from a query find's entry into the bank pins
-     - -0.69 ns, from ``u_query.find_stale_r`` into ``B_ADDR``
      - 0.17 ns, from ``u_query.find_parent_r``
 
-The worst root table paths of that step now run from the find stage's walk
+The worst root table paths of that step run from the find stage's walk
 states into the banks' write and memory enables (-1.06 ns before repair).
-They remain the root table's longest paths into the banks.
+They are the root table's longest paths into the banks.
 
 The resolve's first half chains the size compare and add of two lanes in one
-cycle, which is the worst path with ideal clocks. With one request in the
-find stage, the unit laid out alone met the clock at both corners with more
-than 0.9 ns of setup slack, and the resolve was not its worst path.
+cycle, which is the worst path with ideal clocks.
 The unit is synthesized with its registers kept by name, so that the
 equivalence check can pair them and prove the routed netlist.
 
