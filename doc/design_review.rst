@@ -3,9 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it and saw only the requirements and the plan. A second review of the plan
-followed. Each finding below was worked as a concrete case. The fix is now part
-of the Ambert-QEC interface specification, and the last column names the test
-or run that covers it.
+followed. Each finding below was worked as a concrete case. The fix is part of
+the Ambert-QEC interface specification, and the last column names the test or
+run that covers it.
 
 Architecture review
 -------------------
@@ -393,10 +393,9 @@ way before its design.
      - A harness with two find slots proves the table's invariant by
        induction. A proof that stays bounded states its depth and reach.
      - ``flight.sby`` (``make formal``) holds the harness, and its induction
-       does not close after two attempts (only the base case of the order
-       task passes), so it is listed as an open proof.
-       Its properties run as concurrent assertions in
+       does not close (only the base case of the order task passes), so it is
+       listed as an open proof. Its properties run as concurrent assertions in
        ``root_harness_flight``, where about 3,800 requests leave the find
        stage with a root that missed a union. ``handoff.sby`` passes by
-       induction with two find slots, and ``root.sby`` passes bounded at
-       depth 7 with four.
+       induction with two find slots, and ``root.sby`` passes bounded at depth
+       7 with four.

@@ -2115,17 +2115,15 @@ candidates that no union can have changed (`Activity kept across passes`_).
 Internal names
 ^^^^^^^^^^^^^^
 
-A harness that reaches inside amb_root can use these registers. The names of
+A harness that reaches inside amb_root can use these registers and signals:
 the resolve hand-off (``resolve_valid_r``, ``resolve_half_r``,
 ``resolve_first``, ``resolve_fire``, ``resolve_lane_r``, ``resolve_query_r``,
 ``resolve_root_r`` and ``resolve_root_addr``, ``_size``, ``_parity``,
-``_capped``) and the bank arrays
-(``u_banks.g_bank[b].u_ram``) are those of version 1.1. ``find_handoff`` is
-replaced by ``correct_load`` (the oldest request leaves the find stage) and
+``_capped``), the bank arrays (``u_banks.g_bank[b].u_ram``),
+``correct_load`` (the oldest request leaves the find stage),
 ``correct_handoff`` (the correct stage moves to the resolve), ``correct_skip``
-(the oldest request goes straight to the resolve) and ``resolve_load`` (either
-of the two), and the write
-buffer ``write_r`` moved into ``u_writes``.
+(the oldest request goes straight to the resolve), ``resolve_load`` (either of
+the two), and the write buffer ``u_writes.write_r``.
 
 .. list-table::
    :header-rows: 1
