@@ -79,6 +79,7 @@ module tb_sequencer
   logic    [10:0] rsp_held = '0;
   longint         rsp_valid_since = -1;
   realtime        abort_time = -1.0;
+  longint         abort_cycle = -1;
 
   initial begin
     tinj_req     = 1'b0;
@@ -204,6 +205,7 @@ module tb_sequencer
     expect_status.delete();
     rsp_pending = 1'b0;
     abort_time  = $realtime;
+    abort_cycle = cycle;
   endtask
 
   // Send one request and wait for its response, with no experiment running
@@ -370,7 +372,9 @@ module tb_sequencer
         rsp_valid_since = -1;
       end
     end else begin
-      if (checking && rsp_pending) begin
+      // A response still valid at the reset's first edge is discarded by the reset, which may run
+      // ahead of this check in the same time step
+      if (checking && rsp_pending && !(abort_cycle >= 0 && cycle <= abort_cycle + 2)) begin
         error(NAME, $sformatf("cycle %0d: response valid dropped before ready", cycle));
       end
       rsp_pending     = 1'b0;
