@@ -266,15 +266,15 @@ same way. Both are built, and the rows name the tests of the instance.
        320 cycles a pass at the 99th percentile. Several groups are in
        flight in the growth scan, and a pass queries again only the
        candidates that a union may have changed.
-     - ``top.rate_corr`` (correlation on, reset table: 309.0 cycles mean
-       decode, 444 cycles feed-forward at the 99th percentile) and
-       ``top.rate_cal_corr`` (calibrated table: 503.0 cycles mean, 794 cycles
-       feed-forward at the 99th percentile, 833 in its CI form, a known
-       failure), both over 2,000 windows under ``make figures``, and
-       ``top.rate_cal_corr_load`` at the specification's load over 40 draws
-       (867 cycles, a known failure). They report the cycles
-       of each pass and of the marks per type (pass 1 376 and pass 2 386
-       cycles at the 99th percentile on X with the calibrated table), as
+     - ``top.rate_corr`` (correlation on, reset table: 296.9 cycles mean
+       decode, 430 cycles feed-forward at the 99th percentile) and
+       ``top.rate_cal_corr`` (calibrated table: 475.0 cycles mean, 751 cycles
+       feed-forward at the 99th percentile), both over 2,000 windows under
+       ``make figures``, and ``top.rate_cal_corr_load`` at the
+       specification's load over 40 draws (809 cycles, a known failure).
+       They report the cycles of each pass and of the marks per type (pass 1
+       350 and pass 2 373 cycles at the 99th percentile on X with the
+       calibrated table), as
        ``decoder_budget_calibrated_1pct`` does for the decoder alone.
    * - Y2
      - A serial mark phase and a barrier across both types put a 10% window
@@ -283,10 +283,11 @@ same way. Both are built, and the rows name the tests of the instance.
      - Marks are written as the other type's pass-1 peel emits them, and each
        type starts pass 2 when its own pass 1 has ended and its marks have
        landed.
-     - ``top.burst_corr`` (peak 73 rounds, back within 97.8) and
-       ``top.burst_cal_corr`` (peak 157 rounds, back within 314.1, burst
-       windows at most 4,217 cycles), which report the mark cycles per type
-       (at most 708), ``window.corr_route`` and ``window.corr_random`` for
+     - ``top.burst_corr`` (peak 70 rounds, back within 90.0) and
+       ``top.burst_cal_corr`` (peak 151 rounds, back within 287.5, burst
+       windows at most 4,099 cycles), which report the mark cycles per type
+       (at most 659), ``top.burst_cal_corr_load`` at the specification's load
+       (38 of 40 draws within both limits, a known failure), ``window.corr_route`` and ``window.corr_random`` for
        the end of each type's marks
    * - Y3
      - d = 11, Y faults on data qubits 24 and 25 in one layer. Both marks touch
