@@ -45,6 +45,7 @@ module tb_scoreboard
 
   // Observed state
   logic              running = 1'b0;
+  longint            abort_cycle = -1;
   logic              armed = 1'b0;
   bit                current                [2] [trace_key_t];
   trace_key_t        current_order          [2] [          $];
@@ -221,7 +222,8 @@ module tb_scoreboard
 
   // Stop comparing, as after a core reset; later entries are errors
   task automatic abort();
-    running = 1'b0;
+    running     = 1'b0;
+    abort_cycle = cycle;
   endtask
 
   // Entries of the open window, taken but not yet closed by a marker
@@ -367,6 +369,9 @@ module tb_scoreboard
                       logic [3:0] generation, logic [1:0] marks);
     trace_key_t key;
     key = trace_key(kind, round, index);
+    // The abort at the reset's first edge may run ahead of the trace monitor in the same time
+    // step, and an entry that this edge takes belongs to the experiment that the reset cuts
+    if (!running && abort_cycle >= 0 && cycle <= abort_cycle + 1) return;
     if (!running) begin
       error(NAME, $sformatf(
             "cycle %0d: type %0d trace entry %s outside an experiment", cycle, t, key_text(key)));
