@@ -1410,8 +1410,6 @@ with 9.95, 2.90 and 4.67 passes a window and 2.0 cycles a window of
 zero-weight fusion. The profile also counts the queried nodes whose cluster
 no union changed since their last query.
 
-.. FIGURE: pass profile of the three runs on this revision (query groups of one row, four find slots)
-
 .. list-table::
    :header-rows: 1
 
@@ -1420,52 +1418,48 @@ no union changed since their last query.
      - 1% reset
      - 10% reset
    * - Query groups a pass
-     - 6.4
-     - 10.8
-     - 56.8
+     - 7.8
+     - 12.8
+     - 65.4
    * - Queried nodes a pass (in a cluster that no union changed)
      - 16.5 (3.5)
      - 26.4 (3.1)
      - 223.9 (70.7)
    * - Activity queries, cycles a pass
-     - 14.4
-     - 20.0
-     - 79.7
+     - 15.2
+     - 21.7
+     - 86.5
    * - Limit scan
-     - 4.6
-     - 11.2
-     - 0.1
+     - 2.3
+     - 6.7
+     - 0.0
    * - Growth scan
-     - 33.0
-     - 29.4
-     - 119.5
+     - 20.3
+     - 20.5
+     - 83.0
    * - Union stalls
-     - 1.0
-     - 26.4
-     - 173.0
+     - 0.0
+     - 4.9
+     - 77.3
    * - Phase changes (of which union drain)
-     - 7.8 (3.1)
-     - 10.2 (5.1)
-     - 10.9 (5.9)
+     - 11.6 (7.7)
+     - 15.9 (11.8)
+     - 23.2 (18.1)
    * - Total, cycles a pass
-     - 60.8
-     - 97.0
-     - 383.1
+     - 49.4
+     - 69.7
+     - 270.0
    * - Nodes a cycle in the growth scans
-     - 0.36
-     - 0.21
-     - 0.24
+     - 0.57
+     - 0.43
+     - 0.44
    * - Mean decode, cycles a window (the longest)
-     - 661
-     - 345
-     - 2,197 (2,825)
+     - 542.2 (1,507)
+     - 260.0 (595)
+     - 1,626.3 (2,030)
 
-The profile was measured with query groups that could span two rows and
-with one request in flight in the root table, so its union stalls and totals
-are above those of the design as built (see the root table's Figures). A
-group of two rows needs a second row search and a row for every lane in the
-frontier scan, so the query groups take one row each. That costs 0.9 and 1.3
-cycles a pass at 1%, and 6.2 cycles (1.9%) at 10%.
+Query groups take one row each, because a group of two rows would need a
+second row search and a row for every lane in the frontier scan.
 
 The activity queries are the largest fixed cost of a pass, and three
 features keep them short. The class rule of `Activity kept across passes`_
@@ -1476,33 +1470,9 @@ the growth scan, which runs behind the last activity result and the limit
 scan, and a part of the start of the query scan, which waits at its first row
 for the unions to settle.
 
-The engine runs one limit scan a pass, which waits for its rows, and
-finds the first query group while the unions drain. The runs of ``decoder_budget_calibrated_1pct``, ``decoder_budget_1pct``
-and ``decoder_budget_10pct`` give these figures, with the last activity queries shared over the passes.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - 1% calibrated
-     - 1% reset
-     - 10% reset
-   * - Limit scan of pass 1, cycles
-     - 11.2
-     - 7.0
-     - 0.0
-   * - Limit scan, cycles a pass
-     - 2.3
-     - 6.7
-     - 0.0
-   * - Total, cycles a pass
-     - 49.4
-     - 69.7
-     - 270.0
-   * - Mean decode, cycles a window
-     - 547.6
-     - 265.4
-     - 1,667.3
+The engine runs one limit scan a pass, which waits for its rows, and finds
+the first query group while the unions drain. The limit scan of pass 1
+takes 11.2, 7.0 and 0.0 cycles in the three runs of the table above.
 
 The first query group is sent one cycle after the settle. A group sent in the
 settle cycle itself would gain 0.7 cycles a window at 1% calibrated, because
