@@ -80,6 +80,12 @@ export CORE_AREA = $(DIE_MARGIN) $(DIE_MARGIN) $(shell echo $(BLOCK_DIE) | awk '
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)place_blocks.tcl
 export POST_PDN_TCL        = $(SYN_DIR)pdn_blocks.tcl
 
+# Repair the instance to a margin, and again on its routed wires
+# Its paths from the window manager into the decoders' load pins cross a
+# millimetre or more of routed wire, which the estimated repairs time short.
+export SETUP_SLACK_MARGIN    = 0.2
+export POST_DETAIL_ROUTE_TCL = $(SYN_DIR)../tools/repair_routed.tcl
+
 # Keep the ports on the edges of the front-end strip
 BLOCK_TOP := $(shell echo $(BLOCK_DIE) | awk '{print $$2 - $(DIE_MARGIN) - $(FRONT_END_HEIGHT)}')
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-$(BLOCK_TOP) -exclude right:0-$(BLOCK_TOP)
